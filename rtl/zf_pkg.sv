@@ -103,6 +103,14 @@ package zf_pkg;
   localparam int CHIEN_WIDTH     = 64;                    // positions per cycle and engine
   localparam int UPDATE_PORTS    = 8;                     // syndrome increments per bank and cycle
   localparam int FLIP_PORTS      = 8;                     // flip requests per cycle
+
+  // Update groups. Outer group g holds the outer codewords with cw mod 8 = g
+  // and inner group g the inner codewords 32g to 32g+31, so the crossings of
+  // one codeword of either code spread evenly over the other code's groups.
+  localparam int UPD_GROUPS      = 8;
+  localparam int OUT_GROUP_CW    = OUT_CW / UPD_GROUPS;    // 8
+  localparam int IN_GROUP_CW     = IN_CW / UPD_GROUPS;     // 32
+  localparam int GROUP_RATE      = 2;                      // codeword writes per group port and cycle
   localparam int SCHED_GROUPS    = IN_CW / INNER_ENGINES;  // inner reads per half
   localparam int SCHED_PAIRS     = OUT_CW / 2;             // KES reads per half
   localparam int SCHED_DONE_WAIT = 1;                      // zf_outer done to a settled busy
@@ -250,6 +258,14 @@ package zf_pkg;
       if (product[i]) product ^= ({{(OUT_M - 2) {1'b0}}, OUT_PRIM} << (i - OUT_M));
     end
     return product[OUT_M-1:0];
+  endfunction
+
+  function automatic logic [2:0] out_group(out_cw_t cw);
+    return cw[2:0];
+  endfunction
+
+  function automatic logic [2:0] in_group(in_cw_t cw);
+    return cw[7:5];
   endfunction
 
   function automatic gf10_t gf10_sqr(gf10_t a);
