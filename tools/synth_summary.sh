@@ -46,7 +46,11 @@ awk -v dir="$synth_dir" '
       g = name[i]
       if (g in missing) printf("%-12s %10s %12d %6s\n", g, "-", limit[g], "-")
       else printf("%-12s %10d %12d %6s\n", g, used[g], limit[g], used[g] <= limit[g] ? "yes" : "no")
+      if (g != "top" && !(g in missing)) units_sum += used[g]
     }
+    # The instance limit applies to the whole design, so the sum of the units
+    # stands beside the full-size run.
+    printf("\n%-12s %10d\n", "Sum of units", units_sum)
     exit failed
   }
 ' "$units" > "$out"
