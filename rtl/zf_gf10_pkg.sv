@@ -91,17 +91,37 @@ package zf_gf10_pkg;
   // Arithmetic modulo 1023
   // ==========================================================================
 
-  // Operands are 0..1022 and so is the result
-  function automatic gf10_log_t log_add(gf10_log_t a, gf10_log_t b);
-    logic [IN_M:0] sum;
-    logic [IN_M:0] wrapped;
-    sum     = {1'b0, a} + {1'b0, b};
-    wrapped = sum + 11'd1;
-    return wrapped[IN_M] ? wrapped[IN_M-1:0] : sum[IN_M-1:0];
+  // A logarithm is kept as two parts, each 0..1022, whose sum modulo 1023 is
+  // its value. Sums and differences of logarithms are then taken in one
+  // carry-save tree and a single carry-propagate add.
+  typedef struct packed {
+    gf10_log_t coarse;
+    gf10_log_t fine;
+  } gf10_log_parts_t;
+
+  typedef struct packed {
+    gf10_log_t sum;
+    gf10_log_t carry;
+  } gf10_log_csa_t;
+
+  // One carry-save level. The carry out of bit 9 re-enters at bit 0, because
+  // 2^10 is 1 modulo 1023. A negated operand is its complement.
+  function automatic gf10_log_csa_t log_csa(gf10_log_t a, gf10_log_t b, gf10_log_t c);
+    gf10_log_t carry;
+    carry = (a & b) | (a & c) | (b & c);
+    return '{sum: a ^ b ^ c, carry: {carry[IN_M-2:0], carry[IN_M-1]}};
   endfunction
 
-  function automatic gf10_log_t log_sub(gf10_log_t a, gf10_log_t b);
-    return log_add(a, ~b);
+  // Two vectors of all ones add to 2046, which wraps to 1023. That value
+  // stands for 0, so it is replaced to keep the result in 0..1022.
+  function automatic gf10_log_t log_resolve(gf10_log_csa_t pair);
+    gf10_log_t          sum;
+    logic      [IN_M:0] wrapped;
+    gf10_log_t          result;
+    sum     = pair.sum + pair.carry;
+    wrapped = {1'b0, pair.sum} + {1'b0, pair.carry} + 11'd1;
+    result  = wrapped[IN_M] ? wrapped[IN_M-1:0] : sum;
+    return (result == '1) ? '0 : result;
   endfunction
 
   // ==========================================================================
@@ -110,15 +130,14 @@ package zf_gf10_pkg;
 
   // Written as x = xl + xh * a over the subfield with generator g = a^33, so
   // log(x) = 33 log_g(xh) + log(xl / xh + a), or 33 log_g(xl) when xh = 0.
-  // The result for x = 0 is not defined.
-  function automatic gf10_log_t gf10_log(gf10_t x);
-    logic      [IN_M-1:0] coordinates;
-    gf5_t                 low;
-    gf5_t                 high;
-    gf5_t                 base;
-    gf5_t                 ratio;
-    gf5_t                 exponent;
-    gf10_log_t            shift;
+  // The two terms are returned apart. The result for x = 0 is not defined.
+  function automatic gf10_log_parts_t gf10_log_parts(gf10_t x);
+    logic [IN_M-1:0] coordinates;
+    gf5_t            low;
+    gf5_t            high;
+    gf5_t            base;
+    gf5_t            ratio;
+    gf5_t            exponent;
     for (int k = 0; k < IN_M; k++) begin
       coordinates[k] = ^(x & GF10_TO_SUB[k]);
     end
@@ -127,8 +146,7 @@ package zf_gf10_pkg;
     base     = (high != '0) ? high : low;
     ratio    = gf5_mul(low, GF5_INV[high]);
     exponent = GF5_LOG[base];
-    shift    = (high != '0) ? GF10_LOG_SHIFT[ratio] : '0;
-    return log_add({exponent, exponent}, shift);
+    return '{coarse: {exponent, exponent}, fine: (high != '0) ? GF10_LOG_SHIFT[ratio] : '0};
   endfunction
 
 endpackage

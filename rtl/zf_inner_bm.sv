@@ -1,6 +1,6 @@
 // ============================================================================
 // zf_inner_bm.sv
-// Simplified inversionless Berlekamp-Massey, t = 4, four stages
+// Simplified inversionless Berlekamp-Massey, t = 4, three stages
 // ============================================================================
 
 module zf_inner_bm
@@ -123,8 +123,11 @@ module zf_inner_bm
   end
 
   // ==========================================================================
-  // Stage 3: update of iteration 2, discrepancy of iteration 3
+  // Stage 3: iterations 2 and 3
   // ==========================================================================
+
+  // This stage chains two product levels, which fit in one period because
+  // both start from registers.
 
   gf10_t [  IN_T:0] lambda3;
   gf10_t [IN_T-1:1] corr3;
@@ -134,7 +137,7 @@ module zf_inner_bm
   logic             update2;
 
   always_comb begin
-    // lambda3 = gamma2 lambda2 + delta2 x B2
+    // Update of iteration 2, lambda3 = gamma2 lambda2 + delta2 x B2
     for (int i = 0; i < IN_T; i++) begin
       lambda3[i] = gf10_product(s2_gamma_r, s2_lambda_r[i]);
     end
@@ -160,49 +163,32 @@ module zf_inner_bm
     end
   end
 
-  gf10_t [  IN_T:0] s3_lambda_r;
-  gf10_t [IN_T-1:1] s3_corr_r;
-  gf10_t            s3_gamma_r;
-  len_t             s3_len_r;
-  gf10_t            s3_delta_r;
-
-  always_ff @(posedge i_clk) begin
-    s3_lambda_r <= lambda3;
-    s3_corr_r   <= corr3;
-    s3_gamma_r  <= gamma3;
-    s3_len_r    <= len3;
-    s3_delta_r  <= delta3;
-  end
-
-  // ==========================================================================
-  // Stage 4: update of iteration 3
-  // ==========================================================================
-
+  // Update of iteration 3
   gf10_t [IN_T:0] lambda4;
   len_t           len4;
   logic           update3;
 
   always_comb begin
     for (int i = 0; i <= IN_T; i++) begin
-      lambda4[i] = gf10_product(s3_gamma_r, s3_lambda_r[i]);
+      lambda4[i] = gf10_product(gamma3, lambda3[i]);
     end
     for (int i = 2; i <= IN_T; i++) begin
-      lambda4[i] ^= gf10_product(s3_delta_r, s3_corr_r[i-1]);
+      lambda4[i] ^= gf10_product(delta3, corr3[i-1]);
     end
 
-    update3 = (s3_delta_r != '0) && (s3_len_r <= len_t'(3));
-    len4    = update3 ? len_t'(7) - s3_len_r : s3_len_r;
+    update3 = (delta3 != '0) && (len3 <= len_t'(3));
+    len4    = update3 ? len_t'(7) - len3 : len3;
   end
 
-  gf10_t [IN_T:0] s4_lambda_r;
-  len_t           s4_len_r;
+  gf10_t [IN_T:0] s3_lambda_r;
+  len_t           s3_len_r;
 
   always_ff @(posedge i_clk) begin
-    s4_lambda_r <= lambda4;
-    s4_len_r    <= len4;
+    s3_lambda_r <= lambda4;
+    s3_len_r    <= len4;
   end
 
-  assign o_locator = s4_lambda_r;
-  assign o_length  = s4_len_r;
+  assign o_locator = s3_lambda_r;
+  assign o_length  = s3_len_r;
 
 endmodule

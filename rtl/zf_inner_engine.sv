@@ -22,7 +22,7 @@ module zf_inner_engine
 
   // Codeword valid and iteration limit wait beside the BM stages
 
-  localparam int BM_STAGES = 4;
+  localparam int BM_STAGES = 3;
 
   gf10_t [       IN_T:0] locator;
   len_t                  length;

@@ -34,14 +34,14 @@ package zf_inner_pkg;
 
   // Side information that runs beside the solver
   typedef struct packed {
-    logic      cw_valid;
-    logic      limit;      // iteration limit: refuse length 4
-    logic      length_ok;  // length <= 4 and degree = length
-    len_t      length;
-    kind_t     kind;
-    gf10_t     shift;      // L1, added to the cubic's kernel
-    gf10_t     rho;        // sqrt(L1 L3) of the quartic transform
-    gf10_log_t offset;     // log of L0, or of L1 for KIND_MOBIUS
+    logic  cw_valid;
+    logic  limit;      // iteration limit: refuse length 4
+    logic  length_ok;  // length <= 4 and degree = length
+    len_t  length;
+    kind_t kind;
+    gf10_t shift;      // L1, added to the cubic's kernel
+    gf10_t rho;        // sqrt(L1 L3) of the quartic transform
+    gf10_t scale;      // L0, or L1 for KIND_MOBIUS
   } side_t;
 
   // Solution set x0 + span(k1, k2) of the affine equation

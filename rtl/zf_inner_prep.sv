@@ -114,7 +114,7 @@ module zf_inner_prep
     s1_side_r.kind      <= kind;
     s1_side_r.shift     <= i_locator[1];
     s1_side_r.rho       <= '0;
-    s1_side_r.offset    <= '0;
+    s1_side_r.scale     <= '0;
   end
 
   // ==========================================================================
@@ -199,10 +199,10 @@ module zf_inner_prep
   side_t   s2_side_r;
 
   always_ff @(posedge i_clk) begin
-    s2_affine_r      <= affine;
-    s2_side_r        <= s1_side_r;
-    s2_side_r.rho    <= rho;
-    s2_side_r.offset <= gf10_log((s1_side_r.kind == KIND_MOBIUS) ? s1_side_r.shift : s1_lambda0_r);
+    s2_affine_r     <= affine;
+    s2_side_r       <= s1_side_r;
+    s2_side_r.rho   <= rho;
+    s2_side_r.scale <= (s1_side_r.kind == KIND_MOBIUS) ? s1_side_r.shift : s1_lambda0_r;
   end
 
   assign o_affine = s2_affine_r;

@@ -20,11 +20,10 @@ module zf_inner_roots
 
   // Side information still needed after the roots are formed
   typedef struct packed {
-    logic      cw_valid;
-    logic      limit;
-    logic      length_ok;
-    len_t      length;
-    gf10_log_t offset;
+    logic cw_valid;
+    logic limit;
+    logic length_ok;
+    len_t length;
   } late_side_t;
 
   // ==========================================================================
@@ -35,16 +34,29 @@ module zf_inner_roots
   // quartic transform, where the root is (rho + 1/V) / L1 for a solution V.
 
   gf10_t [SLOTS-1:0] member;
+  gf10_t [SLOTS-1:0] rho_member;
+  gf10_t             rho_x0;
+  gf10_t             rho_k1;
+  gf10_t             rho_k2;
   gf10_t [SLOTS-1:0] numerator;
   gf10_t [SLOTS-1:0] denominator;
   free_t             free_needed;
   logic              solved;
 
   always_comb begin
-    member[0] = i_solution.x0;
-    member[1] = i_solution.x0 ^ i_solution.k1;
-    member[2] = i_solution.x0 ^ i_solution.k2;
-    member[3] = i_solution.x0 ^ i_solution.k1 ^ i_solution.k2;
+    member[0]     = i_solution.x0;
+    member[1]     = i_solution.x0 ^ i_solution.k1;
+    member[2]     = i_solution.x0 ^ i_solution.k2;
+    member[3]     = i_solution.x0 ^ i_solution.k1 ^ i_solution.k2;
+
+    // rho times each member, from three products by linearity
+    rho_x0        = gf10_product(i_side.rho, i_solution.x0);
+    rho_k1        = gf10_product(i_side.rho, i_solution.k1);
+    rho_k2        = gf10_product(i_side.rho, i_solution.k2);
+    rho_member[0] = rho_x0;
+    rho_member[1] = rho_x0 ^ rho_k1;
+    rho_member[2] = rho_x0 ^ rho_k2;
+    rho_member[3] = rho_x0 ^ rho_k1 ^ rho_k2;
 
     case (i_side.length)
       len_t'(1): free_needed = free_t'(0);
@@ -67,7 +79,7 @@ module zf_inner_roots
       end
       KIND_MOBIUS: begin
         for (int i = 0; i < SLOTS; i++) begin
-          numerator[i]   = gf10_t'(1) ^ gf10_product(i_side.rho, member[i]);
+          numerator[i]   = gf10_t'(1) ^ rho_member[i];
           denominator[i] = member[i];
         end
       end
@@ -75,10 +87,11 @@ module zf_inner_roots
     endcase
   end
 
-  gf10_t      [SLOTS-1:0] s1_numerator_r;
-  gf10_t      [SLOTS-1:0] s1_denominator_r;
-  logic                   s1_solved_r;
-  late_side_t             s1_side_r;
+  gf10_t           [SLOTS-1:0] s1_numerator_r;
+  gf10_t           [SLOTS-1:0] s1_denominator_r;
+  logic                        s1_solved_r;
+  late_side_t                  s1_side_r;
+  gf10_log_parts_t             s1_offset_r;
 
   always_ff @(posedge i_clk) begin
     s1_numerator_r <= numerator;
@@ -88,24 +101,37 @@ module zf_inner_roots
       cw_valid: i_side.cw_valid,
       limit: i_side.limit,
       length_ok: i_side.length_ok,
-      length: i_side.length,
-      offset: i_side.offset
+      length: i_side.length
     };
+    s1_offset_r <= gf10_log_parts(i_side.scale);
   end
 
   // ==========================================================================
   // Stage 2: logarithms
   // ==========================================================================
 
-  gf10_log_t  [SLOTS-1:0] s2_log_num_r;
-  gf10_log_t  [SLOTS-1:0] s2_log_den_r;
-  logic                   s2_solved_r;
-  late_side_t             s2_side_r;
+  // The six parts of numerator, denominator and offset meet in a carry-save
+  // tree of three levels here, so stage 3 starts with one carry-propagate
+  // add.
+  function automatic gf10_log_csa_t degree_pair(
+    gf10_log_parts_t numerator_log, gf10_log_parts_t denominator_log, gf10_log_parts_t offset_log);
+    gf10_log_csa_t plus;
+    gf10_log_csa_t minus;
+    gf10_log_csa_t merged;
+    plus   = log_csa(numerator_log.coarse, numerator_log.fine, ~denominator_log.coarse);
+    minus  = log_csa(~denominator_log.fine, ~offset_log.coarse, ~offset_log.fine);
+    merged = log_csa(plus.sum, plus.carry, minus.sum);
+    return log_csa(merged.sum, merged.carry, minus.carry);
+  endfunction
+
+  gf10_log_csa_t [SLOTS-1:0] s2_degree_r;
+  logic                      s2_solved_r;
+  late_side_t                s2_side_r;
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < SLOTS; i++) begin
-      s2_log_num_r[i] <= gf10_log(s1_numerator_r[i]);
-      s2_log_den_r[i] <= gf10_log(s1_denominator_r[i]);
+      s2_degree_r[i] <= degree_pair(gf10_log_parts(s1_numerator_r[i]),
+                                    gf10_log_parts(s1_denominator_r[i]), s1_offset_r);
     end
     s2_solved_r <= s1_solved_r;
     s2_side_r   <= s1_side_r;
@@ -134,7 +160,7 @@ module zf_inner_roots
   always_comb begin
     in_range = 1'b1;
     for (int i = 0; i < SLOTS; i++) begin
-      degree[i] = log_sub(log_sub(s2_log_num_r[i], s2_log_den_r[i]), s2_side_r.offset);
+      degree[i] = log_resolve(s2_degree_r[i]);
       if ((len_t'(i) < s2_side_r.length) && (degree[i] >= DEG_LIMIT)) in_range = 1'b0;
     end
     accept = s2_side_r.cw_valid && s2_side_r.length_ok

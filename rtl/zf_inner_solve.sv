@@ -27,12 +27,13 @@ module zf_inner_solve
   // so it needs no separate row index.
 
   localparam int N = IN_M;
-  localparam int STAGES = 3;
+  localparam int STAGES = 4;
   localparam int RHS = N;
 
-  // Columns handled by each stage
-  localparam int FIRST_COLUMN[STAGES] = '{0, 4, 7};
-  localparam int LAST_COLUMN[STAGES] = '{3, 6, 9};
+  // Columns handled by each stage. The first stage also builds the matrix and
+  // the solution set is read out behind the last, so both take two columns.
+  localparam int FIRST_COLUMN[STAGES] = '{0, 2, 5, 8};
+  localparam int LAST_COLUMN[STAGES] = '{1, 4, 7, 9};
 
   typedef logic [$clog2(N)-1:0] column_t;
 
