@@ -1,89 +1,116 @@
 // ============================================================================
 // zf_inner_enc.sv
-// Inner encoder states and held block parity
+// Inner encoder states of one half of a block
 // ============================================================================
 
 module zf_inner_enc
   import zf_pkg::*;
-(
-  input  logic              i_clk,
-  input  logic              i_clear,
-  input  logic              i_step1,
-  input  logic              i_step2,
-  input  logic  [IN_CW-1:0] i_first,
-  input  logic  [IN_CW-1:0] i_second,
-  input  logic              i_hold_load,
-  input  logic              i_hold_shift,
-  output word_t             o_par_word
+#(
+  parameter bit HALF = 1'b0  // codewords 128 * HALF to 128 * HALF + 127
+) (
+  input  logic                            i_clk,
+  input  logic                            i_clear,
+  input  logic                            i_step1,
+  input  logic                            i_step2,
+  input  logic                            i_short,
+  input  logic  [        1:0]             i_phase,
+  input  logic  [        7:0]             i_base,
+  input  word_t                           i_data,
+  output logic  [IN_CW/2-1:0][IN_PAR-1:0] o_parity
 );
 
-  localparam int GROUP = WORD_W / IN_PAR;  // 8 codewords per parity word
-  localparam int GROUPS = IN_CW / GROUP;  // 32 parity words per block
+  localparam int SLOTS = IN_CW / 2;
+  localparam int PHASE_BITS = 64;
+  localparam int SHORT_BITS = PAYLOAD_BITS - (PAYLOAD_WORDS - 1) * WORD_W;  // 192
+  localparam int LAST_SLOT = (IN_COLS - 1) % SLOTS;  // slot of codeword 0 after column 955
 
   typedef logic [IN_PAR-1:0] par_t;
 
   localparam par_t GEN_LOW = IN_GEN[IN_PAR-1:0];  // x^40 mod g_in(x)
 
-  function automatic par_t times_x(par_t value);
-    return {value[IN_PAR-2:0], 1'b0} ^ (value[IN_PAR-1] ? GEN_LOW : '0);
-  endfunction
-
   // ==========================================================================
-  // Encoder states
+  // Lane select
   // ==========================================================================
 
-  // Every state is kept at the column of the newest payload word, as
-  // sum b_q x^(40+q_last-q) mod g_in(x). All states step together, so the
-  // step selects are shared and the clear costs nothing beyond the select.
-  par_t [IN_CW-1:0] state;
-  par_t [IN_CW-1:0] state_inv_r;
-  par_t [IN_CW-1:0] state_nxt;
+  // Slot s holds codeword (s + q) mod 128 of the half, q being the first
+  // column of the newest word. A column bit j goes to codeword (j + q) mod 256,
+  // so slot s takes column bit s or s + 128, whichever codeword lies in this
+  // half, and the second column likewise one position lower. The word starts
+  // at bit 64 * i_phase of its first column.
+  logic              payload;
+  logic [WORD_W-1:0] word_bits;
+  logic [ SLOTS-1:0] first;
+  logic [ SLOTS-1:0] second;
+
+  assign payload = i_clear || i_step1 || i_step2;
 
   always_comb begin
-    for (int c = 0; c < IN_CW; c++) begin
-      par_t once;
-      par_t twice;
-      par_t kept;
-      once = times_x(state[c]);
-      twice = times_x(once);
-      kept  = ({IN_PAR{!i_clear && !i_step1 && !i_step2}} & state[c])
-              | ({IN_PAR{!i_clear && i_step1}} & once)
-              | ({IN_PAR{!i_clear && i_step2}} & twice);
-      state_nxt[c] = kept ^ (i_first[c] ? GEN_LOW : '0)
-                     ^ (i_second[c] ? par_t'(1) << (IN_PAR - 1) : '0);
+    for (int o = 0; o < WORD_W; o++) begin
+      word_bits[o] = payload && (o < SHORT_BITS || !i_short) && i_data[WORD_W-1-o];
     end
   end
 
-  // The register holds the complement. Flip-flops of the library have only an
-  // inverted output, so this saves an inverter per bit.
-  always_ff @(posedge i_clk) begin
-    state_inv_r <= ~state_nxt;
-  end
+  function automatic logic word_bit(logic [WORD_W-1:0] bits, int offset);
+    return (offset >= 0 && offset < WORD_W) ? bits[offset] : 1'b0;
+  endfunction
 
-  assign state = ~state_inv_r;
-
-  // ==========================================================================
-  // Held parity of the previous block
-  // ==========================================================================
-
-  // Parity words leave in codeword order, so the held block is a shift
-  // register of 32 parity words.
-  word_t [GROUPS-1:0] held_inv_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_hold_load) begin
-      for (int g = 0; g < GROUPS; g++) begin
-        for (int t = 0; t < GROUP; t++) begin
-          held_inv_r[g][WORD_W-1-IN_PAR*t-:IN_PAR] <= state_inv_r[GROUP*g+t];
-        end
-      end
-    end else if (i_hold_shift) begin
-      for (int g = 0; g < GROUPS - 1; g++) begin
-        held_inv_r[g] <= held_inv_r[g+1];
-      end
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      logic upper;
+      int   start;
+      upper = ((i_base >= 8'(SLOTS - s)) && (i_base <= 8'(2 * SLOTS - 1 - s))) ^ HALF;
+      start = PHASE_BITS * int'(i_phase);
+      first[s] = upper ? word_bit(word_bits, s + SLOTS - start) : word_bit(word_bits, s - start);
+      second[s] = upper ? word_bit(word_bits, s + 3 * SLOTS - 1 - start) :
+        word_bit(word_bits, ((s == 0) ? 4 * SLOTS - 1 : s + 2 * SLOTS - 1) - start);
     end
   end
 
-  assign o_par_word = ~held_inv_r[0];
+  // ==========================================================================
+  // States
+  // ==========================================================================
+
+  // Every state is kept at the column of the newest word, as
+  // sum b_q x^(40 + q_last - q) mod g_in(x). A step of k columns multiplies
+  // by x^k and moves every codeword k slots down the ring. The reduction of
+  // the step is folded into two feedback terms per codeword, so a state bit
+  // sees one select and one XOR at most.
+  par_t [SLOTS-1:0] state_r;
+  par_t [SLOTS-1:0] state_nxt;
+  logic             hold;
+
+  assign hold = !payload;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      par_t next1;
+      par_t next2;
+      par_t shifted;
+      logic feed;
+      logic carry;
+      next1 = state_r[(s+1)%SLOTS];
+      next2 = state_r[(s+2)%SLOTS];
+      shifted = ({IN_PAR{hold}} & state_r[s])
+              | ({IN_PAR{i_step1}} & {next1[IN_PAR-2:0], 1'b0})
+              | ({IN_PAR{i_step2}} & {next2[IN_PAR-3:0], 2'b00});
+      feed = first[s] ^ ((i_step1 && next1[IN_PAR-1])
+                         || (i_step2 && (next2[IN_PAR-2] ^ next2[IN_PAR-1])));
+      carry = i_step2 && next2[IN_PAR-1];
+      state_nxt[s] = shifted ^ (feed ? GEN_LOW : '0) ^ (carry ? {GEN_LOW[IN_PAR-2:0], 1'b0} : '0)
+                     ^ {second[s], {(IN_PAR - 1) {1'b0}}};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    state_r <= state_nxt;
+  end
+
+  // After the last word of a block the first column is 955, so codeword m of
+  // the half sits in slot (m - 955) mod 128.
+  always_comb begin
+    for (int m = 0; m < SLOTS; m++) begin
+      o_parity[m] = state_r[(m+SLOTS-LAST_SLOT)%SLOTS];
+    end
+  end
 
 endmodule

@@ -30,8 +30,38 @@ module zf_tx
   localparam int OUT_PAR_WORD = 96;  // first word of outer parity only
   localparam int ROW_CW = OUT_CW / BLOCK_ROWS;
   localparam int PAR_SHORT    = (WORD_W - (PAYLOAD_BITS - (PAYLOAD_WORDS - 1) * WORD_W)) / ROW_CW;  // 16
+  localparam int HALF_CW = IN_CW / 2;
+  localparam int PAR_GROUP = WORD_W / IN_PAR;  // 8 codewords per parity word
+  localparam int HELD_WORDS = HALF_CW / PAR_GROUP;  // 16
+  localparam int HELD_W = $clog2(HELD_WORDS);
+
+  // The upper half of the inner states encodes every word a second time,
+  // read back from the store TX_LAG words after it was written. A lag of
+  // 2 mod 3 puts that read in the bank that neither the output read nor the
+  // write uses. The half then loads its parity into the held register after
+  // row 3's parity has been read and before row 4's is due, which holds for
+  // lags of 407 to 503 words.
+  localparam int TX_LAG = 458;
 
   typedef logic [STORE_ADDR_W-1:0] store_addr_t;
+  typedef logic [IN_CW/2-1:0][IN_PAR-1:0] half_parity_t;
+
+  // First column of a stored word and the phase of its first bit in that
+  // column, in steps of 64 bits
+  typedef struct packed {
+    logic [COL_W-1:0] column;
+    logic [1:0]       phase;
+  } place_t;
+
+  function automatic place_t word_place(logic [ROW_W-1:0] row, logic [WORDI_W-1:0] word);
+    logic [N0_W-1:0] start;
+    start = '0;
+    for (int r = 0; r < BLOCK_ROWS; r++) begin
+      if (row == ROW_W'(r)) start = N0_W'(r * PAYLOAD_BITS);
+    end
+    start = start + (N0_W'(word) << 8) + (N0_W'(word) << 6);
+    return start[N0_W-1:6];
+  endfunction
 
   // ==========================================================================
   // Frame counter
@@ -112,6 +142,44 @@ module zf_tx
   end
 
   // ==========================================================================
+  // Lagged position
+  // ==========================================================================
+
+  // Row and word of the word read back for the upper encoder half. The
+  // counter starts at block row 0 word 0 once TX_LAG words have entered.
+  logic                   lag_live;
+  logic [      ROW_W-1:0] lag_row_r;
+  logic [    WORDI_W-1:0] lag_word_r;
+  logic [BANK_ROWS_W-1:0] lag_div3_r;
+  logic [            1:0] lag_mod3_r;
+
+  assign lag_live = fill_r >= FILL_W'(TX_LAG);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lag_row_r  <= '0;
+      lag_word_r <= '0;
+      lag_div3_r <= '0;
+      lag_mod3_r <= '0;
+    end else if (accept && lag_live) begin
+      if (lag_word_r == WORDI_W'(LAST_WORD)) begin
+        lag_row_r  <= lag_row_r + 1'b1;
+        lag_word_r <= '0;
+        lag_div3_r <= '0;
+        lag_mod3_r <= '0;
+      end else begin
+        lag_word_r <= lag_word_r + 1'b1;
+        if (lag_mod3_r == 2'(BANKS - 1)) begin
+          lag_mod3_r <= '0;
+          lag_div3_r <= lag_div3_r + 1'b1;
+        end else begin
+          lag_mod3_r <= lag_mod3_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // FAS and MFAS insertion
   // ==========================================================================
 
@@ -156,11 +224,116 @@ module zf_tx
 
   logic [ROW_W-1:0] a_row;
   logic             a_stored;
-  logic             a_blk_start;
 
-  assign a_row       = {a_block_half_r, a_frow_r};
-  assign a_stored    = a_word_r < WORDI_W'(PAYLOAD_WORDS);
-  assign a_blk_start = (a_row == '0) && (a_word_r == '0);
+  assign a_row    = {a_block_half_r, a_frow_r};
+  assign a_stored = a_word_r < WORDI_W'(PAYLOAD_WORDS);
+
+  // ==========================================================================
+  // Inner encoder control
+  // ==========================================================================
+
+  // The lower half (codewords 0 to 127) encodes the words as they enter. Its
+  // step is decided in the input cycle, so the states update at the end of
+  // the word's store cycle.
+  logic   [  ROW_W-1:0] in_row;
+  logic   [WORDI_W-1:0] in_word;
+  place_t               in_place;
+  logic                 in_payload;
+  logic                 in_blk_start;
+  logic   [  COL_W-1:0] lower_step;
+  logic   [  COL_W-1:0] lower_col_last_r;
+  logic                 lower_clear_r;
+  logic                 lower_step1_r;
+  logic                 lower_step2_r;
+  logic   [        1:0] lower_phase_r;
+  logic   [        7:0] lower_base_r;
+
+  assign in_row       = locked_r ? {mfas_r[0], frow_r} : '0;
+  assign in_word      = locked_r ? word_r : '0;
+  assign in_place     = word_place(in_row, in_word);
+  assign in_payload   = accept && (in_word < WORDI_W'(PAYLOAD_WORDS));
+  assign in_blk_start = (in_row == '0) && (in_word == '0);
+  assign lower_step   = in_place.column - lower_col_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lower_col_last_r <= '0;
+      lower_clear_r    <= 1'b0;
+      lower_step1_r    <= 1'b0;
+      lower_step2_r    <= 1'b0;
+    end else begin
+      if (in_payload) lower_col_last_r <= in_place.column;
+      lower_clear_r <= in_payload && in_blk_start;
+      lower_step1_r <= in_payload && !in_blk_start && (lower_step == COL_W'(1));
+      lower_step2_r <= in_payload && !in_blk_start && (lower_step == COL_W'(2));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lower_phase_r <= in_place.phase;
+    lower_base_r  <= in_place.column[7:0];
+  end
+
+  // The upper half takes the lagged word, read in the store cycle, and its
+  // states update at the end of the next cycle.
+  logic                     a_lag_valid_r;
+  logic   [      ROW_W-1:0] a_lag_row_r;
+  logic   [    WORDI_W-1:0] a_lag_word_r;
+  logic   [BANK_ROWS_W-1:0] a_lag_div3_r;
+  logic   [            1:0] a_lag_mod3_r;
+  logic                     lag_stored;
+  place_t                   lag_place;
+  logic                     lag_blk_start;
+  logic   [      COL_W-1:0] upper_step;
+  logic   [      COL_W-1:0] upper_col_last_r;
+  logic                     upper_clear_r;
+  logic                     upper_step1_r;
+  logic                     upper_step2_r;
+  logic   [            1:0] upper_phase_r;
+  logic   [            7:0] upper_base_r;
+  logic                     upper_short_r;
+  logic   [            1:0] upper_bank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_lag_valid_r <= 1'b0;
+    end else begin
+      a_lag_valid_r <= accept && lag_live;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    a_lag_row_r  <= lag_row_r;
+    a_lag_word_r <= lag_word_r;
+    a_lag_div3_r <= lag_div3_r;
+    a_lag_mod3_r <= lag_mod3_r;
+  end
+
+  assign lag_stored    = a_lag_valid_r && (a_lag_word_r < WORDI_W'(PAYLOAD_WORDS));
+  assign lag_place     = word_place(a_lag_row_r, a_lag_word_r);
+  assign lag_blk_start = (a_lag_row_r == '0) && (a_lag_word_r == '0);
+  assign upper_step    = lag_place.column - upper_col_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upper_col_last_r <= '0;
+      upper_clear_r    <= 1'b0;
+      upper_step1_r    <= 1'b0;
+      upper_step2_r    <= 1'b0;
+    end else begin
+      if (lag_stored) upper_col_last_r <= lag_place.column;
+      upper_clear_r <= lag_stored && lag_blk_start;
+      upper_step1_r <= lag_stored && !lag_blk_start && (upper_step == COL_W'(1));
+      upper_step2_r <= lag_stored && !lag_blk_start && (upper_step == COL_W'(2));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    upper_phase_r <= lag_place.phase;
+    upper_base_r  <= lag_place.column[7:0];
+    upper_short_r <= a_lag_word_r == WORDI_W'(PAYLOAD_WORDS - 1);
+    upper_bank_r  <= a_lag_mod3_r;
+  end
 
   // ==========================================================================
   // Transmit store
@@ -168,22 +341,29 @@ module zf_tx
 
   // A word is read for output (the same row and word of the previous block)
   // in its own cycle and written in the next. Consecutive stored words sit
-  // in different banks, so the write never meets the next read in a macro.
+  // in different banks, so the write never meets the next read in a macro,
+  // and the lagged read takes the third bank.
   logic                    wr_pend_r;
   logic        [      1:0] wr_bank_r;
   store_addr_t             wr_addr_r;
   word_t                   wr_data_r;
   store_addr_t             rd_addr;
+  store_addr_t             lag_addr;
   logic        [BANKS-1:0] bank_rd;
+  logic        [BANKS-1:0] bank_lag;
   logic        [BANKS-1:0] bank_wr;
+  store_addr_t             bank_addr [BANKS];
   word_t                   bank_rdata[BANKS];
 
-  assign rd_addr = {a_row, a_word_div3_r};
+  assign rd_addr  = {a_row, a_word_div3_r};
+  assign lag_addr = {a_lag_row_r, a_lag_div3_r};
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      bank_rd[b] = a_valid_r && a_stored && (a_word_mod3_r == 2'(b));
-      bank_wr[b] = wr_pend_r && (wr_bank_r == 2'(b));
+      bank_rd[b]   = a_valid_r && a_stored && (a_word_mod3_r == 2'(b));
+      bank_lag[b]  = lag_stored && (a_lag_mod3_r == 2'(b));
+      bank_wr[b]   = wr_pend_r && (wr_bank_r == 2'(b));
+      bank_addr[b] = bank_wr[b] ? wr_addr_r : (bank_lag[b] ? lag_addr : rd_addr);
     end
   end
 
@@ -208,9 +388,9 @@ module zf_tx
         .WIDTH(PIECE_W)
       ) u_ram (
         .i_clk  (i_clk),
-        .i_en   (bank_rd[b] || bank_wr[b]),
+        .i_en   (bank_rd[b] || bank_lag[b] || bank_wr[b]),
         .i_we   (bank_wr[b]),
-        .i_addr (bank_wr[b] ? wr_addr_r : rd_addr),
+        .i_addr (bank_addr[b]),
         .i_wdata(wr_data_r[WORD_W-1-PIECE_W*j-:PIECE_W]),
         .o_rdata(bank_rdata[b][WORD_W-1-PIECE_W*j-:PIECE_W])
       );
@@ -221,94 +401,79 @@ module zf_tx
   // Inner encoder
   // ==========================================================================
 
-  logic [ N0_W-1:0] row_start_bit;
-  logic [ N0_W-1:0] word_start_bit;
-  logic [COL_W-1:0] column;
-  logic [COL_W-1:0] q_last_r;
-  logic [COL_W-1:0] q_step;
-  logic             a_payload;
-  logic [IN_CW-1:0] lane_first;
-  logic [IN_CW-1:0] lane_second;
+  half_parity_t lower_parity;
+  half_parity_t upper_parity;
+  word_t        lag_data;
+
+  zf_inner_enc #(
+    .HALF(1'b0)
+  ) u_inner_lower (
+    .i_clk   (i_clk),
+    .i_clear (lower_clear_r),
+    .i_step1 (lower_step1_r),
+    .i_step2 (lower_step2_r),
+    .i_short (a_word_r == WORDI_W'(PAYLOAD_WORDS - 1)),
+    .i_phase (lower_phase_r),
+    .i_base  (lower_base_r),
+    .i_data  (a_data_r),
+    .o_parity(lower_parity)
+  );
 
   always_comb begin
-    row_start_bit = '0;
-    for (int r = 0; r < BLOCK_ROWS; r++) begin
-      if (a_row == ROW_W'(r)) row_start_bit = N0_W'(r * PAYLOAD_BITS);
-    end
+    case (upper_bank_r)
+      2'd0:    lag_data = bank_rdata[0];
+      2'd1:    lag_data = bank_rdata[1];
+      default: lag_data = bank_rdata[2];
+    endcase
   end
 
-  assign word_start_bit = row_start_bit + (N0_W'(a_word_r) << 8) + (N0_W'(a_word_r) << 6);
-  assign column         = word_start_bit[N0_W-1:8];
-  assign q_step         = column - q_last_r;
-  assign a_payload      = a_valid_r && a_stored;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      q_last_r <= '0;
-    end else if (a_payload) begin
-      q_last_r <= column;
-    end
-  end
-
-  zf_inner_rot u_rot (
-    .i_data   (a_data_r),
-    .i_payload(a_payload),
-    .i_short  (a_word_r == WORDI_W'(PAYLOAD_WORDS - 1)),
-    .i_phase  (word_start_bit[7:6]),
-    .i_base   (word_start_bit[7:0] + column[7:0]),
-    .o_first  (lane_first),
-    .o_second (lane_second)
+  zf_inner_enc #(
+    .HALF(1'b1)
+  ) u_inner_upper (
+    .i_clk   (i_clk),
+    .i_clear (upper_clear_r),
+    .i_step1 (upper_step1_r),
+    .i_step2 (upper_step2_r),
+    .i_short (upper_short_r),
+    .i_phase (upper_phase_r),
+    .i_base  (upper_base_r),
+    .i_data  (lag_data),
+    .o_parity(upper_parity)
   );
 
-  logic              enc_clear_r;
-  logic              enc_step1_r;
-  logic              enc_step2_r;
-  logic  [IN_CW-1:0] enc_first_r;
-  logic  [IN_CW-1:0] enc_second_r;
-  word_t             held_word;
+  // ==========================================================================
+  // Held parity
+  // ==========================================================================
+
+  // A half's parity is taken at the start of its next block, while the states
+  // still hold it: the lower half's for block rows 0 to 3, then the upper
+  // half's for rows 4 to 7. Word h holds codewords 8h to 8h + 7 of the half.
+  word_t [HELD_WORDS-1:0] held_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      enc_clear_r  <= 1'b0;
-      enc_step1_r  <= 1'b0;
-      enc_step2_r  <= 1'b0;
-      enc_first_r  <= '0;
-      enc_second_r <= '0;
-    end else begin
-      enc_clear_r  <= a_payload && a_blk_start;
-      enc_step1_r  <= a_payload && !a_blk_start && (q_step == COL_W'(1));
-      enc_step2_r  <= a_payload && !a_blk_start && (q_step == COL_W'(2));
-      enc_first_r  <= lane_first;
-      enc_second_r <= lane_second;
+    for (int h = 0; h < HELD_WORDS; h++) begin
+      for (int t = 0; t < PAR_GROUP; t++) begin
+        if (lower_clear_r) begin
+          held_r[h][WORD_W-1-IN_PAR*t-:IN_PAR] <= lower_parity[PAR_GROUP*h+t];
+        end else if (upper_clear_r) begin
+          held_r[h][WORD_W-1-IN_PAR*t-:IN_PAR] <= upper_parity[PAR_GROUP*h+t];
+        end
+      end
     end
   end
 
-  // The held parity of the previous block is taken at the first word of the
-  // next block, when the states have settled for at least six words.
-  zf_inner_enc u_inner (
-    .i_clk       (i_clk),
-    .i_clear     (enc_clear_r),
-    .i_step1     (enc_step1_r),
-    .i_step2     (enc_step2_r),
-    .i_first     (enc_first_r),
-    .i_second    (enc_second_r),
-    .i_hold_load (a_valid_r && a_blk_start),
-    .i_hold_shift(a_valid_r && (a_word_r >= WORDI_W'(IN_PAR_WORD))),
-    .o_par_word  (held_word)
-  );
 
   // ==========================================================================
   // Output word assembly
   // ==========================================================================
 
-  logic                b_valid_r;
-  logic                b_out_r;
-  logic  [        1:0] b_frow_r;
-  logic  [WORDI_W-1:0] b_word_r;
-  logic  [        1:0] b_bank_r;
-  word_t               b_par_word_r;
-  logic                b_fec_en_r;
-  logic                b_scramble_en_r;
+  logic               b_valid_r;
+  logic               b_out_r;
+  logic [        1:0] b_frow_r;
+  logic [WORDI_W-1:0] b_word_r;
+  logic [        1:0] b_bank_r;
+  logic               b_fec_en_r;
+  logic               b_scramble_en_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -324,10 +489,19 @@ module zf_tx
     b_frow_r        <= a_frow_r;
     b_word_r        <= a_word_r;
     b_bank_r        <= a_word_mod3_r;
-    b_par_word_r    <= held_word;
     b_fec_en_r      <= a_fec_en_r;
     b_scramble_en_r <= a_scramble_en_r;
   end
+
+  // The held parity is read in this stage. Row r takes held words
+  // 4 (r mod 4) to 4 (r mod 4) + 3 in its words 98 to 101.
+  logic  [       1:0] held_pick;
+  logic  [HELD_W-1:0] held_index;
+  word_t              held_word;
+
+  assign held_pick  = b_word_r[1:0] + 2'd2;
+  assign held_index = {b_frow_r, held_pick};
+  assign held_word  = held_r[held_index];
 
   word_t               row_word;
   logic                b_stored;
@@ -377,7 +551,7 @@ module zf_tx
         end
       end
     end else if (b_fec_en_r) begin
-      line_word = b_par_word_r;
+      line_word = held_word;
     end
   end
 
@@ -446,15 +620,23 @@ module zf_tx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (bank_rd & bank_wr) == '0)
   else $error("zf_tx: read and write meet in one store bank");
 
-  a_column_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (a_payload && !a_blk_start) |-> (q_step <= COL_W'(2)))
-  else $error("zf_tx: inner column step %0d", q_step);
+  a_lag_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (bank_lag & (bank_rd | bank_wr)) == '0)
+  else $error("zf_tx: lagged read meets another access in one store bank");
 
-  a_held_order :
+  a_lower_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (a_valid_r && a_blk_start) |-> !(a_word_r >= WORDI_W'(IN_PAR_WORD)))
-  else $error("zf_tx: held parity loaded and shifted together");
+    (in_payload && !in_blk_start) |-> (lower_step == COL_W'(1) || lower_step == COL_W'(2)))
+  else $error("zf_tx: lower inner column step %0d", lower_step);
+
+  a_upper_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (lag_stored && !lag_blk_start) |-> (upper_step == COL_W'(1) || upper_step == COL_W'(2)))
+  else $error("zf_tx: upper inner column step %0d", upper_step);
+
+  a_held_loads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(lower_clear_r && upper_clear_r))
+  else $error("zf_tx: both halves load the held parity at once");
 
   a_input_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_valid, i_valid && i_sof}))

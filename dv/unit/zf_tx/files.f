@@ -1,7 +1,6 @@
 rtl/zf_pkg.sv
 rtl/zf_tx_tables_pkg.sv
 rtl/zf_ram_sp.sv
-rtl/zf_inner_rot.sv
 rtl/zf_inner_enc.sv
 rtl/zf_outer_enc.sv
 rtl/zf_scrambler.sv
