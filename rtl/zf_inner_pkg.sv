@@ -39,8 +39,7 @@ package zf_inner_pkg;
     logic  length_ok;  // length <= 4 and degree = length
     len_t  length;
     kind_t kind;
-    gf10_t shift;      // L1, added to the cubic's kernel
-    gf10_t rho;        // sqrt(L1 L3) of the quartic transform
+    gf10_t root_term;  // L1 for KIND_THREE, sqrt(L1 L3) for KIND_MOBIUS
     gf10_t scale;      // L0, or L1 for KIND_MOBIUS
   } side_t;
 

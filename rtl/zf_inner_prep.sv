@@ -99,12 +99,14 @@ module zf_inner_prep
   end
 
   gf10_t                s1_lambda0_r;
+  gf10_t                s1_lambda1_r;
   gf10_t                s1_lambda3_r;
   gf10_t [PRODUCTS-1:0] s1_product_r;
   side_t                s1_side_r;
 
   always_ff @(posedge i_clk) begin
     s1_lambda0_r        <= i_locator[0];
+    s1_lambda1_r        <= i_locator[1];
     s1_lambda3_r        <= i_locator[3];
     s1_product_r        <= product;
     s1_side_r.cw_valid  <= i_cw_valid;
@@ -112,8 +114,7 @@ module zf_inner_prep
     s1_side_r.length_ok <= length_ok;
     s1_side_r.length    <= i_length;
     s1_side_r.kind      <= kind;
-    s1_side_r.shift     <= i_locator[1];
-    s1_side_r.rho       <= '0;
+    s1_side_r.root_term <= '0;
     s1_side_r.scale     <= '0;
   end
 
@@ -133,7 +134,7 @@ module zf_inner_prep
 
   always_comb begin
     square0 = gf10_square(s1_lambda0_r);
-    square1 = gf10_square(s1_side_r.shift);
+    square1 = gf10_square(s1_lambda1_r);
     rho     = gf10_root(s1_product_r[0]);
 
     // L0 (L1 L2 + L0 L3), L0^2 L0 L4, or L0 L1^2 L3^2
@@ -160,12 +161,12 @@ module zf_inner_prep
         affine.c4 = '0;
         affine.c2 = '0;
         affine.c1 = gf10_t'(1);
-        affine.c0 = s1_side_r.shift;
+        affine.c0 = s1_lambda1_r;
       end
       KIND_TWO: begin
         affine.c4 = '0;
         affine.c2 = gf10_t'(1);
-        affine.c1 = s1_side_r.shift;
+        affine.c1 = s1_lambda1_r;
         affine.c0 = s1_product_r[0];
       end
       KIND_THREE: begin
@@ -199,10 +200,10 @@ module zf_inner_prep
   side_t   s2_side_r;
 
   always_ff @(posedge i_clk) begin
-    s2_affine_r     <= affine;
-    s2_side_r       <= s1_side_r;
-    s2_side_r.rho   <= rho;
-    s2_side_r.scale <= (s1_side_r.kind == KIND_MOBIUS) ? s1_side_r.shift : s1_lambda0_r;
+    s2_affine_r         <= affine;
+    s2_side_r           <= s1_side_r;
+    s2_side_r.root_term <= (s1_side_r.kind == KIND_MOBIUS) ? rho : s1_lambda1_r;
+    s2_side_r.scale     <= (s1_side_r.kind == KIND_MOBIUS) ? s1_lambda1_r : s1_lambda0_r;
   end
 
   assign o_affine = s2_affine_r;

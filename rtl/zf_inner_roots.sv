@@ -50,9 +50,9 @@ module zf_inner_roots
     member[3]     = i_solution.x0 ^ i_solution.k1 ^ i_solution.k2;
 
     // rho times each member, from three products by linearity
-    rho_x0        = gf10_product(i_side.rho, i_solution.x0);
-    rho_k1        = gf10_product(i_side.rho, i_solution.k1);
-    rho_k2        = gf10_product(i_side.rho, i_solution.k2);
+    rho_x0        = gf10_product(i_side.root_term, i_solution.x0);
+    rho_k1        = gf10_product(i_side.root_term, i_solution.k1);
+    rho_k2        = gf10_product(i_side.root_term, i_solution.k2);
     rho_member[0] = rho_x0;
     rho_member[1] = rho_x0 ^ rho_k1;
     rho_member[2] = rho_x0 ^ rho_k2;
@@ -73,7 +73,7 @@ module zf_inner_roots
       KIND_THREE: begin
         // The kernel member 0 stands for the extra root of the depressed form
         for (int i = 0; i < SLOTS - 1; i++) begin
-          numerator[i] = i_side.shift ^ member[i+1];
+          numerator[i] = i_side.root_term ^ member[i+1];
         end
         numerator[SLOTS-1] = gf10_t'(1);
       end
