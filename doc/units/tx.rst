@@ -13,12 +13,18 @@ zf_tx microarchitecture
 
 zf_tx turns client rows into framed, encoded and scrambled line words. It
 locks a free-running frame counter to the first start-of-frame after reset,
-writes the FAS and its own MFAS into every frame, runs the inner encoder over
-each block's payload as the words arrive, and keeps the stored part of every
-row (words 0 to 95) in an eight-row transmit store. Each word is read out of
-the store 816 words after it was written, in the cycle in which the client
-word 816 words later arrives. On the way out the unit computes the outer
-parity of the row, fills the FEC area and scrambles the frame.
+writes the FAS and its own MFAS into every frame and keeps the stored part of
+every row (words 0 to 95) in an eight-row transmit store. Each word is read
+out of the store 816 words after it was written, in the cycle in which the
+client word 816 words later arrives. On the way out the unit computes the
+outer parity of the row, fills the FEC area and scrambles the frame.
+
+The inner code is encoded by 256 encoder states in two halves of 128
+codewords. The lower half encodes the words as they arrive. The upper half
+encodes the same words a second time, read back from the store 458 words
+later. The parity of each half is taken into a held register of 16 parity
+words when the half starts its next block, so the register holds only the
+parity that is still to be sent.
 
 2. Ports
 ========
@@ -65,28 +71,59 @@ The block row is the frame row plus 4 for an odd MFAS.
 4.1 States
 ----------
 
-The 256 encoder states of 40 bits follow the column map of the inner code.
-The bits of a payload word reach the codeword lanes through the same rotation
-as in zf_rx_map (zf_inner_rot), so each codeword takes at most one bit of each
-of the word's two columns ``q0`` and ``q0 + 1``. All states are kept at the
-column of the newest word, as
+The states follow the column map of the inner code. Half ``h`` (0 lower, 1
+upper) holds codewords ``128 h`` to ``128 h + 127``. Every state is kept at
+the first column ``q`` of the newest word, as
 
-``P = sum b_q x^(40 + q_last - q) mod g_in(x)``
+``P = sum b_q' x^(40 + q - q') mod g_in(x)``
 
-so every state steps by the same power of ``x`` (0, 1 or 2 columns) and adds
-``x^40 mod g_in(x)`` for a first-column bit and ``x^39`` for a second-column
-bit. After row 7 word 95 the last column is 955, and ``P`` is the parity of
-the codeword. Row 0 word 0 clears the states.
+so that after row 7 word 95 (``q`` = 955) ``P`` is the parity of the
+codeword. A word starts at bit ``64 f`` of column ``q`` (``f`` = 0 to 3) and
+spans columns ``q`` and ``q + 1``. The next word starts one or two columns
+later.
 
-4.2 Held parity
+The states of a half form a ring of 128 slots. Slot ``s`` holds codeword
+``(s + q) mod 128`` of the half. A step of ``k`` columns multiplies every
+state by ``x^k`` and moves it ``k`` slots down the ring, so the step needs no
+lane rotation. Column bit ``j`` belongs to codeword ``(j + q) mod 256``, so
+slot ``s`` takes column bit ``s`` or ``s + 128``, whichever codeword lies in
+the half, and likewise the second column one position lower. A first-column
+bit adds ``x^40 mod g_in(x)`` and a second-column bit ``x^39``. The reduction
+of a step by ``x`` or ``x^2`` is formed from two feedback terms per codeword,
+so each state bit has one three-way select (hold, one step, two steps) and
+one XOR at most. Row 0 word 0 clears the states. After column 955 codeword
+``m`` of the half is in slot ``(m - 955) mod 128``.
+
+4.2 Two passes
+--------------
+
+The lower half takes each word in its store cycle. The upper half takes the
+word ``TX_LAG`` = 458 words later, read from the store in the store cycle and
+encoded in the next. The read uses the bank that neither the output read nor
+the write uses, because 458 is 2 modulo 3 (section 5). The upper half
+therefore starts a block at row 4 word 50 of the following client block.
+
+4.3 Held parity
 ---------------
 
-The parity of a block is sent with the block's own rows, while the encoder
-already works on the next block. It is copied into a held register of 32
-parity words at the next block's row 0 word 0, and leaves it in codeword order,
-one word for each line word 98 to 101 of rows 0 to 7. The copy happens at
-least six words after the last payload word of the block, so the states have
-settled.
+The held register contains 16 parity words. Word ``w`` holds codewords
+``8 w`` to ``8 w + 7`` of one half, codeword ``8 w + t`` at bits
+``319 - 40 t`` down to ``280 - 40 t`` with degree 39 at the top. It is loaded
+as shown in the next table, in the cycle in which the half clears its states
+and before they change.
+
+.. table:: Held register loads and reads
+
+   =====================  ===================================  ================================
+   Load                   Time (client block ``B + 1``)        Read for line rows
+   =====================  ===================================  ================================
+   Lower half of ``B``    Row 0 word 0, store cycle            0 to 3 of ``B``
+   Upper half of ``B``    Row 4 word 50, cycle after store     4 to 7 of ``B``
+   =====================  ===================================  ================================
+
+Line row ``r`` reads words ``4 (r mod 4)`` to ``4 (r mod 4) + 3`` in its
+words 98 to 101. The upper load comes after row 3's last read and before row
+4's first, which holds for any lag from 407 to 503 words that is 2 modulo 3.
 
 5. Transmit store
 =================
@@ -97,8 +134,10 @@ three banks of five. Word ``w`` of block row ``r`` is kept in bank ``w mod 3``
 at macro row ``32 r + (w div 3)``, and piece ``j`` (bus bits ``319 - 64j`` down
 to ``256 - 64j``) in macro ``j`` of the bank. A stored word is read in its own
 cycle, which returns the same row and word of the previous block, and written
-in the next cycle. Consecutive stored words lie in different banks, so each
-macro sees at most one access per cycle, and the write of a word never waits.
+in the next cycle. Consecutive stored words lie in different banks, so the
+write of a word never meets the next read. The lagged read of the upper
+encoder half takes the third bank of the cycle. Each macro sees at most one
+access per cycle, and an assertion checks it.
 
 6. Output word
 ==============
@@ -147,44 +186,48 @@ table.
 
 The test covers client words before the first start-of-frame, full rate, 30%
 input gaps, frames without scrambling, enables changed in mid-frame and on the
-first word of a frame, and a reset in mid-frame followed by a new lock. It also passes with seeds 2 to 5,
-and from a random start state of the unit (seed 7) in the event-driven
-simulator.
+first word of a frame, and a reset in mid-frame followed by a new lock. It
+also passes with seeds 2 to 5, and from a random start state of the unit
+(seed 7) in the event-driven simulator. Assertions check that the lagged read
+never meets another access in a bank, that each encoder half steps by one or
+two columns, and that the two halves never load the held register in the
+same cycle.
 
 8. Synthesis
 ============
 
 The unit was synthesized alone at the slow corner with the project
-constraints. The result is given in the next table.
+constraints (``make build/synth/zf_tx/synth.log``). The result is given in the
+next table.
 
 .. table:: Synthesis of zf_tx
 
-   =====================  ============
-   Result                 Value
-   =====================  ============
-   Cells                  98,887
-   Flip-flops             23,475
-   Share                  35,000
-   Worst slack            +387 ps
-   =====================  ============
+   =============================  ============
+   Result                         Value
+   =============================  ============
+   Cells                          71,977
+   Flip-flops                     17,593
+   Share                          40,000
+   Worst slack, ideal clock       +627 ps
+   =============================  ============
 
-The unit is above its share. The next table gives the cells by part, each
-synthesized alone.
+The unit is above its share. The next table gives the cells by part. The
+modules were synthesized alone, and the last row is the rest of the unit.
 
 .. table:: Cells of zf_tx by part
 
-   ==============================  =======  =============================================
-   Part                            Cells    Main users
-   ==============================  =======  =============================================
-   Encoder states                  46,715   10,240 flip-flops, a three-way step select
-   Held parity                     30,786   10,240 flip-flops with a load and shift select
-   Outer encoders (zf_outer_enc)   11,752   Eight 40-bit remainder updates
-   Lane rotation (zf_inner_rot)    4,501    Two 256-bit barrel rotators
-   Scrambler (zf_scrambler)        1,330    320-bit output mask
-   ==============================  =======  =============================================
+   ======================================  =======  ==============================================
+   Part                                    Cells    Main users
+   ======================================  =======  ==============================================
+   Encoder half (zf_inner_enc), twice      17,759   5,120 flip-flops, step select, feedback XOR
+   Outer encoders (zf_outer_enc)           11,752   Eight 40-bit remainder updates
+   Scrambler (zf_scrambler)                1,330    320-bit output mask
+   Held parity, store ports, pipeline      23,377   5,120 held flip-flops with two load sources,
+                                                    16:1 read select, four 320-bit word registers
+   ======================================  =======  ==============================================
 
-Every flip-flop of the library has only an inverted output. The wide
-registers therefore hold the complement of their value, which removes the
-output inverter where the register has no hold path. A register that holds its
-value (the held parity) still needs an inverter in that path, and behind a
-clock gate it would need neither the inverter nor the load select.
+The 15,360 bits of encoder and held state set the size. A state bit takes
+about 3.5 cells (flip-flop, select, XOR and an inverter for the inverted
+flip-flop output on part of the bits), and a held bit about 3 cells plus its
+share of the read select. Behind a clock gate the held bits and the outer
+remainders would need no hold path.
