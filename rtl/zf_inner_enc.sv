@@ -50,19 +50,24 @@ module zf_inner_enc
     end
   end
 
-  function automatic logic word_bit(logic [WORD_W-1:0] bits, int offset);
-    return (offset >= 0 && offset < WORD_W) ? bits[offset] : 1'b0;
-  endfunction
+  // Word bits at offsets -192 to 511 from the word start, zero outside the
+  // word, so every phase and slot reads within the vector
+  localparam int PAD = 3 * PHASE_BITS;
+
+  logic [PAD+4*SLOTS-1:0] padded;
+
+  assign padded = {{(4 * SLOTS - WORD_W) {1'b0}}, word_bits, {PAD{1'b0}}};
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       logic upper;
-      int   start;
+      int   base;
+      int   wrap;
       upper = ((i_base >= 8'(SLOTS - s)) && (i_base <= 8'(2 * SLOTS - 1 - s))) ^ HALF;
-      start = PHASE_BITS * int'(i_phase);
-      first[s] = upper ? word_bit(word_bits, s + SLOTS - start) : word_bit(word_bits, s - start);
-      second[s] = upper ? word_bit(word_bits, s + 3 * SLOTS - 1 - start) :
-        word_bit(word_bits, ((s == 0) ? 4 * SLOTS - 1 : s + 2 * SLOTS - 1) - start);
+      base = PAD - PHASE_BITS * int'(i_phase);
+      wrap = (s == 0) ? 2 * SLOTS : 0;  // slot 0 takes column bit 255
+      first[s] = upper ? padded[base+s+SLOTS] : padded[base+s];
+      second[s] = upper ? padded[base+s+3*SLOTS-1] : padded[base+s+2*SLOTS-1+wrap];
     end
   end
 
