@@ -205,10 +205,10 @@ next table.
    =============================  ============
    Result                         Value
    =============================  ============
-   Cells                          71,977
+   Cells                          72,405
    Flip-flops                     17,593
    Share                          40,000
-   Worst slack, ideal clock       +627 ps
+   Worst slack, ideal clock       +606 ps
    =============================  ============
 
 The unit is above its share. The next table gives the cells by part. The
@@ -219,15 +219,15 @@ modules were synthesized alone, and the last row is the rest of the unit.
    ======================================  =======  ==============================================
    Part                                    Cells    Main users
    ======================================  =======  ==============================================
-   Encoder half (zf_inner_enc), twice      17,759   5,120 flip-flops, step select, feedback XOR
+   Encoder half (zf_inner_enc), twice      17,430   5,120 flip-flops, step select, feedback XOR
    Outer encoders (zf_outer_enc)           11,752   Eight 40-bit remainder updates
    Scrambler (zf_scrambler)                1,330    320-bit output mask
-   Held parity, store ports, pipeline      23,377   5,120 held flip-flops with two load sources,
+   Held parity, store ports, pipeline      24,463   5,120 held flip-flops with two load sources,
                                                     16:1 read select, four 320-bit word registers
    ======================================  =======  ==============================================
 
 The 15,360 bits of encoder and held state set the size. A state bit takes
-about 3.5 cells (flip-flop, select, XOR and an inverter for the inverted
+about 3.4 cells (flip-flop, select, XOR and an inverter for the inverted
 flip-flop output on part of the bits), and a held bit about 3 cells plus its
 share of the read select. Behind a clock gate the held bits and the outer
 remainders would need no hold path.
