@@ -5,7 +5,7 @@
 
 module zf_inner_syn
   import zf_pkg::*;
-  import zf_rx_map_tables_pkg::*;
+  import zf_gf_pow_pkg::*;
 (
   input  logic                i_clk,
   input  logic                i_clear,
@@ -35,7 +35,7 @@ module zf_inner_syn
       for (int s = 0; s < IN_T; s++) begin
         par_term[t][s] = '0;
         for (int i = 0; i < IN_PAR; i++) begin
-          if (slice[i]) par_term[t][s] ^= IN_EVAL[s][i];
+          if (slice[i]) par_term[t][s] ^= gf10_alpha((2 * s + 1) * i);
         end
       end
     end

@@ -5,7 +5,7 @@
 
 module zf_outer_syn
   import zf_pkg::*;
-  import zf_rx_map_tables_pkg::*;
+  import zf_gf_pow_pkg::*;
 (
   input  logic                  i_clk,
   input  logic                  i_valid,
@@ -34,7 +34,7 @@ module zf_outer_syn
       for (int s = 0; s < OUT_T; s++) begin
         word_term[j][s] = '0;
         for (int i = 0; i < CHUNK; i++) begin
-          if (chunk[i]) word_term[j][s] ^= OUT_EVAL[s][i];
+          if (chunk[i]) word_term[j][s] ^= gf12_alpha((2 * s + 1) * i);
         end
       end
     end
@@ -54,7 +54,7 @@ module zf_outer_syn
         gf12_t scaled;
         scaled = '0;
         for (int b = 0; b < OUT_M; b++) begin
-          if (acc[j][s][b]) scaled ^= OUT_STEP[s][b];
+          if (acc[j][s][b]) scaled ^= gf12_alpha(b + CHUNK * (2 * s + 1));
         end
         acc_nxt[j][s] = (i_row_start ? '0 : scaled) ^ word_term[j][s];
       end

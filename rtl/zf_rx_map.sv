@@ -5,7 +5,7 @@
 
 module zf_rx_map
   import zf_pkg::*;
-  import zf_rx_map_tables_pkg::*;
+  import zf_gf_pow_pkg::*;
 (
   input  logic                  i_clk,
   input  logic                  i_rst_n,
@@ -151,11 +151,12 @@ module zf_rx_map
   in_syn_t             weight_first;
   in_syn_t             weight_second;
 
-  function automatic gf10_t back_step(gf10_t value, logic [1:0] s, logic twice);
+  // Product with a^(-e steps) for syndrome s, as a sum of columns
+  function automatic gf10_t back_step(gf10_t value, int s, int steps);
     gf10_t result;
     result = '0;
     for (int b = 0; b < IN_M; b++) begin
-      if (value[b]) result ^= twice ? IN_BACK2[s][b] : IN_BACK1[s][b];
+      if (value[b]) result ^= gf10_alpha(b - (2 * s + 1) * steps);
     end
     return result;
   endfunction
@@ -164,10 +165,10 @@ module zf_rx_map
 
   always_comb begin
     for (int s = 0; s < IN_T; s++) begin
-      weight_back1[s] = back_step(weight_run_r[s], 2'(s), 1'b0);
-      weight_back2[s] = back_step(weight_run_r[s], 2'(s), 1'b1);
+      weight_back1[s] = back_step(weight_run_r[s], s, 1);
+      weight_back2[s] = back_step(weight_run_r[s], s, 2);
       if (blk_first) begin
-        weight_first[s] = IN_START[s];
+        weight_first[s] = gf10_alpha((2 * s + 1) * (IN_N - 1));
       end else if (q_step == '0) begin
         weight_first[s] = weight_run_r[s];
       end else if (q_step == COL_W'(1)) begin
@@ -175,13 +176,13 @@ module zf_rx_map
       end else begin
         weight_first[s] = weight_back2[s];
       end
-      weight_second[s] = back_step(weight_first[s], 2'(s), 1'b0);
+      weight_second[s] = back_step(weight_first[s], s, 1);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int s = 0; s < IN_T; s++) weight_run_r[s] <= IN_START[s];
+      for (int s = 0; s < IN_T; s++) weight_run_r[s] <= gf10_alpha((2 * s + 1) * (IN_N - 1));
       q_last_r <= '0;
     end else if (in_valid_r && payload) begin
       weight_run_r <= weight_first;

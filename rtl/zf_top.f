@@ -1,10 +1,10 @@
 rtl/zf_pkg.sv
+rtl/zf_gf_pow_pkg.sv
 rtl/zf_gf10_tab_pkg.sv
 rtl/zf_gf10_pkg.sv
 rtl/zf_inner_pkg.sv
 rtl/zf_outer_tables_pkg.sv
 rtl/zf_outer_pkg.sv
-rtl/zf_rx_map_tables_pkg.sv
 rtl/zf_tx_tables_pkg.sv
 rtl/zf_xupd_tables_pkg.sv
 rtl/zf_xupd_pkg.sv

@@ -1,9 +1,9 @@
 #!/usr/bin/env python3
 # ============================================================================
 # gen_map_tables.py
-# Writes the constant tables of the syndrome map and transmitter
+# Writes the constant tables of the transmitter
 # ============================================================================
-"""Write rtl/zf_rx_map_tables_pkg.sv and rtl/zf_tx_tables_pkg.sv.
+"""Write rtl/zf_tx_tables_pkg.sv.
 
 Usage: scripts/gen_map_tables.py [OUTPUT_DIR]
 """
@@ -33,18 +33,9 @@ IN_M, IN_ORDER, IN_EXP = 10, *make_field(10, 0x409)
 OUT_M, OUT_ORDER, OUT_EXP = 12, *make_field(12, 0x1053)
 
 
-def in_alpha(power):
-    return IN_EXP[power % IN_ORDER]
-
-
-def out_alpha(power):
-    return OUT_EXP[power % OUT_ORDER]
-
-
 IN_T = 4
 OUT_T = 8
 CHUNK = 40
-IN_DEG_MAX = 995
 
 # ============================================================================
 # Binary polynomials
@@ -179,41 +170,6 @@ def table(lines, name, width, values, comment):
     lines.append("")
 
 
-def table2(lines, name, width, rows, comment):
-    lines.append(f"  // {comment}")
-    digits = (width + 3) // 4
-    lines.append(f"  localparam logic [{width - 1}:0] {name}[{len(rows)}][{len(rows[0])}] = '{{")
-    blocks = []
-    for row in rows:
-        items = ",\n".join(f"          {width}'h{value:0{digits}X}" for value in row)
-        blocks.append("      '{\n" + items + "\n      }")
-    lines.append(",\n".join(blocks))
-    lines.append("  };")
-    lines.append("")
-
-
-def write_rx(path):
-    lines = [banner("zf_rx_map_tables_pkg.sv", "Field power tables of the syndrome map"), ""]
-    lines.append("package zf_rx_map_tables_pkg;")
-    lines.append("")
-    exps_in = [2 * s + 1 for s in range(IN_T)]
-    exps_out = [2 * s + 1 for s in range(OUT_T)]
-    table2(lines, "IN_EVAL", IN_M, [[in_alpha(e * i) for i in range(CHUNK)] for e in exps_in],
-           "a^(e*i) in GF(2^10), e = 2s+1, i = 0..39")
-    table(lines, "IN_START", IN_M, [in_alpha(e * IN_DEG_MAX) for e in exps_in],
-          "a^(995e), weight of column 0")
-    table2(lines, "IN_BACK1", IN_M, [[in_alpha(b - e) for b in range(IN_M)] for e in exps_in],
-           "Columns of the product with a^(-e)")
-    table2(lines, "IN_BACK2", IN_M, [[in_alpha(b - 2 * e) for b in range(IN_M)] for e in exps_in],
-           "Columns of the product with a^(-2e)")
-    table2(lines, "OUT_EVAL", OUT_M, [[out_alpha(e * i) for i in range(CHUNK)] for e in exps_out],
-           "a^(e*i) in GF(2^12), e = 2s+1, i = 0..39")
-    table2(lines, "OUT_STEP", OUT_M, [[out_alpha(b + CHUNK * e) for b in range(OUT_M)] for e in exps_out],
-           "Columns of the product with a^(40e)")
-    lines.append("endpackage")
-    path.write_text("\n".join(lines) + "\n")
-
-
 def write_tx(path):
     lines = [banner("zf_tx_tables_pkg.sv", "Outer encoder and scrambler constant tables"), ""]
     lines.append("package zf_tx_tables_pkg;")
@@ -250,7 +206,6 @@ def main():
     root = pathlib.Path(__file__).resolve().parent.parent
     out_dir = pathlib.Path(sys.argv[1]) if len(sys.argv) > 1 else root / "rtl"
     check_package(root / "rtl" / "zf_pkg.sv")
-    write_rx(out_dir / "zf_rx_map_tables_pkg.sv")
     write_tx(out_dir / "zf_tx_tables_pkg.sv")
 
 

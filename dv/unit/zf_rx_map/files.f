@@ -1,5 +1,5 @@
 rtl/zf_pkg.sv
-rtl/zf_rx_map_tables_pkg.sv
+rtl/zf_gf_pow_pkg.sv
 rtl/zf_inner_rot.sv
 rtl/zf_inner_syn.sv
 rtl/zf_outer_syn.sv
