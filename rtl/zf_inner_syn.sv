@@ -1,35 +1,40 @@
 // ============================================================================
 // zf_inner_syn.sv
-// Inner syndrome accumulators of one block
+// Inner syndrome ring of one block
 // ============================================================================
 
 module zf_inner_syn
   import zf_pkg::*;
   import zf_gf_pow_pkg::*;
-(
-  input  logic                i_clk,
-  input  logic                i_clear,
-  input  logic    [IN_CW-1:0] i_first,
-  input  logic    [IN_CW-1:0] i_second,
-  input  in_syn_t             i_weight_first,
-  input  in_syn_t             i_weight_second,
-  input  logic                i_par_valid,
-  input  logic    [ROW_W-1:0] i_par_row,
-  input  logic    [      1:0] i_par_index,
-  input  word_t               i_par_data,
-  output in_syn_t [IN_CW-1:0] o_syn
+#(
+  localparam int STEPS = 3,  // the ring moves 0, 1 or 2 columns
+  localparam int PAR_CW = WORD_W / IN_PAR,  // parity codewords a word
+  localparam int PAR_CW_W = 3
+) (
+  input  logic                   i_clk,
+  input  logic    [   STEPS-1:0] i_step,
+  input  logic    [   IN_CW-1:0] i_first,
+  input  logic    [   IN_CW-1:0] i_second,
+  input  in_syn_t                i_weight_first,
+  input  in_syn_t                i_weight_second,
+  input  logic                   i_par_valid,
+  input  logic    [PAR_CW_W-1:0] i_par_shift,
+  input  word_t                  i_par_data,
+  output in_syn_t [   IN_CW-1:0] o_syn
 );
 
-  localparam int GROUP = 8;  // parity codewords per word
+  // Slot s holds codeword (s + END_SLOT) mod 256 after the last payload word,
+  // whose first column is 955.
+  localparam int END_SLOT = (IN_COLS - 1) % IN_CW;
 
   // ==========================================================================
   // Parity word terms
   // ==========================================================================
 
-  in_syn_t [GROUP-1:0] par_term;
+  in_syn_t [PAR_CW-1:0] par_term;
 
   always_comb begin
-    for (int t = 0; t < GROUP; t++) begin
+    for (int t = 0; t < PAR_CW; t++) begin
       logic [IN_PAR-1:0] slice;
       slice = i_par_data[WORD_W-1-IN_PAR*t-:IN_PAR];
       for (int s = 0; s < IN_T; s++) begin
@@ -41,18 +46,32 @@ module zf_inner_syn
     end
   end
 
+  // Piece rotation by the ring alignment, so that slot s always reads piece
+  // s mod 8
+  in_syn_t [PAR_CW_W:0][PAR_CW-1:0] par_stage;
+
+  assign par_stage[0] = par_term;
+
+  for (genvar k = 0; k < PAR_CW_W; k++) begin : g_par_rotate
+    localparam int STEP = 1 << k;
+    always_comb begin
+      for (int t = 0; t < PAR_CW; t++) begin
+        par_stage[k+1][t] = i_par_shift[k] ? par_stage[k][(t+STEP)%PAR_CW] : par_stage[k][t];
+      end
+    end
+  end
+
   // ==========================================================================
   // Shared weights
   // ==========================================================================
 
-  // A parity word has no payload bits, so it borrows the first-column slot:
-  // the 32 codewords with c mod 8 = t see the parity term of piece t there.
-  in_syn_t [GROUP-1:0] weight_first;
-  in_syn_t             weight_both;
+  // A parity word has no payload, so its terms take the first-column slot.
+  in_syn_t [PAR_CW-1:0] weight_first;
+  in_syn_t              weight_both;
 
   always_comb begin
-    for (int t = 0; t < GROUP; t++) begin
-      weight_first[t] = i_par_valid ? par_term[t] : i_weight_first;
+    for (int t = 0; t < PAR_CW; t++) begin
+      weight_first[t] = i_par_valid ? par_stage[PAR_CW_W][t] : i_weight_first;
     end
     for (int s = 0; s < IN_T; s++) begin
       weight_both[s] = i_weight_first[s] ^ i_weight_second[s];
@@ -60,31 +79,34 @@ module zf_inner_syn
   end
 
   // ==========================================================================
-  // Accumulators
+  // Ring
   // ==========================================================================
 
-  // Nothing holds the registers: the lanes are zero in gaps, so the update
-  // adds nothing, and the clear is qualified with valid by the parent.
+  // A slot takes its own value, or that of the slot one or two ahead when the
+  // word moves the first column on. No step selected clears the ring. In gaps
+  // the step holds and the lanes are zero.
   in_syn_t [IN_CW-1:0] syn;
   in_syn_t [IN_CW-1:0] syn_inv_r;
   in_syn_t [IN_CW-1:0] syn_nxt;
 
   always_comb begin
-    for (int c = 0; c < IN_CW; c++) begin
-      logic par_hit;
+    for (int slot = 0; slot < IN_CW; slot++) begin
       logic take_first;
       logic take_second;
       logic take_both;
-      par_hit = i_par_valid && (i_par_row == ROW_W'(c / (IN_CW / BLOCK_ROWS)))
-                && (i_par_index == 2'((c / GROUP) % 4));
-      take_first = (i_first[c] && !i_second[c]) || par_hit;
-      take_second = !i_first[c] && i_second[c];
-      take_both = i_first[c] && i_second[c];
+      take_first  = i_first[slot] && !i_second[slot];
+      take_second = !i_first[slot] && i_second[slot];
+      take_both   = i_first[slot] && i_second[slot];
       for (int s = 0; s < IN_T; s++) begin
-        syn_nxt[c][s] = (i_clear ? '0 : syn[c][s])
-                        ^ (({IN_M{take_first}} & weight_first[c%GROUP][s])
-                        | ({IN_M{take_second}} & i_weight_second[s])
-                        | ({IN_M{take_both}} & weight_both[s]));
+        gf10_t moved;
+        gf10_t added;
+        moved = ({IN_M{i_step[0]}} & syn[slot][s])
+                | ({IN_M{i_step[1]}} & syn[(slot+1)%IN_CW][s])
+                   | ({IN_M{i_step[2]}} & syn[(slot+2)%IN_CW][s]);
+        added = ({IN_M{take_first}} & weight_first[slot%PAR_CW][s])
+                   | ({IN_M{take_second}} & i_weight_second[s])
+                   | ({IN_M{take_both}} & weight_both[s]);
+        syn_nxt[slot][s] = moved ^ added;
       end
     end
   end
@@ -95,7 +117,12 @@ module zf_inner_syn
     syn_inv_r <= ~syn_nxt;
   end
 
-  assign syn   = ~syn_inv_r;
-  assign o_syn = syn;
+  assign syn = ~syn_inv_r;
+
+  always_comb begin
+    for (int c = 0; c < IN_CW; c++) begin
+      o_syn[c] = syn[(c+IN_CW-END_SLOT)%IN_CW];
+    end
+  end
 
 endmodule

@@ -29,6 +29,13 @@ module zf_rx_map
   localparam int LAST_WORD = ROW_WORDS - 1;
   localparam int OUTER_WORDS = 98;  // words 0..97 carry outer bits
   localparam int IN_PAR_WORD = 98;  // first inner parity word
+  localparam int PHASES = 4;
+  localparam int STEPS = 3;  // the inner ring moves 0, 1 or 2 columns
+  localparam int SLOT_W = 8;
+  localparam int PAR_CW = WORD_W / IN_PAR;  // parity codewords a word
+  localparam int PAR_CW_W = 3;
+  localparam int END_SLOT = (IN_COLS - 1) % IN_CW;  // ring alignment after a block
+  localparam int PAR_GROUP_W = 5;  // parity word of the block, 4 r + word - 98
 
   // ==========================================================================
   // Input register
@@ -110,28 +117,31 @@ module zf_rx_map
   // ==========================================================================
 
   // The position is computed from the incoming tag and registered with the
-  // word, to keep the adders off the path into the lane rotation.
-  logic [ N0_W-1:0] row_start_bit;
-  logic [ N0_W-1:0] word_start_bit;
-  logic [COL_W-1:0] column;
-  logic [      1:0] phase;
-  logic [      7:0] lane_base;
-  logic             payload;
-  logic             payload_short;
+  // word, to keep the adders off the path into the lane select. Every word
+  // starts on a multiple of 64 bits, so the position is counted in those.
+  localparam int UNIT_W = N0_W - 6;
+  localparam int UNIT_BITS = 64;
+  localparam int WORD_UNITS = WORD_W / UNIT_BITS;  // 5
+
+  logic [UNIT_W-1:0] row_start_unit;
+  logic [UNIT_W-1:0] word_start_unit;
+  logic [ COL_W-1:0] column;
+  logic [       1:0] phase;
+  logic              payload;
+  logic              payload_short;
 
   always_comb begin
-    row_start_bit = '0;
+    row_start_unit = '0;
     for (int r = 0; r < BLOCK_ROWS; r++) begin
-      if (i_tag.row == ROW_W'(r)) row_start_bit = N0_W'(r * PAYLOAD_BITS);
+      if (i_tag.row == ROW_W'(r)) row_start_unit = UNIT_W'(r * PAYLOAD_BITS / UNIT_BITS);
     end
   end
 
-  assign word_start_bit = row_start_bit + (N0_W'(i_tag.word) << 8) + (N0_W'(i_tag.word) << 6);
+  assign word_start_unit = row_start_unit + UNIT_W'(i_tag.word) * UNIT_W'(WORD_UNITS);
 
   always_ff @(posedge i_clk) begin
-    column    <= word_start_bit[N0_W-1:8];
-    phase     <= word_start_bit[7:6];
-    lane_base <= word_start_bit[7:0] + word_start_bit[15:8];
+    column <= word_start_unit[UNIT_W-1:2];
+    phase  <= word_start_unit[1:0];
   end
 
   assign payload       = in_tag_r.word < WORDI_W'(PAYLOAD_WORDS);
@@ -191,50 +201,64 @@ module zf_rx_map
   end
 
   // ==========================================================================
-  // Lanes
+  // Ring steps
   // ==========================================================================
 
-  logic [IN_CW-1:0] lane_first;
-  logic [IN_CW-1:0] lane_second;
+  // The inner ring follows the first column of the last payload word
+  // (q_last_r). A payload word moves it on by q_step, other words and gaps
+  // hold it, and a restart clears it.
+  logic              par_word;
+  logic [ STEPS-1:0] step;
+  logic [PHASES-1:0] phase_at;
 
-  zf_inner_rot u_rot (
-    .i_data   (in_data_r),
-    .i_payload(in_valid_r && payload),
-    .i_short  (payload_short),
-    .i_phase  (phase),
-    .i_base   (lane_base),
-    .o_first  (lane_first),
-    .o_second (lane_second)
-  );
+  assign par_word = in_tag_r.word >= WORDI_W'(IN_PAR_WORD);
+
+  always_comb begin
+    step = '0;
+    if (!in_valid_r || !payload) begin
+      step[0] = 1'b1;
+    end else begin
+      for (int k = 0; k < STEPS; k++) begin
+        step[k] = q_step == COL_W'(k);
+      end
+    end
+    if (in_valid_r && restart) begin
+      step = '0;
+    end
+    for (int ph = 0; ph < PHASES; ph++) begin
+      phase_at[ph] = phase == 2'(ph);
+    end
+  end
 
   // ==========================================================================
   // Accumulation stage register
   // ==========================================================================
 
-  logic                 acc_valid_r;
-  logic                 acc_clear_r;
-  logic     [IN_CW-1:0] acc_first_r;
-  logic     [IN_CW-1:0] acc_second_r;
-  in_syn_t              acc_weight_first_r;
-  in_syn_t              acc_weight_second_r;
-  logic                 acc_par_valid_r;
-  logic     [ROW_W-1:0] acc_row_r;
-  logic     [      1:0] acc_par_index_r;
-  word_t                acc_data_r;
-  logic                 acc_outer_valid_r;
-  logic                 acc_row_start_r;
-  logic                 acc_row_end_r;
-  logic                 acc_last_r;
-  logic                 acc_relock_r;
-  logic                 acc_admit_r;
-  dec_cfg_t             acc_cfg_r;
+  logic                       acc_valid_r;
+  logic     [      STEPS-1:0] acc_step_r;
+  logic                       acc_payload_r;
+  logic                       acc_short_r;
+  logic     [     PHASES-1:0] acc_phase_r;
+  in_syn_t                    acc_weight_first_r;
+  in_syn_t                    acc_weight_second_r;
+  logic                       acc_par_valid_r;
+  logic     [      ROW_W-1:0] acc_row_r;
+  logic     [PAR_GROUP_W-1:0] acc_par_group_r;
+  logic     [     SLOT_W-1:0] acc_align_r;
+  word_t                      acc_data_r;
+  logic                       acc_outer_valid_r;
+  logic                       acc_row_start_r;
+  logic                       acc_row_end_r;
+  logic                       acc_last_r;
+  logic                       acc_relock_r;
+  logic                       acc_admit_r;
+  dec_cfg_t                   acc_cfg_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       acc_valid_r       <= 1'b0;
-      acc_clear_r       <= 1'b0;
-      acc_first_r       <= '0;
-      acc_second_r      <= '0;
+      acc_step_r        <= '0;
+      acc_payload_r     <= 1'b0;
       acc_par_valid_r   <= 1'b0;
       acc_outer_valid_r <= 1'b0;
       acc_last_r        <= 1'b0;
@@ -242,10 +266,9 @@ module zf_rx_map
       acc_admit_r       <= 1'b0;
     end else begin
       acc_valid_r       <= in_valid_r;
-      acc_clear_r       <= in_valid_r && restart;
-      acc_first_r       <= lane_first;
-      acc_second_r      <= lane_second;
-      acc_par_valid_r   <= in_valid_r && (in_tag_r.word >= WORDI_W'(IN_PAR_WORD));
+      acc_step_r        <= step;
+      acc_payload_r     <= in_valid_r && payload;
+      acc_par_valid_r   <= in_valid_r && par_word;
       acc_outer_valid_r <= in_valid_r && (in_tag_r.word < WORDI_W'(OUTER_WORDS));
       acc_last_r        <= in_valid_r && blk_last;
       acc_relock_r      <= in_valid_r && in_tag_r.relock;
@@ -257,7 +280,10 @@ module zf_rx_map
     acc_weight_first_r  <= weight_first;
     acc_weight_second_r <= weight_second;
     acc_row_r           <= in_tag_r.row;
-    acc_par_index_r     <= 2'(in_tag_r.word - WORDI_W'(IN_PAR_WORD));
+    acc_short_r         <= payload_short;
+    acc_phase_r         <= phase_at;
+    acc_par_group_r     <= {in_tag_r.row, 2'(in_tag_r.word - WORDI_W'(IN_PAR_WORD))};
+    acc_align_r         <= q_last_r[SLOT_W-1:0];
     acc_data_r          <= in_data_r;
     acc_row_start_r     <= restart || (in_tag_r.word == '0);
     acc_row_end_r       <= in_tag_r.word == WORDI_W'(OUTER_WORDS - 1);
@@ -268,16 +294,33 @@ module zf_rx_map
   // Syndrome accumulators
   // ==========================================================================
 
+  // The lanes are placed in the accumulation stage from the word register
+  // that the outer syndromes and parity read as well, to save a 512-bit lane
+  // register.
+  logic [IN_CW-1:0] slot_first;
+  logic [IN_CW-1:0] slot_second;
+
+  zf_inner_slots u_slots (
+    .i_data     (acc_data_r),
+    .i_payload  (acc_payload_r),
+    .i_short    (acc_short_r),
+    .i_phase    (acc_phase_r),
+    .i_parity   (acc_par_valid_r),
+    .i_par_group(acc_par_group_r),
+    .i_align    (acc_align_r),
+    .o_first    (slot_first),
+    .o_second   (slot_second)
+  );
+
   zf_inner_syn u_inner (
     .i_clk          (i_clk),
-    .i_clear        (acc_clear_r),
-    .i_first        (acc_first_r),
-    .i_second       (acc_second_r),
+    .i_step         (acc_step_r),
+    .i_first        (slot_first),
+    .i_second       (slot_second),
     .i_weight_first (acc_weight_first_r),
     .i_weight_second(acc_weight_second_r),
     .i_par_valid    (acc_par_valid_r),
-    .i_par_row      (acc_row_r),
-    .i_par_index    (acc_par_index_r),
+    .i_par_shift    (acc_align_r[PAR_CW_W-1:0]),
     .i_par_data     (acc_data_r),
     .o_syn          (o_syn_in)
   );
@@ -349,6 +392,22 @@ module zf_rx_map
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (in_valid_r && payload && in_sequence && !blk_first) |-> (q_step <= COL_W'(2)))
   else $error("zf_rx_map: column step %0d in sequence", q_step);
+
+  a_step_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(acc_step_r))
+  else $error("zf_rx_map: more than one ring step at once");
+
+  a_parity_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_par_valid_r |-> ($countones(
+      slot_first
+  ) == PAR_CW) && (slot_second == '0))
+  else $error("zf_rx_map: parity word on %0d slots", $countones(slot_first));
+
+  // The output permutation of the inner ring assumes this alignment.
+  a_end_alignment :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (acc_last_r && acc_admit_r) |-> (acc_align_r == SLOT_W'(END_SLOT)))
+  else $error("zf_rx_map: inner ring at slot %0d after an admitted block", acc_align_r);
 
   a_blk_with_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_blk_valid |-> o_word_valid)

@@ -18,6 +18,7 @@ rtl/zf_inner_engine.sv
 rtl/zf_inner_prep.sv
 rtl/zf_inner_roots.sv
 rtl/zf_inner_rot.sv
+rtl/zf_inner_slots.sv
 rtl/zf_inner_solve.sv
 rtl/zf_inner_syn.sv
 rtl/zf_outer.sv
