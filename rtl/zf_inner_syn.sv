@@ -48,16 +48,16 @@ module zf_inner_syn
 
   // Piece rotation by the ring alignment, so that slot s always reads piece
   // s mod 8
-  in_syn_t [PAR_CW_W:0][PAR_CW-1:0] par_stage;
+  in_syn_t [PAR_CW-1:0] par_rot;
 
-  assign par_stage[0] = par_term;
-
-  for (genvar k = 0; k < PAR_CW_W; k++) begin : g_par_rotate
-    localparam int STEP = 1 << k;
-    always_comb begin
+  always_comb begin
+    par_rot = par_term;
+    for (int k = 0; k < PAR_CW_W; k++) begin
+      in_syn_t [PAR_CW-1:0] rotated;
       for (int t = 0; t < PAR_CW; t++) begin
-        par_stage[k+1][t] = i_par_shift[k] ? par_stage[k][(t+STEP)%PAR_CW] : par_stage[k][t];
+        rotated[t] = i_par_shift[k] ? par_rot[(t+(1<<k))%PAR_CW] : par_rot[t];
       end
+      par_rot = rotated;
     end
   end
 
@@ -71,7 +71,7 @@ module zf_inner_syn
 
   always_comb begin
     for (int t = 0; t < PAR_CW; t++) begin
-      weight_first[t] = i_par_valid ? par_stage[PAR_CW_W][t] : i_weight_first;
+      weight_first[t] = i_par_valid ? par_rot[t] : i_weight_first;
     end
     for (int s = 0; s < IN_T; s++) begin
       weight_both[s] = i_weight_first[s] ^ i_weight_second[s];
