@@ -16,9 +16,22 @@ arrive, one word per cycle with any pattern of gaps. It accumulates the 8 odd
 syndromes over GF(2^12) of the block's 64 outer codewords and the 4 odd
 syndromes over GF(2^10) of its 256 inner codewords, and hands the whole set to
 zf_sched for one cycle with the block's last word (row 7, word 101). The unit
-is a three-stage pipeline: an input register, a stage that places the word's
-bits on the codeword lanes, and the accumulators. The accumulators restart on
-the next word, so no word is lost between blocks.
+is a three-stage pipeline: an input register, a stage register that holds the
+word with its position, and the accumulators. The accumulators restart on the
+next word, so no word is lost between blocks.
+
+The unit is split into the modules listed in the next table.
+
+.. table:: Modules
+
+   ==================  =======================================================
+   Module              Content
+   ==================  =======================================================
+   zf_rx_map           Block sequence, admission, column weights, pipeline
+   zf_inner_slots      Word bits and parity pieces onto the inner ring slots
+   zf_inner_syn        Inner syndrome ring and parity evaluation
+   zf_outer_syn        Outer Horner accumulators and row registers
+   ==================  =======================================================
 
 2. Ports
 ========
@@ -68,7 +81,7 @@ first restart after reset.
 4. Outer syndromes
 ==================
 
-Every word of rows 0 to 97 carries 40 bits of each of the row's eight outer
+Words 0 to 97 of a row carry 40 bits of each of the row's eight outer
 codewords, at offsets ``8m + j`` for codeword ``j``. These 40 bits have
 consecutive degrees, so one Horner step per word suffices. For each codeword
 and odd ``e`` from 1 to 15 the accumulator becomes
@@ -85,18 +98,25 @@ word 97, long after the output cycle.
 5. Inner syndromes
 ==================
 
-5.1 Lanes
----------
+5.1 Ring
+--------
 
-A payload word starts at stream index ``n0 = 30592 r + 320 w``, which is a
-multiple of 64, so it begins 0, 64, 128 or 192 bits into column
-``q0 = n0 div 256`` and spans columns ``q0`` and ``q0 + 1`` only. Each inner
-codeword therefore takes at most one bit of each column from a word. The bits
-of the first column are placed on relative lane ``u = o`` and those of the
-second column on ``u = (o + 1) mod 256``, for word offset ``o``. A barrel
-rotation by ``(n0 + q0) mod 256`` then moves relative lane ``u`` to codeword
-``c = (u + n0 + q0) mod 256``. Word 95 contributes its first 192 bits, and
-words 96 to 101 contribute no payload bits.
+The 256 inner accumulators form a ring of slots. Slot ``s`` holds codeword
+``(s + q) mod 256``, where ``q`` is the first column of the last payload word,
+so a column position ``p`` always lands on the same slot. A payload word
+starts at stream index ``n0 = 30592 r + 320 w``, which is a multiple of 64, so
+it begins ``64 * phase`` bits into column ``q0 = n0 div 256`` and spans
+columns ``q0`` and ``q0 + 1`` only. The bit at position ``p`` of ``q0`` is
+placed on slot ``p`` and the bit at position ``p`` of ``q0 + 1`` on slot
+``(p + 1) mod 256``, which takes a four-way select by phase and no rotation.
+Word 95 contributes its first 192 bits, and words 96 to 101 contribute no
+payload bits.
+
+Before a word is added, each slot takes the value of the slot 0, 1 or 2 places
+ahead, as ``q0`` of the word exceeds ``q`` by 0, 1 or 2. Other words and gaps
+leave the ring in place, and a restart selects none of the three, which
+clears it. After the last payload word of a block ``q`` is 955, so
+``o_syn_in`` reads codeword ``c`` from slot ``(c - 187) mod 256``.
 
 5.2 Column weights
 ------------------
@@ -104,20 +124,34 @@ words 96 to 101 contribute no payload bits.
 The accumulator of each codeword holds the exact syndrome contribution of the
 bits seen so far, so it is never scaled. The bit of column ``q`` adds
 ``a^(e(995 - q))``. The weights of columns ``q0`` and ``q0 + 1`` are shared by
-all 256 codewords and come from a running register, which steps back by
+all 256 slots and come from a running register, which steps back by
 ``a^(-e)`` per column and is loaded with ``a^(995e)`` at row 0 word 0. Each
-codeword selects one of three shared values (first column, second column or
-their sum) by its two lane bits, and adds it to its accumulator.
+slot selects one of three shared values (first column, second column or their
+sum) by its two lane bits, and adds it to its accumulator.
 
 5.3 Parity words
 ----------------
 
 Words 98 to 101 of row ``r`` hold the parity of codewords ``32r`` to
 ``32r + 31``, eight codewords per word, 40 bits each at degrees 39 to 0. A
-fixed network evaluates each 40-bit piece at ``a^e``. A parity word carries no
-payload, so the eight results replace the first-column weight for the
-codewords with ``c mod 8`` equal to the piece index, and the one codeword of
-each group whose parity is in the word selects it.
+fixed network evaluates each 40-bit piece at ``a^e``. The eight codewords of
+a word lie in eight consecutive slots, which are decoded from the word's
+index within the block and ``q``. The eight results are rotated by
+``q mod 8``, so that slot ``s`` always reads result ``s mod 8``, and they take
+the first-column weight of those slots, since a parity word carries no
+payload.
+
+5.4 Cost
+--------
+
+Each accumulator bit is a flip-flop, a three-way select of the ring step, a
+three-way select of the increment and an XOR, 4 cells. The step select also
+clears the ring, since a restart selects no source. The library has no
+AND-XOR cell and no select of four products, so neither the XOR nor the
+increment select can take over the work of the step select. Horner steps per
+column would need no increment select, but the parity of codeword ``c``
+arrives in row ``c div 32`` while all codewords step on to row 7, so it would
+have to be scaled and added through a full XOR on every bit.
 
 6. Verification
 ===============
@@ -153,34 +187,39 @@ test also passes with seeds 2 to 5, and from a random start state of the unit
 ============
 
 The unit was synthesized alone at the slow corner with the project
-constraints. The result is given in the next table.
+constraints (``make synth``). The result is given in the next table.
 
 .. table:: Synthesis of zf_rx_map
 
    ==============================  ===========
    Result                          Value
    ==============================  ===========
-   Cells                           80,719
-   Flip-flops                      17,746
+   Cells                           75,992
+   Flip-flops                      17,248
    Share                           40,000
-   Worst slack                     +678 ps
+   Worst slack                     +235 ps
    ==============================  ===========
 
 The unit is above its share. The next table gives the cells by part, each
-synthesized alone.
+synthesized alone with the same script. Synthesis of the whole unit shares
+logic across the parts, so the parts do not add up to the unit.
 
 .. table:: Cells of zf_rx_map by part
 
-   ==================================  ========  ==========================================
-   Part                                Cells     Main users
-   ==================================  ========  ==========================================
-   Inner accumulators (zf_inner_syn)   44,820    10,240 flip-flops, each with a
-                                                 three-way select, a clear and an XOR
-   Outer accumulators (zf_outer_syn)   26,754    5,376 holding flip-flops with a load
-                                                 select and an inverter, 64 Horner steps
-   Lane rotation (zf_inner_rot)        4,501     Two 256-bit barrel rotators
-   ==================================  ========  ==========================================
+   ====================================  ========  ========================================
+   Part                                  Cells     Main users
+   ====================================  ========  ========================================
+   Inner syndrome ring (zf_inner_syn)    47,796    10,240 flip-flops, each with a ring step
+                                                   select, an increment select and an XOR,
+                                                   and the parity networks
+   Outer accumulators (zf_outer_syn)     26,754    5,376 row flip-flops with a load select
+                                                   and an inverter, 8 Horner steps of 96
+                                                   bits
+   Slot placement (zf_inner_slots)       1,173     Phase selects and parity slot decode
+   ====================================  ========  ========================================
 
-The holding registers of the outer syndromes would need no load select behind
-a clock gate. The project has no clock-gate wrapper yet, and the synthesis
-script excludes the platform's gating cells.
+The floor of this structure is about 4 cells for each of the 10,240 ring bits
+and 3 for each of the 6,144 outer flip-flops, about 59,400 cells before any
+network. Behind a clock gate the outer flip-flops would need no load select.
+The project has no clock-gate wrapper yet, and the synthesis script excludes
+the platform's gating cells.
