@@ -24,7 +24,9 @@ module zf_rx_map
   output out_syn_t [OUT_CW-1:0] o_syn_out
 );
 
-  localparam int N0_W = 18;  // block stream index of a word start
+  localparam int UNIT_BITS = 64;  // every word starts on a multiple of 64 stream bits
+  localparam int UNIT_W = 12;  // block stream index of a word start, in units
+  localparam int WORD_UNITS = WORD_W / UNIT_BITS;  // 5
   localparam int COL_W = 10;  // inner column 0..955
   localparam int LAST_WORD = ROW_WORDS - 1;
   localparam int OUTER_WORDS = 98;  // words 0..97 carry outer bits
@@ -117,12 +119,7 @@ module zf_rx_map
   // ==========================================================================
 
   // The position is computed from the incoming tag and registered with the
-  // word, to keep the adders off the path into the lane select. Every word
-  // starts on a multiple of 64 bits, so the position is counted in those.
-  localparam int UNIT_W = N0_W - 6;
-  localparam int UNIT_BITS = 64;
-  localparam int WORD_UNITS = WORD_W / UNIT_BITS;  // 5
-
+  // word, to keep the adders off the path into the lane select.
   logic [UNIT_W-1:0] row_start_unit;
   logic [UNIT_W-1:0] word_start_unit;
   logic [ COL_W-1:0] column;
