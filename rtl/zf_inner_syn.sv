@@ -33,14 +33,29 @@ module zf_inner_syn
 
   in_syn_t [PAR_CW-1:0] par_term;
 
+  // Bit b of the value of a piece at a^e is the parity of the piece bits
+  // selected by row b of its evaluation matrix.
+  function automatic logic [IN_T-1:0][IN_M-1:0][IN_PAR-1:0] eval_rows();
+    for (int s = 0; s < IN_T; s++) begin
+      for (int b = 0; b < IN_M; b++) begin
+        for (int i = 0; i < IN_PAR; i++) begin
+          gf10_t power;
+          power = gf10_alpha((2 * s + 1) * i);
+          eval_rows[s][b][i] = power[b];
+        end
+      end
+    end
+  endfunction
+
+  localparam logic [IN_T-1:0][IN_M-1:0][IN_PAR-1:0] EVAL_ROWS = eval_rows();
+
   always_comb begin
     for (int t = 0; t < PAR_CW; t++) begin
       logic [IN_PAR-1:0] slice;
       slice = i_par_data[WORD_W-1-IN_PAR*t-:IN_PAR];
       for (int s = 0; s < IN_T; s++) begin
-        par_term[t][s] = '0;
-        for (int i = 0; i < IN_PAR; i++) begin
-          if (slice[i]) par_term[t][s] ^= gf10_alpha((2 * s + 1) * i);
+        for (int b = 0; b < IN_M; b++) begin
+          par_term[t][s][b] = ^(slice & EVAL_ROWS[s][b]);
         end
       end
     end
