@@ -194,10 +194,10 @@ constraints (``make synth``). The result is given in the next table.
    ==============================  ===========
    Result                          Value
    ==============================  ===========
-   Cells                           75,992
+   Cells                           75,762
    Flip-flops                      17,248
    Share                           40,000
-   Worst slack                     +235 ps
+   Worst slack                     +329 ps
    ==============================  ===========
 
 The unit is above its share. The next table gives the cells by part, each
@@ -209,7 +209,7 @@ logic across the parts, so the parts do not add up to the unit.
    ====================================  ========  ========================================
    Part                                  Cells     Main users
    ====================================  ========  ========================================
-   Inner syndrome ring (zf_inner_syn)    47,796    10,240 flip-flops, each with a ring step
+   Inner syndrome ring (zf_inner_syn)    47,813    10,240 flip-flops, each with a ring step
                                                    select, an increment select and an XOR,
                                                    and the parity networks
    Outer accumulators (zf_outer_syn)     26,754    5,376 row flip-flops with a load select
