@@ -1,10 +1,10 @@
 rtl/zf_pkg.sv
+rtl/zf_gf_pow_pkg.sv
 rtl/zf_gf10_tab_pkg.sv
 rtl/zf_gf10_pkg.sv
 rtl/zf_inner_pkg.sv
 rtl/zf_outer_tables_pkg.sv
 rtl/zf_outer_pkg.sv
-rtl/zf_rx_map_tables_pkg.sv
 rtl/zf_tx_tables_pkg.sv
 rtl/zf_xupd_tables_pkg.sv
 rtl/zf_xupd_pkg.sv
@@ -18,6 +18,7 @@ rtl/zf_inner_engine.sv
 rtl/zf_inner_prep.sv
 rtl/zf_inner_roots.sv
 rtl/zf_inner_rot.sv
+rtl/zf_inner_slots.sv
 rtl/zf_inner_solve.sv
 rtl/zf_inner_syn.sv
 rtl/zf_outer.sv
