@@ -42,6 +42,7 @@ static inline void add_syndromes(Syndromes& target, const Syndromes& increment) 
 void BlockDecoder::clear() {
   for (Syndromes& s : inner) s = Syndromes{};
   for (Syndromes& s : outer) s = Syndromes{};
+  outer_failed.fill(false);
 }
 
 void BlockDecoder::add_bit(int row, int p) {
@@ -70,30 +71,50 @@ int BlockDecoder::unclean_outer() const {
 // Flip budget and corrections
 // ============================================================================
 
-bool BlockDecoder::apply(const std::vector<RowBit>& positions, int budget, int cap, HalfResult& result,
+bool BlockDecoder::apply(const std::vector<RowBit>& positions, const Budgets& budgets, HalfResult& result,
                          BlockBits& bits, std::vector<Flip>* flips, bool inner_half) {
   const BlockMap& map = block_map();
   const PowerTables& tables = power_tables();
+  int class_budget = inner_half ? budgets.flip_in : budgets.flip_out;
+  int group_budget = inner_half ? budgets.group_in : budgets.group_out;
 
   // Correction cap of the half
-  if (cap > 0 && result.corrections + static_cast<int>(positions.size()) > cap) {
+  if (inner_half && budgets.cap_in > 0 && result.corrections + static_cast<int>(positions.size()) > budgets.cap_in) {
     result.flip_defer++;
+    result.cap_defer++;
     return false;
   }
 
-  // Budget check of the whole decode
-  if (budget > 0) {
-    std::array<int, RX_MACROS> need{};
-    for (const RowBit& bit : positions) need[map.cls[BlockMap::index(bit.row, bit.p)]]++;
+  // Class and group loads of the whole decode
+  std::array<int, RX_MACROS> class_need{};
+  std::array<int, UPD_GROUPS> group_need{};
+  for (const RowBit& bit : positions) {
+    int i = BlockMap::index(bit.row, bit.p);
+    class_need[map.cls[i]]++;
+    if (inner_half && map.outer_cw[i] >= 0) group_need[out_group(map.outer_cw[i])]++;
+    if (!inner_half && map.inner_cw[i] >= 0) group_need[in_group(map.inner_cw[i])]++;
+  }
+  if (class_budget > 0) {
     for (int c = 0; c < RX_MACROS; c++) {
-      if (need[c] && result.class_flips[c] + need[c] > budget) {
+      if (class_need[c] && result.class_flips[c] + class_need[c] > class_budget) {
         result.flip_defer++;
+        result.class_defer++;
+        return false;
+      }
+    }
+  }
+  if (group_budget > 0) {
+    for (int g = 0; g < UPD_GROUPS; g++) {
+      if (group_need[g] && result.group_updates[g] + group_need[g] > group_budget) {
+        result.flip_defer++;
+        result.group_defer++;
         return false;
       }
     }
   }
 
   // Flips and crossing increments
+  for (int g = 0; g < UPD_GROUPS; g++) result.group_updates[g] += group_need[g];
   for (const RowBit& bit : positions) {
     int i = BlockMap::index(bit.row, bit.p);
     result.class_flips[map.cls[i]]++;
@@ -103,7 +124,10 @@ bool BlockDecoder::apply(const std::vector<RowBit>& positions, int budget, int c
     result.corrections++;
     if (flips) flips->push_back(Flip{bit.row, bit.p});
     if (inner_half) {
-      if (map.outer_cw[i] >= 0) add_syndromes(outer[map.outer_cw[i]], tables.outer[map.outer_degree[i]]);
+      if (map.outer_cw[i] >= 0) {
+        add_syndromes(outer[map.outer_cw[i]], tables.outer[map.outer_degree[i]]);
+        outer_failed[map.outer_cw[i]] = false;
+      }
     } else {
       if (map.inner_cw[i] >= 0) add_syndromes(inner[map.inner_cw[i]], tables.inner[map.inner_degree[i]]);
     }
@@ -138,7 +162,7 @@ HalfResult BlockDecoder::inner_half(int iteration, const Budgets& budgets, Block
       inner_to_row(cw, degree, bit, ocw, odeg);
       positions.push_back(bit);
     }
-    if (apply(positions, budgets.flip_in, budgets.cap_in, result, bits, flips, true)) inner[cw] = Syndromes{};
+    if (apply(positions, budgets, result, bits, flips, true)) inner[cw] = Syndromes{};
   }
   return result;
 }
@@ -162,11 +186,28 @@ HalfResult BlockDecoder::outer_half(int iteration, const Budgets& budgets, Block
   for (int cw = 0; cw < OUT_CW; cw++) {
     if (Bch::is_clean(outer[cw])) continue;
     Decode decode = code.locate(outer[cw]);
-    if (decode.length > code.t() || decode.degree != decode.length) continue;
+    if (decode.length > code.t() || decode.degree != decode.length) {
+      outer_failed[cw] = true;
+      continue;
+    }
     if (decode.length <= 3) {
       closed.push_back(decode);
       closed_cw.push_back(cw);
-    } else if (budgets.chien <= 0 || result.chien_searches < budgets.chien) {
+      continue;
+    }
+
+    // Chien candidate rules ahead of the budget
+    result.chien_locators++;
+    if (budgets.skip_unchanged && outer_failed[cw]) {
+      result.unchanged_skips++;
+      continue;
+    }
+    if (budgets.split_first && !code.splits(decode.locator, decode.degree)) {
+      result.split_rejects++;
+      outer_failed[cw] = true;
+      continue;
+    }
+    if (budgets.chien <= 0 || result.chien_searches < budgets.chien) {
       result.chien_searches++;
       searched.push_back(decode);
       searched_cw.push_back(cw);
@@ -182,7 +223,10 @@ HalfResult BlockDecoder::outer_half(int iteration, const Budgets& budgets, Block
     for (size_t k = 0; k < lists[list]->size(); k++) {
       Decode& decode = (*lists[list])[k];
       int cw = (*indices[list])[k];
-      if (!code.solve(decode, code.t())) continue;
+      if (!code.solve(decode, code.t())) {
+        outer_failed[cw] = true;
+        continue;
+      }
       std::vector<RowBit> positions;
       for (int degree : decode.positions) {
         RowBit bit;
@@ -191,7 +235,7 @@ HalfResult BlockDecoder::outer_half(int iteration, const Budgets& budgets, Block
         outer_to_row(cw, degree, bit, icw, ideg);
         positions.push_back(bit);
       }
-      if (apply(positions, budgets.flip_out, 0, result, bits, flips, false)) outer[cw] = Syndromes{};
+      if (apply(positions, budgets, result, bits, flips, false)) outer[cw] = Syndromes{};
     }
   }
   return result;

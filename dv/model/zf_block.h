@@ -18,14 +18,27 @@ namespace zf {
 // Settings and results
 // ============================================================================
 
-// A budget of zero or less is no budget
+// A budget of zero or less is no budget. The two Chien candidate rules are
+// off by default and only the error-rate tool turns them on.
 struct Budgets {
   int chien = CHIEN_BUDGET;
   int flip_in = FLIP_BUDGET_IN;
   int flip_out = FLIP_BUDGET_OUT;
   int cap_in = INNER_CAP;
+  int group_in = GROUP_BUDGET_IN;
+  int group_out = GROUP_BUDGET_OUT;
+  bool skip_unchanged = false;
+  bool split_first = false;
 
-  static Budgets none() { return Budgets{0, 0, 0, 0}; }
+  static Budgets none() { return Budgets{0, 0, 0, 0, 0, 0, false, false}; }
+
+  // No budgets, same candidate rules
+  Budgets unbudgeted() const {
+    Budgets result = none();
+    result.skip_unchanged = skip_unchanged;
+    result.split_first = split_first;
+    return result;
+  }
 };
 
 struct Flip {
@@ -52,6 +65,20 @@ struct HalfResult {
   int chien_defer = 0;
   int flip_defer = 0;
   std::array<int, RX_MACROS> class_flips{};
+
+  // Crossing corrections per group of the other code
+  std::array<int, UPD_GROUPS> group_updates{};
+
+  // Causes of flip deferrals, each decode counted once
+  int cap_defer = 0;
+  int class_defer = 0;
+  int group_defer = 0;
+
+  // Outer locators of length 4 to 8 with matching degree, and those that the
+  // candidate rules took out before the Chien budget
+  int chien_locators = 0;
+  int unchanged_skips = 0;
+  int split_rejects = 0;
 };
 
 enum StopReason {
@@ -71,6 +98,10 @@ class BlockDecoder {
   std::array<Syndromes, IN_CW> inner{};
   std::array<Syndromes, OUT_CW> outer{};
 
+  // Outer codewords whose last decode failed and that no increment has
+  // reached since
+  std::array<bool, OUT_CW> outer_failed{};
+
   void clear();
   void add_bit(int row, int p);
   bool all_clean() const;
@@ -84,8 +115,8 @@ class BlockDecoder {
   HalfResult half(int index, const Budgets& budgets, BlockBits& bits, std::vector<Flip>* flips);
 
  private:
-  bool apply(const std::vector<RowBit>& positions, int budget, int cap, HalfResult& result,
-             BlockBits& bits, std::vector<Flip>* flips, bool inner_half);
+  bool apply(const std::vector<RowBit>& positions, const Budgets& budgets, HalfResult& result, BlockBits& bits,
+             std::vector<Flip>* flips, bool inner_half);
 };
 
 // Runs halves until the block is clean or its iterations are done

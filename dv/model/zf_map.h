@@ -43,6 +43,18 @@ constexpr int CHIEN_BUDGET  = 16;
 constexpr int FLIP_BUDGET_IN  = 32;
 constexpr int INNER_CAP       = 512;
 constexpr int FLIP_BUDGET_OUT = 12;
+constexpr int GROUP_BUDGET_IN  = 64;
+constexpr int GROUP_BUDGET_OUT = 64;
+
+// ============================================================================
+// Update groups
+// ============================================================================
+
+constexpr int UPD_GROUPS   = 8;
+constexpr int IN_GROUP_CW  = IN_CW / UPD_GROUPS;
+
+inline int out_group(int cw) { return cw % UPD_GROUPS; }
+inline int in_group(int cw) { return cw / IN_GROUP_CW; }
 
 // ============================================================================
 // Map between row bits and codeword positions

@@ -4,6 +4,7 @@
 // ============================================================================
 
 #include <algorithm>
+#include <array>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -943,6 +944,133 @@ void test_flip_budget() {
 }
 
 // ============================================================================
+// Group budgets
+// ============================================================================
+
+// Picks one intersection bit of each pair, the one whose macro class has the
+// fewest bits so far, so that no class budget comes near
+std::vector<RowBit> spread_bits(const std::vector<std::pair<int, int>>& pairs, std::array<int, RX_MACROS>& classes) {
+  const BlockMap& map = block_map();
+  std::vector<RowBit> picked;
+  for (const auto& pair : pairs) {
+    std::vector<RowBit> bits = intersection(pair.first, pair.second);
+    RowBit best = bits[0];
+    for (const RowBit& bit : bits) {
+      if (classes[map.cls[BlockMap::index(bit.row, bit.p)]] < classes[map.cls[BlockMap::index(best.row, best.p)]]) {
+        best = bit;
+      }
+    }
+    classes[map.cls[BlockMap::index(best.row, best.p)]]++;
+    picked.push_back(best);
+  }
+  return picked;
+}
+
+// Flip deferrals of a whole block run alone
+long run_flip_defer(const BitmapBits& bits) {
+  BitmapBits copy = bits;
+  BlockDecoder decoder;
+  copy.load(decoder);
+  BlockRun run = decode_block(decoder, MAX_ITER, Budgets(), copy, nullptr);
+  long total = 0;
+  for (const HalfResult& half : run.results) total += half.flip_defer;
+  check(copy.weight() == 0, "block corrected in full", copy.weight());
+  return total;
+}
+
+void group_link(const BitmapBits& block, const std::vector<LineError>& errors) {
+  long expected = run_flip_defer(block);
+  Link link;
+  link.frames = 24;
+  link.errors = errors;
+  link.run();
+  link.rx.snapshot();
+  check(link.rx.counter(CNT_FLIP_DEFER) == expected, "flip deferrals counted", link.rx.counter(CNT_FLIP_DEFER),
+        expected);
+  check(link.compare_admitted(0, nullptr) == 0, "output bit exact");
+}
+
+void test_group_budget_inner() {
+  // Inner codewords with three errors each, all crossing outer group 0, and
+  // one later codeword crossing outer group 1
+  const int count = GROUP_BUDGET_IN / 3 + 2;
+  const int other = IN_CW - 1;
+  std::vector<std::pair<int, int>> pairs;
+  for (int cw = 0; cw < count; cw++) {
+    for (int k = 0; k < 3; k++) pairs.push_back({cw, UPD_GROUPS * ((cw + k) % (OUT_CW / UPD_GROUPS))});
+  }
+  for (int k = 0; k < 3; k++) pairs.push_back({other, UPD_GROUPS * k + 1});
+  std::array<int, RX_MACROS> classes{};
+  std::vector<RowBit> bits = spread_bits(pairs, classes);
+  BitmapBits block;
+  std::vector<LineError> errors;
+  for (const RowBit& bit : bits) {
+    block.set(bit.row, bit.p);
+    errors.push_back({4, bit.row, bit.p});
+  }
+  check(block.weight() == 3 * (count + 1), "distinct errors", block.weight());
+
+  BlockDecoder decoder;
+  block.load(decoder);
+  BitmapBits work = block;
+  HalfResult first = decoder.inner_half(1, Budgets(), work, nullptr);
+  int fit = GROUP_BUDGET_IN / 3;
+  check(first.group_defer == count - fit && first.flip_defer == count - fit, "decodes past the group budget deferred",
+        first.group_defer, count - fit);
+  check(first.group_updates[0] == 3 * fit, "outer group 0 load", first.group_updates[0], 3 * fit);
+  check(first.group_updates[1] == 3, "later decode on group 1 accepted", first.group_updates[1]);
+  for (int cw = 0; cw < count; cw++) {
+    check(Bch::is_clean(decoder.inner[cw]) == (cw < fit), "deferred codewords keep their syndromes", cw);
+  }
+
+  // Without a group budget every decode is taken
+  BlockDecoder free_decoder;
+  block.load(free_decoder);
+  Budgets no_group;
+  no_group.group_in = 0;
+  BitmapBits free_work = block;
+  HalfResult free = free_decoder.inner_half(1, no_group, free_work, nullptr);
+  check(free.flip_defer == 0 && free.group_updates[0] == 3 * count, "no deferral without a group budget",
+        free.flip_defer, free.group_updates[0]);
+
+  group_link(block, errors);
+}
+
+void test_group_budget_outer() {
+  // Inner group 0 holds four errors per codeword, which iteration 1 refuses,
+  // and every outer codeword two of them
+  std::vector<std::pair<int, int>> pairs;
+  for (int cw = 0; cw < IN_GROUP_CW; cw++) {
+    for (int k = 0; k < 4; k++) pairs.push_back({cw, (2 * cw + k) % OUT_CW});
+  }
+  std::array<int, RX_MACROS> classes{};
+  std::vector<RowBit> bits = spread_bits(pairs, classes);
+  BitmapBits block;
+  std::vector<LineError> errors;
+  for (const RowBit& bit : bits) {
+    block.set(bit.row, bit.p);
+    errors.push_back({4, bit.row, bit.p});
+  }
+  check(block.weight() == 4 * IN_GROUP_CW, "distinct errors", block.weight());
+
+  BlockDecoder decoder;
+  block.load(decoder);
+  BitmapBits work = block;
+  HalfResult inner = decoder.inner_half(1, Budgets(), work, nullptr);
+  check(inner.corrections == 0, "first inner half refuses four errors", inner.corrections);
+  HalfResult outer = decoder.outer_half(1, Budgets(), work, nullptr);
+  int fit = std::min(OUT_CW, GROUP_BUDGET_OUT / 2);
+  check(outer.group_defer == OUT_CW - fit && outer.class_defer == 0, "decodes past the group budget deferred",
+        outer.group_defer, OUT_CW - fit);
+  check(outer.group_updates[0] == 2 * fit, "inner group 0 load", outer.group_updates[0], 2 * fit);
+  for (int cw = 0; cw < OUT_CW; cw++) {
+    check(Bch::is_clean(decoder.outer[cw]) == (cw < fit), "deferred codewords keep their syndromes", cw);
+  }
+
+  group_link(block, errors);
+}
+
+// ============================================================================
 // Settings
 // ============================================================================
 
@@ -1125,6 +1253,8 @@ int main(int argc, char** argv) {
   run("relock_cut", test_relock_cut);
   run("holding_bank", test_holding_bank);
   run("flip_budget", test_flip_budget);
+  run("group_budget_inner", test_group_budget_inner);
+  run("group_budget_outer", test_group_budget_outer);
   run("settings_per_block", test_settings_per_block);
   run("loss_of_frame", test_loss_of_frame);
   run("counter_saturation", test_counter_saturation);
