@@ -28,12 +28,14 @@ MODEL_OBJS      := $(addprefix $(MODEL_BUILD)/,$(addsuffix .o,$(MODEL_LIB_NAMES)
 # Error-rate settings
 # ============================================================================
 
-MODEL_EBN0      ?= 5.5
+MODEL_P         ?= 3.83e-3
 MODEL_BLOCKS    ?= 16345
+MODEL_P_HIGH    ?= 4.96e-3
+MODEL_BLOCKS_HIGH ?= 16345
 MODEL_THREADS   ?= $(shell nproc)
 MODEL_SEED      ?= 1
 MODEL_BER_ARGS  ?=
-MODEL_SWEEP     ?= 5.4:6.1:0.1
+MODEL_SWEEP     ?= 5.2:5.8:0.1
 MODEL_SWEEP_BLOCKS ?= 2000
 
 # ============================================================================
@@ -87,8 +89,9 @@ model-dpi:
 	grep -q "^PASS tb_zf_model_dpi" $(MODEL_BUILD)/dpi_run.log
 
 ber: $(MODEL_BUILD)/zf_ber
-	$(MODEL_BUILD)/zf_ber --ebn0 $(MODEL_EBN0) --blocks $(MODEL_BLOCKS) --threads $(MODEL_THREADS) \
-	  --seed $(MODEL_SEED) $(MODEL_BER_ARGS)
+	$(MODEL_BUILD)/zf_ber --p $(MODEL_P) --blocks $(MODEL_BLOCKS) \
+	  $(if $(MODEL_P_HIGH),--report-p $(MODEL_P_HIGH) --report-blocks $(MODEL_BLOCKS_HIGH)) \
+	  --threads $(MODEL_THREADS) --seed $(MODEL_SEED) $(MODEL_BER_ARGS)
 
 ber-sweep: $(MODEL_BUILD)/zf_ber
 	$(MODEL_BUILD)/zf_ber --sweep $(MODEL_SWEEP) --blocks $(MODEL_SWEEP_BLOCKS) --threads $(MODEL_THREADS) \

@@ -4,6 +4,7 @@
 // ============================================================================
 
 #include <algorithm>
+#include <array>
 #include <atomic>
 #include <chrono>
 #include <cmath>
@@ -27,67 +28,112 @@ constexpr double CODE_RATE = 3824.0 / 4080.0;
 constexpr int BLOCK_BITS = BLOCK_ROWS * ROW_BITS;
 constexpr double TARGET_BITS = 4e9;
 constexpr long TARGET_ERRORS = 10;
+constexpr int HALVES = 2 * MAX_ITER;
 
 // ============================================================================
-// Settings and totals
+// Settings
 // ============================================================================
 
 struct Settings {
-  double ebn0 = 5.5;
-  double probability = -1.0;
+  double probability = 3.83e-3;
   long blocks = 16345;
+  double report_probability = -1.0;
+  long report_blocks = 0;
+  std::vector<double> sweep;
   int threads = 8;
   uint64_t seed = 1;
   int iterations = MAX_ITER;
+  bool unbudgeted = true;
+  bool loads = true;
   Budgets budgets;
 };
 
+// ============================================================================
+// Load histograms
+// ============================================================================
+
+class Histogram {
+ public:
+  static constexpr int SIZE = 1100;
+
+  void add(int value) {
+    counts_[std::min(std::max(value, 0), SIZE - 1)]++;
+    total_++;
+  }
+  void merge(const Histogram& other) {
+    for (int v = 0; v < SIZE; v++) counts_[v] += other.counts_[v];
+    total_ += other.total_;
+  }
+  long total() const { return total_; }
+  int max() const {
+    for (int v = SIZE - 1; v >= 0; v--) {
+      if (counts_[v]) return v;
+    }
+    return 0;
+  }
+  // Smallest value that at least the fraction q of the samples do not exceed
+  int quantile(double q) const {
+    long need = static_cast<long>(std::ceil(q * static_cast<double>(total_)));
+    long seen = 0;
+    for (int v = 0; v < SIZE; v++) {
+      seen += counts_[v];
+      if (seen >= need && seen > 0) return v;
+    }
+    return 0;
+  }
+
+ private:
+  std::vector<long> counts_ = std::vector<long>(SIZE, 0);
+  long total_ = 0;
+};
+
+enum LoadKind { LOAD_GROUP = 0, LOAD_CLASS = 1, LOAD_LOCATORS = 2, LOAD_SPLIT = 3, LOAD_SKIPS = 4, LOAD_KINDS = 5 };
+
+// ============================================================================
+// Totals of one schedule
+// ============================================================================
+
 struct Totals {
   long blocks = 0;
-  long raw_errors = 0;
   long residual = 0;
-  long residual_free = 0;
   long failed_blocks = 0;
-  long failed_blocks_free = 0;
   long chien_defer = 0;
   long flip_defer = 0;
+  long cap_defer = 0;
+  long class_defer = 0;
+  long group_defer = 0;
   long blocks_chien_defer = 0;
   long blocks_flip_defer = 0;
   long halves = 0;
   int max_halves = 0;
   long repeated_flip_blocks = 0;
-  int max_class_inner = 0;
-  int max_class_outer = 0;
-  int max_class_inner_free = 0;
-  int max_class_outer_free = 0;
-  long inner_halves_over = 0;
-  long outer_halves_over = 0;
-  long inner_halves_free = 0;
-  long outer_halves_free = 0;
+  std::array<std::array<Histogram, LOAD_KINDS>, HALVES> loads;
 
   void add(const Totals& other) {
     blocks += other.blocks;
-    raw_errors += other.raw_errors;
     residual += other.residual;
-    residual_free += other.residual_free;
     failed_blocks += other.failed_blocks;
-    failed_blocks_free += other.failed_blocks_free;
     chien_defer += other.chien_defer;
     flip_defer += other.flip_defer;
+    cap_defer += other.cap_defer;
+    class_defer += other.class_defer;
+    group_defer += other.group_defer;
     blocks_chien_defer += other.blocks_chien_defer;
     blocks_flip_defer += other.blocks_flip_defer;
     halves += other.halves;
     max_halves = std::max(max_halves, other.max_halves);
     repeated_flip_blocks += other.repeated_flip_blocks;
-    max_class_inner = std::max(max_class_inner, other.max_class_inner);
-    max_class_outer = std::max(max_class_outer, other.max_class_outer);
-    max_class_inner_free = std::max(max_class_inner_free, other.max_class_inner_free);
-    max_class_outer_free = std::max(max_class_outer_free, other.max_class_outer_free);
-    inner_halves_over += other.inner_halves_over;
-    outer_halves_over += other.outer_halves_over;
-    inner_halves_free += other.inner_halves_free;
-    outer_halves_free += other.outer_halves_free;
+    for (int h = 0; h < HALVES; h++) {
+      for (int k = 0; k < LOAD_KINDS; k++) loads[h][k].merge(other.loads[h][k]);
+    }
   }
+};
+
+struct PointTotals {
+  long blocks = 0;
+  long raw_errors = 0;
+  Totals budgeted;
+  Totals unbudgeted;
 };
 
 // ============================================================================
@@ -129,13 +175,9 @@ std::vector<int> error_pattern(uint64_t seed, long block, double probability) {
   return positions;
 }
 
-struct Outcome {
-  long residual = 0;
-  BlockRun run;
-  bool repeated = false;
-};
-
-Outcome decode(const std::vector<int>& errors, int iterations, const Budgets& budgets, PatternBits& bits) {
+// Decodes one error pattern and adds its outcome to a schedule's totals
+void decode(const std::vector<int>& errors, int iterations, const Budgets& budgets, PatternBits& bits,
+            Totals& totals) {
   std::fill(bits.bits.begin(), bits.bits.end(), 0);
   BlockDecoder decoder;
   for (int i : errors) {
@@ -143,79 +185,77 @@ Outcome decode(const std::vector<int>& errors, int iterations, const Budgets& bu
     decoder.add_bit(i / ROW_BITS, i % ROW_BITS);
   }
   std::vector<Flip> flips;
-  Outcome outcome;
-  outcome.run = decode_block(decoder, iterations, budgets, bits, &flips);
+  BlockRun run = decode_block(decoder, iterations, budgets, bits, &flips);
+
+  // Residual payload errors
+  long residual = 0;
   for (int row = 0; row < BLOCK_ROWS; row++) {
     const uint8_t* base = &bits.bits[BlockMap::index(row, 0)];
-    for (int p = 0; p < PAYLOAD_BITS; p++) outcome.residual += base[p];
+    for (int p = 0; p < PAYLOAD_BITS; p++) residual += base[p];
   }
   std::vector<int> flipped;
   for (const Flip& flip : flips) flipped.push_back(BlockMap::index(flip.row, flip.p));
   std::sort(flipped.begin(), flipped.end());
-  outcome.repeated = std::adjacent_find(flipped.begin(), flipped.end()) != flipped.end();
-  return outcome;
+  bool repeated = std::adjacent_find(flipped.begin(), flipped.end()) != flipped.end();
+
+  totals.blocks++;
+  totals.residual += residual;
+  totals.failed_blocks += residual ? 1 : 0;
+  totals.halves += run.halves;
+  totals.max_halves = std::max(totals.max_halves, run.halves);
+  totals.repeated_flip_blocks += repeated ? 1 : 0;
+
+  // Deferrals and loads per half
+  long chien = 0;
+  long flip = 0;
+  for (size_t h = 0; h < run.results.size(); h++) {
+    const HalfResult& half = run.results[h];
+    chien += half.chien_defer;
+    flip += half.flip_defer;
+    totals.cap_defer += half.cap_defer;
+    totals.class_defer += half.class_defer;
+    totals.group_defer += half.group_defer;
+    if (h >= static_cast<size_t>(HALVES)) continue;
+    std::array<Histogram, LOAD_KINDS>& load = totals.loads[h];
+    load[LOAD_GROUP].add(*std::max_element(half.group_updates.begin(), half.group_updates.end()));
+    load[LOAD_CLASS].add(*std::max_element(half.class_flips.begin(), half.class_flips.end()));
+    if (!half.inner) {
+      load[LOAD_LOCATORS].add(half.chien_locators);
+      load[LOAD_SPLIT].add(half.split_rejects);
+      load[LOAD_SKIPS].add(half.unchanged_skips);
+    }
+  }
+  totals.chien_defer += chien;
+  totals.flip_defer += flip;
+  totals.blocks_chien_defer += chien ? 1 : 0;
+  totals.blocks_flip_defer += flip ? 1 : 0;
 }
 
-int max_class(const HalfResult& half) { return *std::max_element(half.class_flips.begin(), half.class_flips.end()); }
-
 // ============================================================================
-// One operating point
+// One error rate
 // ============================================================================
 
-Totals simulate(const Settings& settings, double probability) {
+PointTotals simulate(const Settings& settings, double probability, long blocks) {
   std::atomic<long> next{0};
   std::mutex lock;
-  Totals totals;
+  PointTotals totals;
   auto worker = [&]() {
-    Totals local;
+    PointTotals local;
     PatternBits bits;
     for (;;) {
       long block = next.fetch_add(1);
-      if (block >= settings.blocks) break;
+      if (block >= blocks) break;
       std::vector<int> errors = error_pattern(settings.seed, block, probability);
       local.blocks++;
       local.raw_errors += static_cast<long>(errors.size());
-
-      // Budgeted schedule
-      Outcome budgeted = decode(errors, settings.iterations, settings.budgets, bits);
-      local.residual += budgeted.residual;
-      local.failed_blocks += budgeted.residual ? 1 : 0;
-      local.halves += budgeted.run.halves;
-      local.max_halves = std::max(local.max_halves, budgeted.run.halves);
-      local.repeated_flip_blocks += budgeted.repeated ? 1 : 0;
-      long chien = 0;
-      long flip = 0;
-      for (const HalfResult& half : budgeted.run.results) {
-        chien += half.chien_defer;
-        flip += half.flip_defer;
-        int most = max_class(half);
-        if (half.inner) local.max_class_inner = std::max(local.max_class_inner, most);
-        else local.max_class_outer = std::max(local.max_class_outer, most);
-      }
-      local.chien_defer += chien;
-      local.flip_defer += flip;
-      local.blocks_chien_defer += chien ? 1 : 0;
-      local.blocks_flip_defer += flip ? 1 : 0;
-
-      // Without budgets
-      Outcome free = decode(errors, settings.iterations, Budgets::none(), bits);
-      local.residual_free += free.residual;
-      local.failed_blocks_free += free.residual ? 1 : 0;
-      for (const HalfResult& half : free.run.results) {
-        int most = max_class(half);
-        if (half.inner) {
-          local.max_class_inner_free = std::max(local.max_class_inner_free, most);
-          local.inner_halves_free++;
-          if (settings.budgets.flip_in > 0 && most > settings.budgets.flip_in) local.inner_halves_over++;
-        } else {
-          local.max_class_outer_free = std::max(local.max_class_outer_free, most);
-          local.outer_halves_free++;
-          if (settings.budgets.flip_out > 0 && most > settings.budgets.flip_out) local.outer_halves_over++;
-        }
-      }
+      decode(errors, settings.iterations, settings.budgets, bits, local.budgeted);
+      if (settings.unbudgeted) decode(errors, settings.iterations, settings.budgets.unbudgeted(), bits, local.unbudgeted);
     }
     std::lock_guard<std::mutex> guard(lock);
-    totals.add(local);
+    totals.blocks += local.blocks;
+    totals.raw_errors += local.raw_errors;
+    totals.budgeted.add(local.budgeted);
+    totals.unbudgeted.add(local.unbudgeted);
   };
   std::vector<std::thread> pool;
   for (int t = 0; t < settings.threads; t++) pool.emplace_back(worker);
@@ -223,42 +263,94 @@ Totals simulate(const Settings& settings, double probability) {
   return totals;
 }
 
-double raw_probability(double ebn0_db) {
-  double ebn0 = std::pow(10.0, ebn0_db / 10.0);
-  return 0.5 * std::erfc(std::sqrt(CODE_RATE * ebn0));
+// Eb/N0 per line bit; the payload figure is higher by 10 log10(4080/3824)
+double raw_probability(double ebn0_db) { return 0.5 * std::erfc(std::sqrt(std::pow(10.0, ebn0_db / 10.0))); }
+
+double line_ebn0(double probability) {
+  double low = 0.0;
+  double high = 20.0;
+  for (int step = 0; step < 60; step++) {
+    double middle = 0.5 * (low + high);
+    if (raw_probability(middle) > probability) low = middle;
+    else high = middle;
+  }
+  return 0.5 * (low + high);
+}
+
+// ============================================================================
+// Report
+// ============================================================================
+
+void print_loads(const char* name, const Totals& totals) {
+  std::printf("  loads per half, %s schedule (max / 99.9%% / 99%% of the halves run)\n", name);
+  std::printf("    half      runs   group updates     class flips      Chien locators   split rejects  unchanged skips\n");
+  for (int h = 0; h < HALVES; h++) {
+    const std::array<Histogram, LOAD_KINDS>& load = totals.loads[h];
+    if (load[LOAD_GROUP].total() == 0) continue;
+    char label[16];
+    std::snprintf(label, sizeof label, "%s %d", h % 2 == 0 ? "inner" : "outer", h / 2 + 1);
+    std::printf("    %-8s %6ld", label, load[LOAD_GROUP].total());
+    for (int k = 0; k < LOAD_KINDS; k++) {
+      if (h % 2 == 0 && k >= LOAD_LOCATORS) break;
+      std::printf("   %4d %4d %4d", load[k].max(), load[k].quantile(0.999), load[k].quantile(0.99));
+    }
+    std::printf("\n");
+  }
+  int worst[2][2] = {};
+  for (int h = 0; h < HALVES; h++) {
+    worst[h % 2][0] = std::max(worst[h % 2][0], totals.loads[h][LOAD_GROUP].max());
+    worst[h % 2][1] = std::max(worst[h % 2][1], totals.loads[h][LOAD_CLASS].max());
+  }
+  std::printf("    largest group load inner %d outer %d, largest class load inner %d outer %d\n", worst[0][0],
+              worst[1][0], worst[0][1], worst[1][1]);
+}
+
+void print_schedule(const char* name, const Totals& totals, double payload) {
+  std::printf("  %-10s residual %ld in %ld blocks (BER %.3g), Chien deferrals %ld in %ld blocks, flip deferrals %ld in %ld blocks (cap %ld, class %ld, group %ld)\n",
+              name, totals.residual, totals.failed_blocks, totals.residual / payload, totals.chien_defer,
+              totals.blocks_chien_defer, totals.flip_defer, totals.blocks_flip_defer, totals.cap_defer,
+              totals.class_defer, totals.group_defer);
+  std::printf("  %-10s halves per block mean %.2f max %d, blocks with a repeated flip %ld\n", name,
+              totals.halves / static_cast<double>(std::max(1L, totals.blocks)), totals.max_halves,
+              totals.repeated_flip_blocks);
 }
 
 // Returns false when the run is long enough to judge and misses the target
-bool report(const Settings& settings, double ebn0, double probability, const Totals& totals, double seconds) {
+bool report(const Settings& settings, double probability, const PointTotals& totals, double seconds, bool judge) {
   double payload = static_cast<double>(totals.blocks) * BLOCK_PAYLOAD;
-  std::printf("Eb/N0 %.2f dB, raw p %.6f (measured %.6f), %ld blocks, %.4g payload bits\n", ebn0, probability,
-              totals.raw_errors / (static_cast<double>(totals.blocks) * BLOCK_BITS), totals.blocks, payload);
-  std::printf("  iterations %d, budgets: Chien %d, flip inner %d, flip outer %d\n", settings.iterations,
-              settings.budgets.chien, settings.budgets.flip_in, settings.budgets.flip_out);
-  std::printf("  residual payload bit errors  budgeted %ld (%ld blocks, BER %.3g)  unbudgeted %ld (%ld blocks, BER %.3g)\n",
-              totals.residual, totals.failed_blocks, totals.residual / payload, totals.residual_free,
-              totals.failed_blocks_free, totals.residual_free / payload);
-  std::printf("  Chien deferrals %ld in %ld blocks, flip deferrals %ld in %ld blocks\n", totals.chien_defer,
-              totals.blocks_chien_defer, totals.flip_defer, totals.blocks_flip_defer);
-  std::printf("  halves per block mean %.2f max %d, blocks with a repeated flip %ld\n",
-              totals.halves / static_cast<double>(totals.blocks), totals.max_halves, totals.repeated_flip_blocks);
-  std::printf("  max flips per macro class  budgeted: inner half %d, outer half %d  unbudgeted: inner half %d, outer half %d\n",
-              totals.max_class_inner, totals.max_class_outer, totals.max_class_inner_free, totals.max_class_outer_free);
-  std::printf("  unbudgeted halves over the flip budget: inner %ld of %ld, outer %ld of %ld\n", totals.inner_halves_over,
-              totals.inner_halves_free, totals.outer_halves_over, totals.outer_halves_free);
+  double ebn0 = line_ebn0(probability);
+  const Budgets& b = settings.budgets;
+  std::printf("raw p %.4g (measured %.4g), Eb/N0 %.2f dB per line bit or %.2f dB per payload bit, %ld blocks, %.4g payload bits\n",
+              probability, totals.raw_errors / (static_cast<double>(totals.blocks) * BLOCK_BITS), ebn0,
+              ebn0 - 10.0 * std::log10(CODE_RATE), totals.blocks, payload);
+  std::printf("  iterations %d, budgets: Chien %d, flip inner %d outer %d, inner cap %d, group inner %d outer %d\n",
+              settings.iterations, b.chien, b.flip_in, b.flip_out, b.cap_in, b.group_in, b.group_out);
+  std::printf("  Chien candidate rules: unchanged skip %s, split test first %s\n", b.skip_unchanged ? "on" : "off",
+              b.split_first ? "on" : "off");
+  print_schedule("budgeted", totals.budgeted, payload);
+  if (settings.unbudgeted) print_schedule("unbudgeted", totals.unbudgeted, payload);
+  if (settings.loads) {
+    print_loads("budgeted", totals.budgeted);
+    if (settings.unbudgeted) print_loads("unbudgeted", totals.unbudgeted);
+  }
   std::printf("  run time %.1f s on %d threads\n", seconds, settings.threads);
-  bool judged = payload >= TARGET_BITS;
-  bool met = totals.residual < TARGET_ERRORS;
-  std::printf("  target of fewer than %ld residual errors in %.0e payload bits: %s\n", TARGET_ERRORS, TARGET_BITS,
-              !judged ? "not judged, run too short" : (met ? "met" : "missed"));
+  bool judged = judge && payload >= TARGET_BITS;
+  bool met = totals.budgeted.residual < TARGET_ERRORS;
+  if (judge) {
+    std::printf("  target of fewer than %ld residual errors in %.0e payload bits: %s\n", TARGET_ERRORS, TARGET_BITS,
+                !judged ? "not judged, run too short" : (met ? "met" : "missed"));
+  }
   std::fflush(stdout);
   return !judged || met;
 }
 
 void usage() {
   std::fprintf(stderr,
-               "usage: zf_ber [--ebn0 DB | --p P | --sweep FROM:TO:STEP] [--blocks N] [--threads N] [--seed N]\n"
-               "              [--iterations N] [--chien N] [--flip-in N] [--flip-out N] [--cap-in N]   (budget 0 = none)\n");
+               "usage: zf_ber [--p P | --ebn0 DB | --sweep FROM:TO:STEP] [--blocks N] [--report-p P] [--report-blocks N]\n"
+               "              [--threads N] [--seed N] [--iterations N] [--chien N] [--flip-in N] [--flip-out N]\n"
+               "              [--cap-in N] [--group-in N] [--group-out N] [--group N] [--skip-unchanged] [--split-first]\n"
+               "              [--budgeted-only] [--no-loads]\n"
+               "Eb/N0 is per line bit, a budget of 0 is none\n");
 }
 
 }  // namespace
@@ -270,24 +362,48 @@ void usage() {
 int main(int argc, char** argv) {
   Settings settings;
   settings.threads = static_cast<int>(std::max(1u, std::thread::hardware_concurrency()));
-  std::vector<double> points;
   for (int i = 1; i < argc; i++) {
     std::string option = argv[i];
+
+    // Switches
+    if (option == "--skip-unchanged") {
+      settings.budgets.skip_unchanged = true;
+      continue;
+    }
+    if (option == "--split-first") {
+      settings.budgets.split_first = true;
+      continue;
+    }
+    if (option == "--budgeted-only") {
+      settings.unbudgeted = false;
+      continue;
+    }
+    if (option == "--no-loads") {
+      settings.loads = false;
+      continue;
+    }
+
+    // Options with a value
     if (i + 1 >= argc) {
       usage();
       return 2;
     }
     std::string value = argv[++i];
-    if (option == "--ebn0") settings.ebn0 = std::stod(value);
-    else if (option == "--p") settings.probability = std::stod(value);
+    if (option == "--p") settings.probability = std::stod(value);
+    else if (option == "--ebn0") settings.probability = raw_probability(std::stod(value));
     else if (option == "--blocks") settings.blocks = std::stol(value);
+    else if (option == "--report-p") settings.report_probability = std::stod(value);
+    else if (option == "--report-blocks") settings.report_blocks = std::stol(value);
     else if (option == "--threads") settings.threads = std::max(1, std::stoi(value));
     else if (option == "--seed") settings.seed = std::stoull(value);
-    else if (option == "--iterations") settings.iterations = std::min(std::max(std::stoi(value), 1), 64);
+    else if (option == "--iterations") settings.iterations = std::min(std::max(std::stoi(value), 1), MAX_ITER);
     else if (option == "--chien") settings.budgets.chien = std::stoi(value);
     else if (option == "--flip-in") settings.budgets.flip_in = std::stoi(value);
-    else if (option == "--cap-in") settings.budgets.cap_in = std::stoi(value);
     else if (option == "--flip-out") settings.budgets.flip_out = std::stoi(value);
+    else if (option == "--cap-in") settings.budgets.cap_in = std::stoi(value);
+    else if (option == "--group-in") settings.budgets.group_in = std::stoi(value);
+    else if (option == "--group-out") settings.budgets.group_out = std::stoi(value);
+    else if (option == "--group") settings.budgets.group_in = settings.budgets.group_out = std::stoi(value);
     else if (option == "--sweep") {
       double from;
       double to;
@@ -296,24 +412,36 @@ int main(int argc, char** argv) {
         usage();
         return 2;
       }
-      for (double x = from; x <= to + 1e-9; x += step) points.push_back(x);
+      for (double x = from; x <= to + 1e-9; x += step) settings.sweep.push_back(raw_probability(x));
     } else {
       usage();
       return 2;
     }
   }
-  bool sweep = !points.empty();
-  if (points.empty()) points.push_back(settings.ebn0);
-  bool all_met = true;
-
-  for (double ebn0 : points) {
-    double probability = settings.probability > 0 && points.size() == 1 ? settings.probability : raw_probability(ebn0);
-    auto start = std::chrono::steady_clock::now();
-    Totals totals = simulate(settings, probability);
-    double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
-    all_met = report(settings, ebn0, probability, totals, seconds) && all_met;
-  }
 
   // A sweep is a survey; a single point is a check of the target
-  return sweep || all_met ? 0 : 1;
+  if (!settings.sweep.empty()) {
+    for (double probability : settings.sweep) {
+      auto start = std::chrono::steady_clock::now();
+      PointTotals totals = simulate(settings, probability, settings.blocks);
+      double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+      report(settings, probability, totals, seconds, false);
+    }
+    return 0;
+  }
+
+  auto start = std::chrono::steady_clock::now();
+  PointTotals totals = simulate(settings, settings.probability, settings.blocks);
+  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+  bool met = report(settings, settings.probability, totals, seconds, true);
+
+  // Second error rate, reported and not judged
+  if (settings.report_probability > 0) {
+    long blocks = settings.report_blocks > 0 ? settings.report_blocks : settings.blocks;
+    start = std::chrono::steady_clock::now();
+    totals = simulate(settings, settings.report_probability, blocks);
+    seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+    report(settings, settings.report_probability, totals, seconds, false);
+  }
+  return met ? 0 : 1;
 }
