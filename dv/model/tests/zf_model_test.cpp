@@ -638,6 +638,114 @@ void test_chien_budget() {
 }
 
 // ============================================================================
+// Chien candidate rules
+// ============================================================================
+
+// Outer degrees of a pattern with a degree-8 locator that fails its search;
+// extra gives payload degrees that are added first
+std::vector<int> failing_outer_pattern(std::mt19937_64& rng, int parity_errors, const std::vector<int>& extra,
+                                       bool must_not_split) {
+  const Bch& code = outer_code();
+  for (;;) {
+    std::set<int> degrees(extra.begin(), extra.end());
+    while (static_cast<int>(degrees.size()) < parity_errors + static_cast<int>(extra.size())) {
+      degrees.insert(static_cast<int>(rng() % OUT_PAR));
+    }
+    std::vector<int> list(degrees.begin(), degrees.end());
+    Decode decode = code.locate(code.syndromes(list));
+    if (decode.length != 8 || decode.degree != 8) continue;
+    if (must_not_split && code.splits(decode.locator, decode.degree)) continue;
+    if (code.solve(decode, code.t())) continue;
+    return list;
+  }
+}
+
+void set_outer(BitmapBits& block, int cw, const std::vector<int>& degrees) {
+  for (int degree : degrees) {
+    RowBit bit;
+    int icw;
+    int ideg;
+    outer_to_row(cw, degree, bit, icw, ideg);
+    block.set(bit.row, bit.p);
+  }
+}
+
+void test_chien_unchanged_skip() {
+  // Eight parity errors and one payload error fail; the inner half removes
+  // the payload error, after which the codeword is solved
+  const int cw = 13;
+  const int payload_degree = 2000;
+  std::mt19937_64 rng(41);
+  std::vector<int> degrees = failing_outer_pattern(rng, 8, {payload_degree}, false);
+  BitmapBits block;
+  set_outer(block, cw, degrees);
+
+  for (bool rule : {false, true}) {
+    Budgets budgets;
+    budgets.skip_unchanged = rule;
+    BitmapBits work = block;
+    BlockDecoder decoder;
+    work.load(decoder);
+    HalfResult first = decoder.outer_half(1, budgets, work, nullptr);
+    check(first.chien_searches == 1 && first.corrections == 0, "first search fails", rule, first.chien_searches);
+    check(decoder.outer_failed[cw], "failed codeword marked", rule);
+
+    // Same syndromes again
+    HalfResult again = decoder.outer_half(1, budgets, work, nullptr);
+    check(again.chien_searches == (rule ? 0 : 1), "unchanged codeword searched only without the rule", rule,
+          again.chien_searches);
+    check(again.unchanged_skips == (rule ? 1 : 0), "unchanged skips", rule, again.unchanged_skips);
+    check(again.chien_locators == 1, "locator counted either way", rule, again.chien_locators);
+
+    // An increment makes it a candidate again
+    HalfResult inner = decoder.inner_half(2, budgets, work, nullptr);
+    check(inner.corrections == 1, "inner half corrects the payload error", rule, inner.corrections);
+    check(!decoder.outer_failed[cw], "increment clears the mark", rule);
+    HalfResult last = decoder.outer_half(2, budgets, work, nullptr);
+    check(last.chien_searches == 1 && last.corrections == 8, "codeword solved after the increment", rule,
+          last.corrections);
+    check(work.weight() == 0, "block corrected", rule, work.weight());
+  }
+
+  // The rule is off in the receive chain
+  check(!Budgets().skip_unchanged && !Budgets().split_first, "candidate rules off by default");
+}
+
+void test_chien_split_first() {
+  // Ten codewords whose degree-8 locators do not split, ahead of ten with
+  // four errors, all on outer parity bits
+  const int count = 10;
+  std::mt19937_64 rng(43);
+  BitmapBits block;
+  for (int k = 0; k < count; k++) set_outer(block, 2 * k, failing_outer_pattern(rng, 9, {}, true));
+  for (int k = 0; k < count; k++) {
+    std::set<int> degrees;
+    while (degrees.size() < 4) degrees.insert(static_cast<int>(rng() % OUT_PAR));
+    set_outer(block, 2 * (count + k), std::vector<int>(degrees.begin(), degrees.end()));
+  }
+
+  for (bool rule : {false, true}) {
+    Budgets budgets;
+    budgets.split_first = rule;
+    BitmapBits work = block;
+    BlockDecoder decoder;
+    work.load(decoder);
+    HalfResult outer = decoder.outer_half(1, budgets, work, nullptr);
+    check(outer.chien_locators == 2 * count, "Chien locators", rule, outer.chien_locators);
+    check(outer.split_rejects == (rule ? count : 0), "split rejects", rule, outer.split_rejects);
+    check(outer.chien_searches == (rule ? count : CHIEN_BUDGET), "Chien searches", rule, outer.chien_searches);
+    check(outer.chien_defer == (rule ? 0 : 2 * count - CHIEN_BUDGET), "Chien deferrals", rule, outer.chien_defer);
+    int solved = 0;
+    for (int k = 0; k < count; k++) {
+      check(!Bch::is_clean(decoder.outer[2 * k]), "locator that does not split stays", rule, k);
+      solved += Bch::is_clean(decoder.outer[2 * (count + k)]) ? 1 : 0;
+    }
+    check(solved == (rule ? count : CHIEN_BUDGET - count), "four-error codewords solved", rule, solved);
+    for (int k = 0; k < count; k++) check(decoder.outer_failed[2 * k], "rejected codeword marked", rule, k);
+  }
+}
+
+// ============================================================================
 // Early stop
 // ============================================================================
 
@@ -1246,6 +1354,8 @@ int main(int argc, char** argv) {
   run("intersection_errors", test_intersection_errors);
   run("syndrome_invariant", test_syndrome_invariant);
   run("chien_budget", test_chien_budget);
+  run("chien_unchanged_skip", test_chien_unchanged_skip);
+  run("chien_split_first", test_chien_split_first);
   run("early_stop", test_early_stop);
   run("lock_offsets", test_lock_offsets);
   run("mfas_error_at_lock", test_mfas_error_at_lock);
