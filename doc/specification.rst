@@ -200,10 +200,11 @@ out-of-frame (OOF). Loss of frame (LOF) is declared when OOF persists for
 ``LOF_TIME`` frame periods, and cleared when IF persists for ``LOF_TIME``
 frame periods.
 
-At the operating point (raw bit error rate 0.495%, from BPSK at Eb/N0 5.5 dB
-and code rate 3824/4080) an exact FAS match fails in 21.2% of frames, but a
-FAS is bad with probability 9.9e-5, so a false OOF occurs with probability
-9.3e-21 per frame, once in about 4 million years at the OTU4 frame rate.
+At the operating point (section 7.6) an exact FAS match fails in 16.8% of
+frames, but a FAS is bad with probability 3.7e-5, so a false OOF occurs with
+probability 6.6e-23 per frame. At the raw bit error rate of 4.96 x 10^-3 the
+figures are 21.2%, 9.9e-5 and 9.3e-21, which is still one false OOF in about
+4 million years at the OTU4 frame rate.
 
 5.2 Alignment, flywheel and relock
 ----------------------------------
@@ -358,6 +359,26 @@ or a relock cut it (section 8.4). When it stops, its uncorrectable count is the
 number of inner codewords and the number of outer codewords that are not clean.
 A bit that is flipped twice is counted twice by the correction counters
 (section 11).
+
+7.6 Operating point
+-------------------
+
+The operating point is a raw bit error rate of p = 3.83 x 10^-3, with
+independent errors on every line bit. The residual-error target (fewer than
+10 payload bit errors in 4 x 10^9 payload bits with the budgeted schedule)
+and the budget values of section 7.3 refer to it.
+
+The value comes from "A Six-Iteration Concatenated BCH Code and Its
+High-Speed Decoder for 100 Gb/s Optical Communications" (section II), which
+gives a net coding gain of 9.19 dB at an output bit error rate of 10^-15 for
+the code rate 3824/4080 and simulates BPSK over AWGN at Eb/N0 of 5.50 and
+5.51 dB. With Eb/N0 per line bit, hard decisions give
+p = 0.5 erfc(sqrt(Eb/N0)), which is 3.86 x 10^-3 at 5.50 dB and
+3.83 x 10^-3 at 5.51 dB, and the coding gain of 9.19 dB corresponds to
+3.81 x 10^-3. Counting Eb/N0 per payload bit instead gives
+p = 0.5 erfc(sqrt(R Eb/N0)) = 4.96 x 10^-3 at 5.5 dB, a rate at which the
+stated coding gain would be 9.49 dB, so that reading is not used. Residual
+errors are reported at both rates.
 
 8. Schedule
 ===========
