@@ -35,7 +35,8 @@ The next table lists the sources in ``dv/model``.
                              syndromes, Berlekamp-Massey and root search
    ``zf_map``                Frame constants, bit map both ways, macro class
    ``zf_frame``              320-bit words, FAS, scrambler
-   ``zf_block``              Halves of one block, both budgets, early stop
+   ``zf_block``              Halves of one block, the budgets, early stop,
+                             Chien candidate rules for error-rate runs
    ``zf_rx``                 Aligner, receive delay, admission, lanes,
                              relock cut, counters
    ``zf_tx``                 Transmit framing, encoders and scrambler
@@ -150,19 +151,32 @@ into ``build/model``.
    ``model-galois``    Compares generators and single-codeword decoding with the
                        galois package (``pip install galois numpy``)
    ``model-dpi``       Runs the DPI-C loopback testbench in Verilator
-   ``ber``             Residual errors at ``MODEL_EBN0`` over ``MODEL_BLOCKS``
-                       blocks, failing when the target is missed
-   ``ber-sweep``       The same over ``MODEL_SWEEP`` (from:to:step in dB)
+   ``ber``             Residual errors at ``MODEL_P`` over ``MODEL_BLOCKS``
+                       blocks, failing when the target is missed, then at
+                       ``MODEL_P_HIGH`` over ``MODEL_BLOCKS_HIGH`` blocks,
+                       reported only (an empty ``MODEL_P_HIGH`` skips it)
+   ``ber-sweep``       Reported points over ``MODEL_SWEEP`` (from:to:step in dB
+                       of Eb/N0 per line bit)
    ==================  ===========================================================
 
-The error-rate run draws Bernoulli errors at the raw bit error rate of
-hard-decision BPSK, ``p = Q(sqrt(2 R Eb/N0))`` with ``R = 3824/4080``, on all
-261,120 bits of each block, and decodes the error pattern alone, because
-syndrome decoding depends on nothing else. Each block uses its own random
-stream, so the result does not depend on the thread count. Every block is
-decoded twice, once with both budgets and once with none. Budgets can be
-changed with ``MODEL_BER_ARGS`` (``--chien``, ``--flip-in``, ``--flip-out``,
-where 0 removes a budget).
+The error-rate run draws Bernoulli errors at the raw bit error rate ``p`` on
+all 261,120 bits of each block and decodes the error pattern alone, because
+syndrome decoding depends on nothing else. The defaults are the operating
+point of the functional specification (section 7.6), 3.83 x 10^-3, and
+4.96 x 10^-3, each over 16,345 blocks (4.0 x 10^9 payload bits). Each block
+uses its own random stream, so the result does not depend on the thread
+count. Every block is decoded twice, once with all budgets and once with
+none. For each half of a block the run also reports the largest crossing
+load of one update group and the largest flip load of one macro class, as
+maximum, 99.9th and 99th percentile over the halves that ran, and splits the
+flip deferrals into cap, class and group deferrals.
+
+``MODEL_BER_ARGS`` changes the budgets (``--chien``, ``--flip-in``,
+``--flip-out``, ``--cap-in``, ``--group-in``, ``--group-out``, ``--group`` for
+both group budgets, where 0 removes a budget). ``--skip-unchanged`` and
+``--split-first`` turn on the Chien candidate rules of section 7.5, which the
+receive chain and the DPI-C functions never use. ``--budgeted-only`` drops
+the decode without budgets and ``--no-loads`` the load tables.
 
 For the DPI-C build, the testbench compiles ``MODEL_DPI_SRCS`` together with
 its SystemVerilog sources and includes ``zf_model_dpi.svh``.
@@ -201,57 +215,175 @@ The model tests are listed in the next table.
                                 waits one slot, and each ends within 1,768 words
    flip_budget                  36 inner flips in class 0: 30 made, 2 decodes deferred and
                                 counted
+   group_budget_inner           Inner decodes past ``GROUP_BUDGET_IN`` on outer group 0
+                                deferred, a later decode on group 1 taken, bit exact through
+                                the receive chain
+   group_budget_outer           Outer decodes past ``GROUP_BUDGET_OUT`` on inner group 0
+                                deferred, bit exact through the receive chain
+   chien_unchanged_skip         A failed outer codeword is skipped until an increment reaches
+                                it, only with the rule on
+   chien_split_first            Ten locators that do not split are rejected ahead of the
+                                budget with the rule on, and take ten of the 16 jobs without
    settings_per_block           Decode enable and iterations taken from each block's last word
    loss_of_frame                OOF, LOF and its clearing after ``LOF_TIME`` frames, same
                                 alignment found again
    counter_saturation           Counters stop at all ones
    loopback                     Transmit to receive bit exact with no correction
    snapshot                     Snapshot-and-clear of the counters
+   false_oof                    No OOF in 100,000 framed frames with FAS errors at a raw bit
+                                error rate of 4.96e-3
    ===========================  ================================================================
 
 7. Error-rate results
 =====================
 
-The next table gives residual payload bit errors in 16,345 blocks
-(4.0 x 10^9 payload bits) with six iterations, from ``make ber`` and from
-runs with other ``MODEL_EBN0`` and budget settings, with 8 threads on a
-shared machine, so run times vary by a factor of two. The
-budgeted schedule uses the Chien budget of 16 and flip budgets of 32 and 12.
-The column of flip budgets only has no Chien budget.
+7.1 Residual errors
+-------------------
+
+The next table gives the residual payload bit errors in 16,345 blocks
+(4.0 x 10^9 payload bits) with six iterations, from ``make ber``. The
+budgeted schedule uses the Chien budget of 16, flip budgets of 32 (inner) and
+12 (outer), the inner cap of 512 and group budgets of 64. The run times are
+for ``MODEL_THREADS=2`` on a shared machine, where ``make ber`` takes about
+three minutes.
 
 .. table:: Residual payload bit errors
 
-   ========  =========  ============  ==========  ==================  ==========
-   Eb/N0     Raw p      Budgeted      Unbudgeted  Flip budgets only   Run time
-   ========  =========  ============  ==========  ==================  ==========
-   5.5 dB    0.004955   14,514,956    13,800,505  13,800,505          51 s
-   5.8 dB    0.003797   596,907       0           0                   48 s
-   5.9 dB    0.003462   2,428         0           0                   23 s
-   6.0 dB    0.003150   0             0           0                   30 s
-   ========  =========  ============  ==========  ==================  ==========
+   ===========  ==============  ============  ===========  ==========
+   Raw p        Budgeted        Blocks        Unbudgeted   Run time
+   ===========  ==============  ============  ===========  ==========
+   3.83e-3      840,206         4,933         8            113 s
+   4.96e-3      14,550,460      16,345        13,850,989   63 s
+   ===========  ==============  ============  ===========  ==========
 
-The target of fewer than 10 residual errors at 5.5 dB is missed by both
-schedules. At that point an inner codeword holds about five errors and an
-outer codeword about nineteen, and the decoding stalls in the first
-iteration. A run of 40 blocks with 30 iterations left the residual
-unchanged. The unbudgeted decoder reaches the target between 5.7 and 5.8 dB.
+The budgeted schedule misses the target of fewer than 10 errors at the
+operating point, and the unbudgeted decoder meets it with 8 errors in one
+block. That margin is not firm: with ``MODEL_SEED=2`` the unbudgeted decoder
+leaves 19 errors, again in one block. About one block in 16,000 fails without
+any budget, so the target lies at the decoder's own floor. No decode was
+deferred for a flip, cap or group budget at 3.83e-3. At 4.96e-3 neither
+schedule converges, and an outer codeword holds about 19 errors on average.
 
-The flip budgets cost nothing at any point measured. In the budgeted runs no
-half took a class past 23 inner or 12 outer flips, and at most one decode in
-16,345 blocks was deferred for a flip budget. The Chien budget costs the
-budgeted schedule about 0.2 dB, as the next table shows.
+7.2 Chien budget
+----------------
+
+The Chien budget sets the budgeted count, as the next table shows
+(``make ber MODEL_BER_ARGS="--chien N"``, where 0 removes the budget).
 
 .. table:: Residual payload bit errors against the Chien budget
 
-   ========  ===============  ===============  ===============
-   Eb/N0     Chien budget 16  Chien budget 24  Chien budget 32
-   ========  ===============  ===============  ===============
-   5.8 dB    596,907          57,218           5,217
-   5.9 dB    2,428            54               0
-   ========  ===============  ===============  ===============
+   ===========  ===========  ===========  ===========  ============
+   Raw p        Budget 16    Budget 24    Budget 32    No budget
+   ===========  ===========  ===========  ===========  ============
+   3.83e-3      840,206      106,051      12,633       8
+   4.96e-3      14,550,460   14,446,278   14,334,302   13,850,989
+   ===========  ===========  ===========  ===========  ============
 
-With a Chien budget of 32 the outer flip budget starts to defer decodes (42 in
-16,345 blocks at 5.8 dB). Without a Chien budget, an outer half needed up to
-18 flips of one class at 6.0 dB. Flip budgets of 24 (inner) and 20 (outer)
-removed every flip deferral at 5.9 and 6.0 dB and keep the queue bound of
-section 9.2 of the specification at 26.
+With a budget of 32, the flip and group budgets defer 50 decodes at 3.83e-3
+(43 for a class, 7 for a group).
+
+7.3 Group and class loads
+-------------------------
+
+The next table gives, for each half of the budgeted schedule at 3.83e-3, the
+largest crossing load of one update group and the largest flip load of one
+macro class, as maximum and 99.9th percentile over the halves that ran. It
+comes from ``make ber MODEL_P_HIGH= MODEL_BER_ARGS="--flip-in 0 --flip-out 0
+--group 0"``, which removes the flip and group budgets so that the loads are
+not cut. An inner half loads the outer groups and an outer half the inner
+groups.
+
+.. table:: Largest loads per half at 3.83e-3, budgeted schedule
+
+   ========  =========  ===============  ===============  ================
+   Half      Runs       Group load       Class load       Chien locators
+   ========  =========  ===============  ===============  ================
+   Inner 1   16,345     60 / 54          20 / 17
+   Outer 1   16,345     18 / 15          7 / 6            64 / 64
+   Inner 2   16,345     21 / 15          8 / 6
+   Outer 2   16,345     19 / 13          7 / 5            64 / 64
+   Inner 3   16,345     56 / 51          18 / 15
+   Outer 3   16,345     33 / 29          11 / 9           64 / 64
+   Inner 4   16,345     35 / 31          11 / 10
+   Outer 4   16,344     51 / 40          12 / 10          63 / 61
+   Inner 5   16,336     39 / 32          12 / 10
+   Outer 5   15,902     55 / 44          11 / 10          63 / 61
+   Inner 6   15,073     34 / 32          12 / 9
+   Outer 6   10,783     52 / 44          11 / 9           63 / 61
+   ========  =========  ===============  ===============  ================
+
+The largest loads are 60 per outer group in an inner half, 55 per inner group
+in an outer half, and 20 and 12 flips per class. Flip budgets of 20 (inner)
+and 12 (outer) would therefore defer nothing in this run. Without any budget
+the largest loads are 68 and 80 per group and 20 and 15 per class, because
+more outer decodes are taken.
+
+7.4 Group budget and port rate
+------------------------------
+
+The group budget decides which decodes are taken, and the port rate
+(``GROUP_RATE``) only when their increments land. The model applies the
+budgets by counts in decode order, so deferrals and residual errors depend on
+the group budget alone, and the port rate sets the drain after the last
+decode of a half, at most the group budget divided by the rate. The next
+table gives both for equal inner and outer group budgets over 4,000 blocks
+at 3.83e-3 (``make ber MODEL_BLOCKS=4000 MODEL_P_HIGH=
+MODEL_BER_ARGS="--group G --budgeted-only"``, and the same with
+``--chien 0``). The flip budgets and the inner cap stay in force.
+
+.. table:: Cost of the group budget at 3.83e-3, 4,000 blocks
+
+   ======  ===========  ===========  ===========  ===========  ===========================
+   Group   Deferrals,   Residual,    Deferrals,   Residual,    Drain cycles at rate
+   budget  Chien 16     Chien 16     no Chien     no Chien     2 / 4 / 8
+   ======  ===========  ===========  ===========  ===========  ===========================
+   16      511,302      621,394      829,342      74,836       8 / 4 / 2
+   24      175,055      269,244      285,053      79           12 / 6 / 3
+   32      52,119       221,004      90,310       0            16 / 8 / 4
+   48      216          209,076      1,778        0            24 / 12 / 6
+   64      0            209,063      5            0            32 / 16 / 8
+   96      0            209,063      0            0            48 / 24 / 12
+   ======  ===========  ===========  ===========  ===========  ===========================
+
+Without a group budget the same blocks leave 209,063 errors with the Chien
+budget and none without it. A group budget of 48 costs 13 errors in 4,000
+blocks under the Chien budget, and 64 costs nothing.
+
+7.5 Chien candidate rules
+-------------------------
+
+Two rules that keep hopeless codewords from taking Chien jobs are available
+to the error-rate run only:
+
+- ``--skip-unchanged``: an outer codeword whose decode failed is not a Chien
+  candidate until an increment reaches it. A failed decode sets a flag per
+  outer codeword, and an inner correction on the codeword clears it.
+- ``--split-first``: a locator that does not divide ``x^4096 - x`` is rejected
+  before it takes a job.
+
+Both rules remove only decodes that would fail, so they change no
+unbudgeted count. The next table gives the budgeted counts with each rule
+(``make ber MODEL_BER_ARGS=...``).
+
+.. table:: Residual payload bit errors with the Chien candidate rules
+
+   ===================================  ==========  ==============  ============
+   MODEL_BER_ARGS                       3.83e-3     Chien defer.    4.96e-3
+   ===================================  ==========  ==============  ============
+   (none)                               840,206     2,918,099       14,550,460
+   ``--skip-unchanged``                 316,045     2,507,887       14,126,103
+   ``--split-first``                    8           260,534         13,851,126
+   ``--skip-unchanged --split-first``   8           260,534         13,851,126
+   ===================================  ==========  ==============  ============
+
+The split test meets the target in this run, with the same 8 errors as the
+unbudgeted decoder, and the skip adds nothing to it. With ``MODEL_SEED=2``
+(and ``MODEL_P_HIGH=``) it leaves 57 errors in one block against 19
+unbudgeted, so it brings the budgeted schedule to the unbudgeted floor but no
+further. In iterations 1 and 2 it rejects up
+to 63 locators of an outer half. With the split test the largest loads grow
+to 70 per outer group in an inner half and 13 flips per class in an outer
+half, so the current budgets defer 10 decodes in 16,345 blocks, with no
+change in the count. The skip alone recovers a factor of 2.7. Neither rule is
+part of the specification, and the receive chain and the DPI-C functions do
+not use them.

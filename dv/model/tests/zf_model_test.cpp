@@ -1305,9 +1305,9 @@ void test_counter_saturation() {
 // ============================================================================
 
 void test_false_oof() {
-  // A framed run at the operating point. Only frame word 0 carries bit
-  // errors, because an aligner in frame reads nothing else, which keeps
-  // 100,000 frames within seconds.
+  // A framed run at 4.96e-3, above the operating point. Only frame word 0
+  // carries bit errors, because an aligner in frame reads nothing else, which
+  // keeps 100,000 frames within seconds.
   const long FRAMES = 100000;
   const double P = 0.004955;
   std::mt19937_64 rng(55);
