@@ -257,12 +257,33 @@ three minutes.
    ===========  ==============  ============  ===========  ==========
 
 The budgeted schedule misses the target of fewer than 10 errors at the
-operating point, and the unbudgeted decoder meets it with 8 errors in one
-block. That margin is not firm: with ``MODEL_SEED=2`` the unbudgeted decoder
-leaves 19 errors, again in one block. About one block in 16,000 fails without
-any budget, so the target lies at the decoder's own floor. No decode was
-deferred for a flip, cap or group budget at 3.83e-3. At 4.96e-3 neither
-schedule converges, and an outer codeword holds about 19 errors on average.
+operating point. The unbudgeted decoder meets it in this run, with 8 errors in
+one block, but not in general, as the next table shows for other seeds
+(``make ber MODEL_P_HIGH= MODEL_SEED=N MODEL_BER_ARGS=--split-first``, whose
+unbudgeted count does not depend on the budgets). The last column uses the
+split test of section 7.5.
+
+.. table:: Residual payload bit errors at 3.83e-3 by seed
+
+   ======  ==========================  ==========================
+   Seed    Unbudgeted (blocks)         Budgeted, split test
+   ======  ==========================  ==========================
+   1       8 (1)                       8
+   2       19 (1)                      57
+   3       75 (1)                      113
+   4       462 (1)                     471
+   5       350 (2)                     373
+   ======  ==========================  ==========================
+
+In 81,725 blocks (2.0 x 10^10 payload bits) the unbudgeted decoder leaves 914
+errors in 6 blocks, about 180 per 4 x 10^9 bits. These blocks are not
+stalled. They need more than six iterations: with 20 iterations and no budget,
+seed 4 leaves no error (``make ber MODEL_P_HIGH= MODEL_SEED=4
+MODEL_BER_ARGS="--iterations 20 --chien 0 --flip-in 0 --flip-out 0 --cap-in 0
+--group 0 --budgeted-only"``), and its slowest block ends after 21 halves.
+No decode was deferred for a flip, cap or group budget at 3.83e-3 with
+seed 1. At 4.96e-3 neither schedule converges, and an outer codeword holds
+about 19 errors on average.
 
 7.2 Chien budget
 ----------------
@@ -326,28 +347,32 @@ The group budget decides which decodes are taken, and the port rate
 budgets by counts in decode order, so deferrals and residual errors depend on
 the group budget alone, and the port rate sets the drain after the last
 decode of a half, at most the group budget divided by the rate. The next
-table gives both for equal inner and outer group budgets over 4,000 blocks
-at 3.83e-3 (``make ber MODEL_BLOCKS=4000 MODEL_P_HIGH=
-MODEL_BER_ARGS="--group G --budgeted-only"``, and the same with
-``--chien 0``). The flip budgets and the inner cap stay in force.
+table gives group deferrals and residual errors for equal inner and outer
+group budgets over 4,000 blocks at 3.83e-3, under the Chien budget of 16,
+with the split test of section 7.5 and without a Chien budget
+(``make ber MODEL_BLOCKS=4000 MODEL_P_HIGH= MODEL_BER_ARGS="--group G
+--budgeted-only"``, with ``--split-first`` or ``--chien 0`` added). The flip
+budgets and the inner cap stay in force. Each cell gives deferrals and then
+residual errors.
 
 .. table:: Cost of the group budget at 3.83e-3, 4,000 blocks
 
-   ======  ===========  ===========  ===========  ===========  ===========================
-   Group   Deferrals,   Residual,    Deferrals,   Residual,    Drain cycles at rate
-   budget  Chien 16     Chien 16     no Chien     no Chien     2 / 4 / 8
-   ======  ===========  ===========  ===========  ===========  ===========================
-   16      511,302      621,394      829,342      74,836       8 / 4 / 2
-   24      175,055      269,244      285,053      79           12 / 6 / 3
-   32      52,119       221,004      90,310       0            16 / 8 / 4
-   48      216          209,076      1,778        0            24 / 12 / 6
-   64      0            209,063      5            0            32 / 16 / 8
-   96      0            209,063      0            0            48 / 24 / 12
-   ======  ===========  ===========  ===========  ===========  ===========================
+   ======  ===================  ===================  ===================  ==============
+   Group   Chien budget 16      Split test           No Chien budget      Drain cycles
+   budget                                                                 at rate 2/4/8
+   ======  ===================  ===================  ===================  ==============
+   16      511,302 / 621,394    790,798 / 79,511     829,342 / 74,836     8 / 4 / 2
+   24      175,055 / 269,244    249,197 / 156        285,053 / 79         12 / 6 / 3
+   32      52,119 / 221,004     75,029 / 23          90,310 / 0           16 / 8 / 4
+   48      216 / 209,076        1,311 / 0            1,778 / 0            24 / 12 / 6
+   64      0 / 209,063          0 / 0                5 / 0                32 / 16 / 8
+   96      0 / 209,063          0 / 0                0 / 0                48 / 24 / 12
+   ======  ===================  ===================  ===================  ==============
 
-Without a group budget the same blocks leave 209,063 errors with the Chien
-budget and none without it. A group budget of 48 costs 13 errors in 4,000
-blocks under the Chien budget, and 64 costs nothing.
+Without a group budget the same blocks leave 209,063 errors under the Chien
+budget and none with the split test or without a Chien budget. A group budget
+of 48 costs 13 errors in 4,000 blocks under the Chien budget, and 64 costs
+nothing in any of the three schedules.
 
 7.5 Chien candidate rules
 -------------------------
@@ -367,21 +392,20 @@ unbudgeted count. The next table gives the budgeted counts with each rule
 
 .. table:: Residual payload bit errors with the Chien candidate rules
 
-   ===================================  ==========  ==============  ============
-   MODEL_BER_ARGS                       3.83e-3     Chien defer.    4.96e-3
-   ===================================  ==========  ==============  ============
-   (none)                               840,206     2,918,099       14,550,460
-   ``--skip-unchanged``                 316,045     2,507,887       14,126,103
-   ``--split-first``                    8           260,534         13,851,126
-   ``--skip-unchanged --split-first``   8           260,534         13,851,126
-   ===================================  ==========  ==============  ============
+   ===================================  ==========  ===============  ============
+   MODEL_BER_ARGS                       3.83e-3     Chien deferrals  4.96e-3
+   ===================================  ==========  ===============  ============
+   (none)                               840,206     2,918,099        14,550,460
+   ``--skip-unchanged``                 316,045     2,507,887        14,126,103
+   ``--split-first``                    8           260,534          13,851,126
+   ``--skip-unchanged --split-first``   8           260,534          13,851,126
+   ===================================  ==========  ===============  ============
 
-The split test meets the target in this run, with the same 8 errors as the
-unbudgeted decoder, and the skip adds nothing to it. With ``MODEL_SEED=2``
-(and ``MODEL_P_HIGH=``) it leaves 57 errors in one block against 19
-unbudgeted, so it brings the budgeted schedule to the unbudgeted floor but no
-further. In iterations 1 and 2 it rejects up
-to 63 locators of an outer half. With the split test the largest loads grow
+The split test brings the budgeted count to that of the unbudgeted decoder,
+8 errors in this run and 1,022 against 914 over the five seeds of section
+7.1, and the skip adds nothing to it. It gets no closer to the target than
+the decoder without budgets. In iterations 1 and 2 it rejects up to 63
+locators of an outer half. With the split test the largest loads grow
 to 70 per outer group in an inner half and 13 flips per class in an outer
 half, so the current budgets defer 10 decodes in 16,345 blocks, with no
 change in the count. The skip alone recovers a factor of 2.7. Neither rule is

@@ -396,7 +396,7 @@ int main(int argc, char** argv) {
     else if (option == "--report-blocks") settings.report_blocks = std::stol(value);
     else if (option == "--threads") settings.threads = std::max(1, std::stoi(value));
     else if (option == "--seed") settings.seed = std::stoull(value);
-    else if (option == "--iterations") settings.iterations = std::min(std::max(std::stoi(value), 1), MAX_ITER);
+    else if (option == "--iterations") settings.iterations = std::min(std::max(std::stoi(value), 1), 64);
     else if (option == "--chien") settings.budgets.chien = std::stoi(value);
     else if (option == "--flip-in") settings.budgets.flip_in = std::stoi(value);
     else if (option == "--flip-out") settings.budgets.flip_out = std::stoi(value);
