@@ -175,8 +175,10 @@ flip deferrals into cap, class and group deferrals.
 ``--flip-out``, ``--cap-in``, ``--group-in``, ``--group-out``, ``--group`` for
 both group budgets, where 0 removes a budget). ``--skip-unchanged`` and
 ``--split-first`` turn on the Chien candidate rules of section 7.5, which the
-receive chain and the DPI-C functions never use. ``--budgeted-only`` drops
-the decode without budgets and ``--no-loads`` the load tables.
+receive chain and the DPI-C functions never use. ``--iterations`` (up to 64)
+and ``--limited-iterations`` (the iterations in which the inner code accepts
+at most three errors) change the decode for surveys. ``--budgeted-only``
+drops the decode without budgets and ``--no-loads`` the load tables.
 
 For the DPI-C build, the testbench compiles ``MODEL_DPI_SRCS`` together with
 its SystemVerilog sources and includes ``zf_model_dpi.svh``.
@@ -281,6 +283,10 @@ stalled. They need more than six iterations: with 20 iterations and no budget,
 seed 4 leaves no error (``make ber MODEL_P_HIGH= MODEL_SEED=4
 MODEL_BER_ARGS="--iterations 20 --chien 0 --flip-in 0 --flip-out 0 --cap-in 0
 --group 0 --budgeted-only"``), and its slowest block ends after 21 halves.
+The limit of three inner errors in iterations 1 and 2 is not what holds them
+back: without it the unbudgeted counts of seeds 4 and 5 are 396 and 275
+(``make ber MODEL_P_HIGH= MODEL_SEED=N MODEL_BER_ARGS="--limited-iterations
+0"``).
 No decode was deferred for a flip, cap or group budget at 3.83e-3 with
 seed 1. At 4.96e-3 neither schedule converges, and an outer codeword holds
 about 19 errors on average.

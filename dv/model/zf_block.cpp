@@ -146,7 +146,7 @@ HalfResult BlockDecoder::inner_half(int iteration, const Budgets& budgets, Block
   HalfResult result;
   result.inner = true;
   result.iteration = iteration;
-  int limit = iteration <= LIMIT_ITERS ? LIMIT_ERRORS : code.t();
+  int limit = iteration <= budgets.limited_iterations ? LIMIT_ERRORS : code.t();
 
   // Inner decodes touch only outer syndromes and their own, so reading the
   // live bank in index order equals reading the snapshot of the half start

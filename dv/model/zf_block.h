@@ -19,7 +19,8 @@ namespace zf {
 // ============================================================================
 
 // A budget of zero or less is no budget. The two Chien candidate rules are
-// off by default and only the error-rate tool turns them on.
+// off by default, and only the error-rate tool turns them on or changes the
+// number of iterations with limited inner correction.
 struct Budgets {
   int chien = CHIEN_BUDGET;
   int flip_in = FLIP_BUDGET_IN;
@@ -29,14 +30,16 @@ struct Budgets {
   int group_out = GROUP_BUDGET_OUT;
   bool skip_unchanged = false;
   bool split_first = false;
+  int limited_iterations = LIMIT_ITERS;
 
-  static Budgets none() { return Budgets{0, 0, 0, 0, 0, 0, false, false}; }
+  static Budgets none() { return Budgets{0, 0, 0, 0, 0, 0, false, false, LIMIT_ITERS}; }
 
-  // No budgets, same candidate rules
+  // No budgets, same candidate rules and iteration limit
   Budgets unbudgeted() const {
     Budgets result = none();
     result.skip_unchanged = skip_unchanged;
     result.split_first = split_first;
+    result.limited_iterations = limited_iterations;
     return result;
   }
 };

@@ -707,8 +707,10 @@ void test_chien_unchanged_skip() {
     check(work.weight() == 0, "block corrected", rule, work.weight());
   }
 
-  // The rule is off in the receive chain
+  // The receive chain keeps the rules off and the specified iteration limit
   check(!Budgets().skip_unchanged && !Budgets().split_first, "candidate rules off by default");
+  check(Budgets().limited_iterations == LIMIT_ITERS && Budgets::none().limited_iterations == LIMIT_ITERS,
+        "iteration limit by default");
 }
 
 void test_chien_split_first() {

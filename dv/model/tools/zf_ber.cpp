@@ -325,8 +325,8 @@ bool report(const Settings& settings, double probability, const PointTotals& tot
               ebn0 - 10.0 * std::log10(CODE_RATE), totals.blocks, payload);
   std::printf("  iterations %d, budgets: Chien %d, flip inner %d outer %d, inner cap %d, group inner %d outer %d\n",
               settings.iterations, b.chien, b.flip_in, b.flip_out, b.cap_in, b.group_in, b.group_out);
-  std::printf("  Chien candidate rules: unchanged skip %s, split test first %s\n", b.skip_unchanged ? "on" : "off",
-              b.split_first ? "on" : "off");
+  std::printf("  Chien candidate rules: unchanged skip %s, split test first %s; limited inner iterations %d\n",
+              b.skip_unchanged ? "on" : "off", b.split_first ? "on" : "off", b.limited_iterations);
   print_schedule("budgeted", totals.budgeted, payload);
   if (settings.unbudgeted) print_schedule("unbudgeted", totals.unbudgeted, payload);
   if (settings.loads) {
@@ -349,7 +349,7 @@ void usage() {
                "usage: zf_ber [--p P | --ebn0 DB | --sweep FROM:TO:STEP] [--blocks N] [--report-p P] [--report-blocks N]\n"
                "              [--threads N] [--seed N] [--iterations N] [--chien N] [--flip-in N] [--flip-out N]\n"
                "              [--cap-in N] [--group-in N] [--group-out N] [--group N] [--skip-unchanged] [--split-first]\n"
-               "              [--budgeted-only] [--no-loads]\n"
+               "              [--limited-iterations N] [--budgeted-only] [--no-loads]\n"
                "Eb/N0 is per line bit, a budget of 0 is none\n");
 }
 
@@ -404,6 +404,7 @@ int main(int argc, char** argv) {
     else if (option == "--group-in") settings.budgets.group_in = std::stoi(value);
     else if (option == "--group-out") settings.budgets.group_out = std::stoi(value);
     else if (option == "--group") settings.budgets.group_in = settings.budgets.group_out = std::stoi(value);
+    else if (option == "--limited-iterations") settings.budgets.limited_iterations = std::max(0, std::stoi(value));
     else if (option == "--sweep") {
       double from;
       double to;
