@@ -252,12 +252,13 @@ three minutes.
 .. table:: Residual payload bit errors
 
    ===========  ==============  ============  ===========  ==========
-   Raw p        Budgeted        Blocks        Unbudgeted   Run time
+   Raw p        Budgeted        Blocks hit    Unbudgeted   Run time
    ===========  ==============  ============  ===========  ==========
    3.83e-3      840,206         4,933         8            113 s
    4.96e-3      14,550,460      16,345        13,850,989   63 s
    ===========  ==============  ============  ===========  ==========
 
+The third column counts the blocks left with errors by the budgeted schedule.
 The budgeted schedule misses the target of fewer than 10 errors at the
 operating point. The unbudgeted decoder meets it in this run, with 8 errors in
 one block, but not in general, as the next table shows for other seeds
