@@ -8,9 +8,9 @@ module zf_gf12_log
   import zf_outer_pkg::*;
   import zf_outer_tables_pkg::*;
 (
-    input  logic  i_clk,
-    input  gf12_t i_value,
-    output gf12_t o_log
+  input  logic  i_clk,
+  input  gf12_t i_value,
+  output gf12_t o_log
 );
 
   // The logarithm is taken modulo 63 from x^65, which lies in GF(64), and
@@ -25,8 +25,8 @@ module zf_gf12_log
   gf12_t power65_r;
 
   always_ff @(posedge i_clk) begin
-    cube_r    <= gf12_mul(gf12_square(i_value), i_value);
-    power65_r <= gf12_mul(gf12_frobenius(gf12_frobenius(i_value, 3), 3), i_value);
+    cube_r    <= gf12_mul_karatsuba(gf12_square(i_value), i_value);
+    power65_r <= gf12_mul_karatsuba(gf12_frobenius(gf12_frobenius(i_value, 3), 3), i_value);
   end
 
   gf12_t cube_q;
@@ -35,7 +35,7 @@ module zf_gf12_log
 
   always_ff @(posedge i_clk) begin
     cube_q    <= cube_r;
-    power15_q <= gf12_mul(gf12_frobenius(cube_r, 2), cube_r);
+    power15_q <= gf12_mul_karatsuba(gf12_frobenius(cube_r, 2), cube_r);
     power65_q <= power65_r;
   end
 
@@ -43,7 +43,7 @@ module zf_gf12_log
   gf12_t power65_s;
 
   always_ff @(posedge i_clk) begin
-    power63_s <= gf12_mul(gf12_frobenius(power15_q, 2), cube_q);
+    power63_s <= gf12_mul_karatsuba(gf12_frobenius(power15_q, 2), cube_q);
     power65_s <= power65_q;
   end
 

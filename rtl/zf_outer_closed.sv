@@ -8,17 +8,17 @@ module zf_outer_closed
   import zf_outer_pkg::*;
   import zf_outer_tables_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic                           i_valid,
-    input  out_cw_t                        i_cw,
-    input  closed_entry_t                  i_entry,
-    output logic                           o_valid,
-    output logic                           o_accept,
-    output out_cw_t                        o_cw,
-    output logic          [           1:0] o_count,
-    output out_deg_t      [CLOSED_MAX-1:0] o_pos,
-    output logic                           o_busy
+  input  logic                           i_clk,
+  input  logic                           i_rst_n,
+  input  logic                           i_valid,
+  input  out_cw_t                        i_cw,
+  input  closed_entry_t                  i_entry,
+  output logic                           o_valid,
+  output logic                           o_accept,
+  output out_cw_t                        o_cw,
+  output logic          [           1:0] o_count,
+  output out_deg_t      [CLOSED_MAX-1:0] o_pos,
+  output logic                           o_busy
 );
 
   localparam int GE_STAGES = 6;
@@ -62,7 +62,7 @@ module zf_outer_closed
     lambda0_prod <= i_entry.lambda[0];
     lambda1_prod <= i_entry.lambda[1];
     lambda3_prod <= i_entry.lambda[3];
-    prod02_prod  <= gf12_mul(i_entry.lambda[0], i_entry.lambda[2]);
+    prod02_prod  <= gf12_mul_karatsuba(i_entry.lambda[0], i_entry.lambda[2]);
     square0_prod <= gf12_square(i_entry.lambda[0]);
     square1_prod <= gf12_square(i_entry.lambda[1]);
   end
@@ -80,13 +80,17 @@ module zf_outer_closed
   gf12_t         q_cubic;
 
   always_ff @(posedge i_clk) begin
-    cw_cubic      <= cw_prod;
-    len_cubic     <= len_prod;
+    cw_cubic <= cw_prod;
+    len_cubic <= len_prod;
     lambda0_cubic <= lambda0_prod;
     lambda1_cubic <= lambda1_prod;
-    target_cubic  <= prod02_prod;
-    p_cubic       <= square1_prod ^ prod02_prod;
-    q_cubic       <= gf12_mul(lambda1_prod, prod02_prod) ^ gf12_mul(square0_prod, lambda3_prod);
+    target_cubic <= prod02_prod;
+    p_cubic <= square1_prod ^ prod02_prod;
+    q_cubic <= gf12_mul_karatsuba(
+      lambda1_prod, prod02_prod
+    ) ^ gf12_mul_karatsuba(
+      square0_prod, lambda3_prod
+    );
   end
 
   // ==========================================================================
@@ -110,7 +114,7 @@ module zf_outer_closed
       rows_nxt[k].tag    = gf12_t'(1) << k;
       if (len_cubic == 2'd3) begin
         rows_nxt[k].image = GF12_POW[4*k] ^ gf12_mul(p_cubic, GF12_POW[2*k]) ^
-            gf12_mul(q_cubic, GF12_POW[k]);
+          gf12_mul(q_cubic, GF12_POW[k]);
       end else begin
         rows_nxt[k].image = GF12_POW[2*k] ^ gf12_mul(lambda1_cubic, GF12_POW[k]);
       end
@@ -149,23 +153,23 @@ module zf_outer_closed
   assign ge_rows[0] = rows_system;
   assign ge_pivoted[0] = '0;
   assign ge_side[0] = '{
-          cw: cw_system,
-          len: len_system,
-          lambda0: lambda0_system,
-          lambda1: lambda1_system,
-          q_zero: q_zero_system
-      };
+      cw: cw_system,
+      len: len_system,
+      lambda0: lambda0_system,
+      lambda1: lambda1_system,
+      q_zero: q_zero_system
+    };
 
   for (genvar s = 0; s < GE_STAGES; s++) begin : g_ge
     zf_outer_closed_ge #(
-        .FIRST_BIT(GE_BITS * s),
-        .BITS     (GE_BITS)
+      .FIRST_BIT(GE_BITS * s),
+      .BITS     (GE_BITS)
     ) u_ge (
-        .i_clk    (i_clk),
-        .i_rows   (ge_rows[s]),
-        .i_pivoted(ge_pivoted[s]),
-        .o_rows   (ge_rows[s+1]),
-        .o_pivoted(ge_pivoted[s+1])
+      .i_clk    (i_clk),
+      .i_rows   (ge_rows[s]),
+      .i_pivoted(ge_pivoted[s]),
+      .o_rows   (ge_rows[s+1]),
+      .o_pivoted(ge_pivoted[s+1])
     );
 
     always_ff @(posedge i_clk) ge_side[s+1] <= ge_side[s];
@@ -258,16 +262,16 @@ module zf_outer_closed
 
   for (genvar i = 0; i < CLOSED_MAX; i++) begin : g_log
     zf_gf12_log u_log (
-        .i_clk  (i_clk),
-        .i_value(root_root[i]),
-        .o_log  (root_log_log[i])
+      .i_clk  (i_clk),
+      .i_value(root_root[i]),
+      .o_log  (root_log_log[i])
     );
   end
 
   zf_gf12_log u_scale_log (
-      .i_clk  (i_clk),
-      .i_value(lambda0_root),
-      .o_log  (scale_log_log)
+    .i_clk  (i_clk),
+    .i_value(lambda0_root),
+    .o_log  (scale_log_log)
   );
 
   assign log_side[0] = '{cw: cw_root, len: len_root, solved: solved_root};
@@ -326,7 +330,7 @@ module zf_outer_closed
   endfunction
 
   always_comb begin
-    sorted = degree_degree;
+    sorted                 = degree_degree;
     {sorted[0], sorted[1]} = order_pair(sorted[0], sorted[1]);
     {sorted[1], sorted[2]} = order_pair(sorted[1], sorted[2]);
     {sorted[0], sorted[1]} = order_pair(sorted[0], sorted[1]);

@@ -7,22 +7,22 @@ module zf_outer_kes_step
   import zf_pkg::*;
   import zf_outer_pkg::*;
 #(
-    parameter int ITER = 1
+  parameter int ITER = 1
 ) (
-    input  logic                 i_clk,
-    // Early iterations leave the high coefficients unused
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  locator_t             i_lambda,
-    input  gf12_t    [OUT_T-1:0] i_b,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  gf12_t                i_gamma,
-    input  logic     [LEN_W-1:0] i_len,
-    input  out_syn_t             i_syn,
-    output locator_t             o_lambda,
-    output gf12_t    [OUT_T-1:0] o_b,
-    output gf12_t                o_gamma,
-    output logic     [LEN_W-1:0] o_len,
-    output out_syn_t             o_syn
+  input  logic                 i_clk,
+  // Early iterations leave the high coefficients unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  locator_t             i_lambda,
+  input  gf12_t    [OUT_T-1:0] i_b,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  gf12_t                i_gamma,
+  input  logic     [LEN_W-1:0] i_len,
+  input  out_syn_t             i_syn,
+  output locator_t             o_lambda,
+  output gf12_t    [OUT_T-1:0] o_b,
+  output gf12_t                o_gamma,
+  output logic     [LEN_W-1:0] o_len,
+  output out_syn_t             o_syn
 );
 
   // ==========================================================================
@@ -55,7 +55,7 @@ module zf_outer_kes_step
   always_comb begin
     delta_nxt = '0;
     for (int i = 0; i <= LAM_TOP; i++) begin
-      delta_nxt ^= gf12_mul(i_lambda[i], syndrome_at(i_syn, SYN_INDEX - i));
+      delta_nxt ^= gf12_mul_karatsuba(i_lambda[i], syndrome_at(i_syn, SYN_INDEX - i));
     end
   end
 
@@ -102,8 +102,8 @@ module zf_outer_kes_step
   always_comb begin
     lambda_nxt = '0;
     for (int i = 0; i <= LAM_OUT_TOP; i++) begin
-      if (i <= LAM_TOP) lambda_nxt[i] ^= gf12_mul(gamma_r, lambda_r[i]);
-      if (i >= 1 && i - 1 <= B_TOP) lambda_nxt[i] ^= gf12_mul(delta_r, b_r[i-1]);
+      if (i <= LAM_TOP) lambda_nxt[i] ^= gf12_mul_karatsuba(gamma_r, lambda_r[i]);
+      if (i >= 1 && i - 1 <= B_TOP) lambda_nxt[i] ^= gf12_mul_karatsuba(delta_r, b_r[i-1]);
     end
   end
 

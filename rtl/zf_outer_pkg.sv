@@ -81,6 +81,47 @@ package zf_outer_pkg;
   typedef ge_row_t [GE_ROWS-1:0] ge_rows_t;
 
   // ==========================================================================
+  // General multiplier
+  // ==========================================================================
+
+  // Same product as zf_pkg::gf12_mul, formed by two Karatsuba levels
+  // (12 = 2 x 6, 6 = 2 x 3), which takes about a fifth fewer cells.
+  function automatic logic [4:0] poly3_mul(logic [2:0] a, logic [2:0] b);
+    logic [4:0] result;
+    result = '0;
+    for (int i = 0; i < 3; i++) begin
+      for (int j = 0; j < 3; j++) result[i+j] ^= a[i] & b[j];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [10:0] poly6_mul(logic [5:0] a, logic [5:0] b);
+    logic [4:0] low;
+    logic [4:0] high;
+    logic [4:0] middle;
+    low    = poly3_mul(a[2:0], b[2:0]);
+    high   = poly3_mul(a[5:3], b[5:3]);
+    middle = poly3_mul(a[2:0] ^ a[5:3], b[2:0] ^ b[5:3]) ^ low ^ high;
+    return 11'(low) ^ (11'(middle) << 3) ^ (11'(high) << 6);
+  endfunction
+
+  function automatic gf12_t gf12_mul_karatsuba(gf12_t a, gf12_t b);
+    logic [       10:0] low;
+    logic [       10:0] high;
+    logic [       10:0] middle;
+    logic [2*OUT_M-2:0] product;
+    low = poly6_mul(a[5:0], b[5:0]);
+    high = poly6_mul(a[11:6], b[11:6]);
+    middle = poly6_mul(a[5:0] ^ a[11:6], b[5:0] ^ b[11:6]) ^ low ^ high;
+    product = (2 * OUT_M - 1)'(low) ^ ((2 * OUT_M - 1)'(middle) << 6)
+        ^ ((2 * OUT_M - 1)'(high) << 12);
+    for (int i = 2 * OUT_M - 2; i >= OUT_M; i--) begin
+      if (product[i]) product ^= (2 * OUT_M - 1)'(OUT_PRIM) << (i - OUT_M);
+    end
+    return product[OUT_M-1:0];
+  endfunction
+
+  // ==========================================================================
   // Linear field maps
   // ==========================================================================
 
