@@ -7,21 +7,21 @@ module zf_outer_closed_ge
   import zf_pkg::*;
   import zf_outer_pkg::*;
 #(
-    parameter int FIRST_BIT = 0,
-    parameter int BITS      = 3
+  parameter int FIRST_BIT = 0,
+  parameter int BITS      = 3
 ) (
-    input  logic                 i_clk,
-    input  ge_rows_t             i_rows,
-    input  logic     [OUT_M-1:0] i_pivoted,
-    output ge_rows_t             o_rows,
-    output logic     [OUT_M-1:0] o_pivoted
+  input  logic                 i_clk,
+  input  ge_rows_t             i_rows,
+  input  logic     [OUT_M-1:0] i_pivoted,
+  output ge_rows_t             o_rows,
+  output logic     [OUT_M-1:0] o_pivoted
 );
 
   ge_rows_t             rows_nxt;
   logic     [OUT_M-1:0] pivoted_nxt;
 
   // Per image bit, the lowest basis row that has it and is not yet a pivot
-  // clears that bit from every other row, the affine row included.
+  // clears that bit from every row, the affine row included.
   always_comb begin
     rows_nxt    = i_rows;
     pivoted_nxt = i_pivoted;
@@ -44,12 +44,12 @@ module zf_outer_closed_ge
           pivot_tag   = pivot_tag | rows_nxt[r].tag;
         end
       end
+      // The pivot row clears itself as well. Its content is never read
+      // again, and leaving it out would put the select on this path.
       for (int r = 0; r < GE_ROWS; r++) begin
-        if (r >= OUT_M || !select[r]) begin
-          if (rows_nxt[r].image[b]) begin
-            rows_nxt[r].image = rows_nxt[r].image ^ pivot_image;
-            rows_nxt[r].tag   = rows_nxt[r].tag ^ pivot_tag;
-          end
+        if (rows_nxt[r].image[b]) begin
+          rows_nxt[r].image = rows_nxt[r].image ^ pivot_image;
+          rows_nxt[r].tag   = rows_nxt[r].tag ^ pivot_tag;
         end
       end
       pivoted_nxt = pivoted_nxt | select;
