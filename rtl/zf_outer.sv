@@ -167,11 +167,11 @@ module zf_outer
   // Chien search
   // ==========================================================================
 
-  chien_result_t [CHIEN_ENGINES-1:0] chien_results;
-  logic          [CHIEN_ENGINES-1:0] chien_pending;
-  logic          [CHIEN_ENGINES-1:0] chien_next;
-  logic          [CHIEN_ENGINES-1:0] chien_pop;
-  logic                              chien_busy;
+  logic       chien_head_valid;
+  logic       chien_head_last;
+  chien_dec_t chien_head;
+  logic       chien_take;
+  logic       chien_taken;
 
   zf_outer_chien u_chien (
     .i_clk          (i_clk),
@@ -180,58 +180,49 @@ module zf_outer
     .i_lane         (i_commit_lane),
     .i_kill_valid   (discard),
     .i_kill_lane    (i_discard_lane),
-    .i_drain        (closed_done),
     .i_release      (running_r && finish),
     .i_restart_valid(kes_valid && kes_first),
     .i_restart_lane (kes_lane),
     .i_jobs         (jobs),
     .i_job_count    (job_count),
     .i_complete     (complete),
-    .o_results      (chien_results),
-    .o_pending      (chien_pending),
-    .o_next         (chien_next),
-    .i_pop          (chien_pop),
-    .o_busy         (chien_busy)
+    .o_head_valid   (chien_head_valid),
+    .o_head_last    (chien_head_last),
+    .o_head         (chien_head),
+    .i_head_take    (chien_take),
+    .o_taken        (chien_taken)
   );
 
   // ==========================================================================
   // Output order
   // ==========================================================================
 
-  // Chien decodes follow every closed-form decode of the half. The listing
-  // of a popped result takes two cycles, the first one registered inside
-  // zf_outer_expand.
-  chien_result_t             chien_selected;
-  logic                      chien_out_valid;
-  logic                      chien_accept;
-  out_cw_t                   chien_cw;
-  logic          [      3:0] chien_count;
-  out_deg_t      [OUT_T-1:0] chien_pos;
+  // Chien decodes follow every closed-form decode of the half, in job order.
+  // A rejected job is taken without a decode.
+  logic     dec_valid_nxt;
+  out_dec_t dec_nxt;
 
-  assign closed_done = running_r && !scan_busy && !scan_valid && !closed_busy;
+  // Results that were stored before the commit wait until the closed-form
+  // path could have delivered, so no decode leaves earlier than
+  // OUTER_FIRST_DEC cycles after the commit.
+  localparam int WAIT_W = $clog2(OUTER_FIRST_DEC);
 
-  always_comb begin
-    chien_pop      = closed_done ? chien_next : '0;
-    chien_selected = '0;
-    for (int e = 0; e < CHIEN_ENGINES; e++) begin
-      if (chien_next[e]) chien_selected = chien_selected | chien_results[e];
+  logic [WAIT_W-1:0] since_commit_r;
+  logic              first_due;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_commit_r <= '0;
+    end else if (i_commit_start) begin
+      since_commit_r <= '0;
+    end else if (!first_due) begin
+      since_commit_r <= since_commit_r + 1'b1;
     end
   end
 
-  zf_outer_expand u_expand (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_valid (chien_pop != '0),
-    .i_result(chien_selected),
-    .o_valid (chien_out_valid),
-    .o_accept(chien_accept),
-    .o_cw    (chien_cw),
-    .o_count (chien_count),
-    .o_pos   (chien_pos)
-  );
-
-  logic     dec_valid_nxt;
-  out_dec_t dec_nxt;
+  assign first_due   = (since_commit_r == WAIT_W'(OUTER_FIRST_DEC - 2));
+  assign closed_done = running_r && !scan_busy && !scan_valid && !closed_busy;
+  assign chien_take  = closed_done && first_due && chien_head_valid;
 
   always_comb begin
     dec_valid_nxt = 1'b0;
@@ -245,16 +236,16 @@ module zf_outer
       for (int i = 0; i < CLOSED_MAX; i++) begin
         if (2'(i) < closed_count) dec_nxt.pos[i] = closed_pos[i];
       end
-    end else if (running_r && chien_out_valid && chien_accept) begin
+    end else if (chien_take && chien_head.accept) begin
       dec_valid_nxt = 1'b1;
-      dec_nxt.cw    = chien_cw;
-      dec_nxt.count = chien_count;
-      dec_nxt.pos   = chien_pos;
+      dec_nxt.cw    = chien_head.cw;
+      dec_nxt.count = chien_head.count;
+      dec_nxt.pos   = chien_head.pos;
     end
   end
 
   // The last Chien decode and o_done leave in the same cycle
-  assign finish = closed_done && !chien_busy && (chien_pending == '0) && !i_commit_start;
+  assign finish = closed_done && (chien_taken || (chien_take && chien_head_last)) && !i_commit_start;
 
   // ==========================================================================
   // Output registers
@@ -322,19 +313,16 @@ module zf_outer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_commit_start |-> complete[i_commit_lane]);
 
-  // Every half delivers within one slot of its commit
-  a_half_in_slot :
+  // o_done leaves at most OUTER_DONE_LATENCY cycles after the commit, one
+  // cycle after the last running one
+  a_half_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      running_r |-> half_cycles_r < 8'(SLOT_WORDS - 2));
+      running_r |-> half_cycles_r <= 8'(OUTER_DONE_LATENCY - 2));
 
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(closed_valid && running_r && chien_out_valid));
+      !(closed_valid && running_r && chien_take));
 
-  // No Chien result is left behind when the half ends
-  a_done_drained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_done |-> chien_pending == '0 && !chien_out_valid);
 `endif
 
 endmodule

@@ -1,6 +1,6 @@
 // ============================================================================
 // zf_outer_chien.sv
-// Eight Chien engines and their two search rounds
+// Chien engines, search rounds and the result store
 // ============================================================================
 
 module zf_outer_chien
@@ -15,7 +15,6 @@ module zf_outer_chien
   input lane_t i_lane,
   input logic  i_kill_valid,
   input lane_t i_kill_lane,
-  input logic  i_drain,
   input logic  i_release,
   input logic  i_restart_valid,
   input lane_t i_restart_lane,
@@ -25,17 +24,17 @@ module zf_outer_chien
   input logic       [1:0][       JOB_W-1:0] i_job_count,
   input logic       [1:0]                   i_complete,
 
-  // Results of the last finished round
-  output chien_result_t [CHIEN_ENGINES-1:0] o_results,
-  output logic          [CHIEN_ENGINES-1:0] o_pending,
-  output logic          [CHIEN_ENGINES-1:0] o_next,
-  input  logic          [CHIEN_ENGINES-1:0] i_pop,
-  output logic                              o_busy
+  // Results of the committed lane in job order
+  output logic       o_head_valid,
+  output logic       o_head_last,
+  output chien_dec_t o_head,
+  input  logic       i_head_take,
+  output logic       o_taken
 );
 
   localparam logic [CYCLE_W-1:0] LAST_CYCLE = CYCLE_W'(CHIEN_CYCLES - 1);
-  localparam int SINCE_W = 7;
-  localparam logic [SINCE_W-1:0] SECOND_SAFE = SINCE_W'(CHIEN_CYCLES - 1);
+  localparam logic [ROUND_W-1:0] LAST_ROUND = ROUND_W'(CHIEN_ROUNDS - 1);
+  localparam int ENGINE_W = $clog2(CHIEN_ENGINES);
 
   // ==========================================================================
   // Lane ownership
@@ -43,22 +42,21 @@ module zf_outer_chien
 
   // The engines belong to one lane from its first round until its half
   // ends. The first round of a lane starts before its commit once its first
-  // eight jobs are stored, or its solver results are complete, and the
+  // four jobs are stored, or its solver results are complete, and the
   // engines are free. Only the delivery waits for the commit.
-  logic                owned_r;
-  logic                committed_r;
-  lane_t               lane_r;
-  logic                owed_r;
-  logic  [        1:0] fresh_r;
-  logic  [SINCE_W-1:0] since_r;
-  logic                commit_new;
-  logic                commit_abort;
-  logic                kill_abort;
-  logic                abort;
-  logic                early;
-  lane_t               early_lane;
-  logic                start_first;
-  lane_t               start_lane;
+  logic        owned_r;
+  logic        committed_r;
+  lane_t       lane_r;
+  logic        owed_r;
+  logic  [1:0] fresh_r;
+  logic        commit_new;
+  logic        commit_abort;
+  logic        kill_abort;
+  logic        abort;
+  logic        early;
+  lane_t       early_lane;
+  logic        start_first;
+  lane_t       start_lane;
 
   // An early search is also dropped when its lane starts a new solver read
   // without a commit, which happens after a block stops on an inner half.
@@ -67,7 +65,7 @@ module zf_outer_chien
   // search starts one cycle later, once the record stage is empty.
   assign commit_new = i_start && !(owned_r && lane_r == i_lane);
   assign commit_abort = commit_new && owned_r;
-  assign kill_abort   = owned_r && !committed_r
+  assign kill_abort = owned_r && !committed_r
       && ((i_kill_valid && lane_r == i_kill_lane) || (i_restart_valid && lane_r == i_restart_lane));
   assign abort = commit_abort || kill_abort;
 
@@ -100,7 +98,6 @@ module zf_outer_chien
       lane_r      <= 1'b0;
       owed_r      <= 1'b0;
       fresh_r     <= '0;
-      since_r     <= '0;
     end else begin
       owed_r <= commit_abort;
       if (i_release || kill_abort) begin
@@ -116,8 +113,6 @@ module zf_outer_chien
         committed_r <= 1'b1;
         lane_r      <= i_lane;
       end
-      if (i_start) since_r <= '0;
-      else if (since_r != '1) since_r <= since_r + 1'b1;
       for (int l = 0; l < 2; l++) begin
         if (i_restart_valid && i_restart_lane == lane_t'(l)) fresh_r[l] <= 1'b1;
         if (i_kill_valid && i_kill_lane == lane_t'(l)) fresh_r[l] <= 1'b0;
@@ -130,62 +125,70 @@ module zf_outer_chien
   // Round control
   // ==========================================================================
 
+  // Round r searches jobs 4r to 4r+3, one per engine. Results leave the
+  // engines for the store within four cycles of a round's end, so rounds
+  // follow each other as soon as their jobs are stored.
   typedef enum logic [1:0] {
     ST_IDLE   = 2'd0,
-    ST_FIRST  = 2'd1,
-    ST_SECOND = 2'd2,
-    ST_HOLD   = 2'd3
+    ST_SEARCH = 2'd1,
+    ST_WAIT   = 2'd2
   } round_state_e;
 
   round_state_e               state_r;
   round_state_e               state_nxt;
   logic         [CYCLE_W-1:0] cycle_r;
   logic         [CYCLE_W-1:0] cycle_nxt;
+  logic         [ROUND_W-1:0] round_r;
+  logic         [ROUND_W-1:0] round_nxt;
   logic         [  JOB_W-1:0] job_count;
   logic         [  JOB_W-1:0] owner_count;
+  logic         [  JOB_W-1:0] next_first;
   logic                       load_first;
-  logic                       load_second;
-  logic                       second_owed;
-  logic                       second_none;
-  logic                       second_ok;
+  logic                       load_next;
+  logic                       next_owed;
+  logic                       next_none;
   logic                       load;
   logic                       searching;
   logic                       round_end;
+  lane_t                      load_lane;
+  logic         [ROUND_W-1:0] load_round;
 
-  // The second round may overwrite the results of the first only after the
-  // half is committed and the first results are being read out. Its load
-  // is held until the closed-form decodes are done, or until the cycle in
-  // which a search started at the commit would load it.
-  assign second_ok   = committed_r && (i_drain || since_r >= SECOND_SAFE);
-  assign job_count   = i_job_count[start_lane];
+  assign job_count = i_job_count[start_lane];
   assign owner_count = i_job_count[lane_r];
-  assign searching   = (state_r == ST_FIRST) || (state_r == ST_SECOND);
-  assign round_end   = searching && (cycle_r == LAST_CYCLE);
+  assign next_first = JOB_W'(CHIEN_ENGINES) * (JOB_W'(round_r) + 1'b1);
+  assign searching = (state_r == ST_SEARCH);
+  assign round_end = searching && (cycle_r == LAST_CYCLE);
+
   // The job count is final only once the lane is complete
-  assign second_none = i_complete[lane_r] && owner_count <= JOB_W'(CHIEN_ENGINES);
-  assign second_owed = (round_end && state_r == ST_FIRST && !second_none) || (state_r == ST_HOLD);
-  assign load_second = second_owed && !second_none && second_ok && !abort;
-  assign load_first  = start_first && (job_count != '0);
-  assign load        = load_first || load_second;
+  assign next_none = (round_r == LAST_ROUND) || (i_complete[lane_r] && owner_count <= next_first);
+  assign next_owed = (round_end || state_r == ST_WAIT) && !next_none;
+  assign load_next = next_owed && !abort
+      && (i_complete[lane_r] || owner_count >= next_first + JOB_W'(CHIEN_ENGINES));
+  assign load_first = start_first && (job_count != '0);
+  assign load = load_first || load_next;
+  assign load_lane = load_first ? start_lane : lane_r;
+  assign load_round = load_first ? '0 : round_r + 1'b1;
 
   always_comb begin
     state_nxt = state_r;
+    round_nxt = round_r;
     cycle_nxt = searching ? cycle_r + 1'b1 : '0;
     if (round_end) begin
       cycle_nxt = '0;
-      state_nxt = ST_IDLE;
+      state_nxt = next_none ? ST_IDLE : ST_WAIT;
     end
-    if (second_owed) begin
-      if (load_second) state_nxt = ST_SECOND;
-      else if (second_none) state_nxt = ST_IDLE;
-      else state_nxt = ST_HOLD;
+    if (state_r == ST_WAIT && next_none) state_nxt = ST_IDLE;
+    if (load_next) begin
+      state_nxt = ST_SEARCH;
+      round_nxt = load_round;
     end
     if (abort) begin
       state_nxt = ST_IDLE;
       cycle_nxt = '0;
     end
     if (load_first) begin
-      state_nxt = ST_FIRST;
+      state_nxt = ST_SEARCH;
+      round_nxt = '0;
       cycle_nxt = '0;
     end
   end
@@ -194,9 +197,11 @@ module zf_outer_chien
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
       cycle_r <= '0;
+      round_r <= '0;
     end else begin
       state_r <= state_nxt;
       cycle_r <= cycle_nxt;
+      round_r <= round_nxt;
     end
   end
 
@@ -207,19 +212,25 @@ module zf_outer_chien
   logic               rec_valid_r;
   logic [CYCLE_W-1:0] rec_cycle_r;
   logic               rec_first_r;
-  logic               rec_last;
+  logic               rec_last_r;
+  logic               sel_last_r;
+  logic               capture_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rec_valid_r <= 1'b0;
       rec_cycle_r <= '0;
       rec_first_r <= 1'b0;
-      rec_last    <= 1'b0;
+      rec_last_r  <= 1'b0;
+      sel_last_r  <= 1'b0;
+      capture_r   <= 1'b0;
     end else begin
       rec_valid_r <= searching && !abort;
       rec_cycle_r <= cycle_r;
       rec_first_r <= searching && !abort && (cycle_r == '0);
-      rec_last    <= round_end && !abort;
+      rec_last_r  <= round_end && !abort;
+      sel_last_r  <= rec_last_r && !abort;
+      capture_r   <= sel_last_r && !abort;
     end
   end
 
@@ -227,132 +238,183 @@ module zf_outer_chien
   // Engines
   // ==========================================================================
 
-  lane_t load_lane;
-  assign load_lane = load_second ? lane_r : start_lane;
+  chien_result_t [CHIEN_ENGINES-1:0] results;
 
   for (genvar e = 0; e < CHIEN_ENGINES; e++) begin : g_engine
-    localparam int FIRST_JOB = e;
-    localparam int SECOND_JOB = CHIEN_ENGINES + e;
+    logic [JOB_W-1:0] index;
+    logic             job_valid;
 
-    chien_job_t job;
-    logic       job_valid;
-
-    always_comb begin
-      if (load_second) begin
-        job       = i_jobs[load_lane][SECOND_JOB];
-        job_valid = owner_count > JOB_W'(SECOND_JOB);
-      end else begin
-        job       = i_jobs[load_lane][FIRST_JOB];
-        job_valid = job_count > JOB_W'(FIRST_JOB);
-      end
-    end
+    assign index     = JOB_W'(CHIEN_ENGINES) * JOB_W'(load_round) + JOB_W'(e);
+    assign job_valid = i_job_count[load_lane] > index;
 
     zf_outer_chien_engine u_engine (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_load      (load),
-      .i_job_valid (job_valid),
-      .i_job       (job),
-      .i_eval_valid(searching && !abort),
-      .i_eval_last (cycle_r == LAST_CYCLE),
-      .i_rec_valid (rec_valid_r),
-      .i_rec_cycle (rec_cycle_r),
-      .i_rec_first (rec_first_r),
-      .i_rec_last  (rec_last),
-      .o_result    (o_results[e])
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_load     (load),
+      .i_job_valid(job_valid),
+      .i_job      (i_jobs[load_lane][index[3:0]]),
+      .i_rec_valid(rec_valid_r),
+      .i_rec_cycle(rec_cycle_r),
+      .i_rec_first(rec_first_r),
+      .i_rec_last (rec_last_r),
+      .i_capture  (capture_r),
+      .o_result   (results[e])
     );
   end
 
-  // ==========================================================================
-  // Pending results
-  // ==========================================================================
-
-  // Jobs of a round are marked at load and become pending when it ends.
-  // The second round loads while the first one records its last cycle, so
-  // the marks of the ending round are kept one cycle longer.
-  logic [CHIEN_ENGINES-1:0] loaded_r;
-  logic [CHIEN_ENGINES-1:0] loaded_prev_r;
-  logic [CHIEN_ENGINES-1:0] pending_r;
-  logic [CHIEN_ENGINES-1:0] pending_nxt;
+  // Round of the results being captured. The next round loads in the
+  // cycle in which the last one ends, so its number is kept apart.
+  logic [ROUND_W-1:0] ending_round_r;
+  logic [ROUND_W-1:0] capture_round_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      loaded_r  <= '0;
-      pending_r <= '0;
-    end else begin
-      if (load) begin
-        for (int e = 0; e < CHIEN_ENGINES; e++) begin
-          loaded_r[e] <= load_second ? owner_count > JOB_W'(CHIEN_ENGINES + e)
-              : job_count > JOB_W'(e);
-        end
-      end
-      pending_r <= pending_nxt;
-    end
+    if (round_end) ending_round_r <= round_r;
+    if (sel_last_r) capture_round_r <= ending_round_r;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      loaded_prev_r <= '0;
-    end else if (round_end) begin
-      loaded_prev_r <= loaded_r;
-    end
-  end
+  // ==========================================================================
+  // Root listing
+  // ==========================================================================
 
-  // Lowest pending engine of the next cycle, registered one-hot so that the
-  // result select needs no priority logic
-  logic [CHIEN_ENGINES-1:0] next_r;
+  // The results of a round are listed one engine a cycle, in job order,
+  // while the next round searches.
+  logic                         list_active_r;
+  logic          [ENGINE_W-1:0] list_engine_r;
+  logic          [ ROUND_W-1:0] list_round_r;
+  logic                         list_valid;
+  logic          [   JOB_W-2:0] listed_index_r;
+  chien_result_t                list_result;
 
   always_comb begin
-    if (abort) begin
-      pending_nxt = '0;
-    end else if (rec_last) begin
-      pending_nxt = loaded_prev_r;
-    end else begin
-      pending_nxt = pending_r & ~i_pop;
-    end
+    list_result = results[list_engine_r];
+    list_valid  = list_active_r && list_result.valid && !abort;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      next_r <= '0;
+      list_active_r <= 1'b0;
+      list_engine_r <= '0;
+      list_round_r  <= '0;
     end else begin
-      next_r <= pending_nxt & (~pending_nxt + 1'b1);
+      if (capture_r && !abort) begin
+        list_active_r <= 1'b1;
+        list_engine_r <= '0;
+        list_round_r  <= capture_round_r;
+      end else if (list_active_r) begin
+        list_engine_r <= list_engine_r + 1'b1;
+        if (list_engine_r == ENGINE_W'(CHIEN_ENGINES - 1) || abort) list_active_r <= 1'b0;
+      end
     end
   end
 
-  assign o_next    = next_r;
-  assign o_pending = pending_r;
-  assign o_busy    = searching || rec_valid_r || owed_r || (state_r == ST_HOLD);
+  always_ff @(posedge i_clk) begin
+    listed_index_r <= {list_round_r, list_engine_r};
+  end
+
+  logic                 expand_valid;
+  logic                 expand_accept;
+  out_cw_t              expand_cw;
+  logic     [      3:0] expand_count;
+  out_deg_t [OUT_T-1:0] expand_pos;
+
+  zf_outer_expand u_expand (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_valid (list_valid),
+    .i_result(list_result),
+    .o_valid (expand_valid),
+    .o_accept(expand_accept),
+    .o_cw    (expand_cw),
+    .o_count (expand_count),
+    .o_pos   (expand_pos)
+  );
+
+  // ==========================================================================
+  // Result store
+  // ==========================================================================
+
+  // One entry per job of the owning lane. It is emptied when a lane's
+  // first round loads and when a search is dropped.
+  chien_dec_t [CHIEN_BUDGET-1:0] store_r;
+  logic       [CHIEN_BUDGET-1:0] stored_r;
+  logic                          store_write;
+  chien_dec_t                    listed;
+
+  assign listed = '{accept: expand_accept, cw: expand_cw, count: expand_count, pos: expand_pos};
+
+  assign store_write = expand_valid && !abort;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stored_r <= '0;
+    end else if (load_first || abort) begin
+      stored_r <= '0;
+    end else if (store_write) begin
+      stored_r[listed_index_r] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (store_write) store_r[listed_index_r] <= listed;
+  end
+
+  // ==========================================================================
+  // Delivery in job order
+  // ==========================================================================
+
+  logic [JOB_W-1:0] head_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r <= '0;
+    end else if (i_start) begin
+      head_r <= '0;
+    end else if (i_head_take) begin
+      head_r <= head_r + 1'b1;
+    end
+  end
+
+  // A result that is being listed for the head job bypasses the store
+  logic head_bypass;
+
+  assign head_bypass = store_write && (JOB_W'(listed_index_r) == head_r);
+  assign o_head_valid = committed_r && !owed_r && head_r < owner_count
+      && (stored_r[head_r[3:0]] || head_bypass);
+  assign o_head_last = (head_r + 1'b1 == owner_count);
+  assign o_head = head_bypass ? listed : store_r[head_r[3:0]];
+  assign o_taken = committed_r && !owed_r && (head_r == owner_count);
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Results of a round are read out before the next round ends
-  a_pending_drained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_last |-> (pending_r & ~i_pop) == '0);
-
   a_start_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_first |-> !searching && !rec_valid_r && state_r != ST_HOLD);
+      load_first |-> !searching && !rec_valid_r && !sel_last_r && !capture_r && !list_active_r);
 
   a_free_when_unowned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !owned_r |-> state_r == ST_IDLE && !rec_valid_r && pending_r == '0);
+      !owned_r |-> state_r == ST_IDLE && !rec_valid_r && !list_active_r);
 
   a_release_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> owned_r && committed_r);
 
-  a_second_after_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_second |-> committed_r);
+  // A round's results leave the engines before the next round ends
+  a_listed_before_capture :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) capture_r |-> !list_active_r);
 
-  a_next_is_lowest_pending :
+  a_take_is_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_head_take |-> o_head_valid);
+
+  a_store_written_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      next_r == (pending_r & (~pending_r + 1'b1)));
+      store_write && !load_first |-> !stored_r[listed_index_r]);
 
-  a_pop_is_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_pop & ~pending_r) == '0);
+  // Jobs are counted in order, so an entry past the count is never written
+  a_store_in_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      store_write |-> JOB_W'(listed_index_r) < owner_count);
 `endif
 
 endmodule

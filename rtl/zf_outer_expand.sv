@@ -7,15 +7,15 @@ module zf_outer_expand
   import zf_pkg::*;
   import zf_outer_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_valid,
-    input  chien_result_t             i_result,
-    output logic                      o_valid,
-    output logic                      o_accept,
-    output out_cw_t                   o_cw,
-    output logic          [      3:0] o_count,
-    output out_deg_t      [OUT_T-1:0] o_pos
+  input  logic                      i_clk,
+  input  logic                      i_rst_n,
+  input  logic                      i_valid,
+  input  chien_result_t             i_result,
+  output logic                      o_valid,
+  output logic                      o_accept,
+  output out_cw_t                   o_cw,
+  output logic          [      3:0] o_count,
+  output out_deg_t      [OUT_T-1:0] o_pos
 );
 
   localparam int HITS = RECORDS * GROUP_W;
@@ -40,13 +40,13 @@ module zf_outer_expand
     end
   end
 
-  logic                               valid_r;
-  logic                               accept_r;
-  out_cw_t                            cw_r;
-  logic    [        3:0]              count_r;
-  logic    [   HITS-1:0]              live_r;
-  logic    [   HITS-1:0][        4:0] rank_r;
-  logic    [RECORDS-1:0][CYCLE_W+2:0] place_r;
+  logic                                        valid_r;
+  logic                                        accept_r;
+  out_cw_t                                     cw_r;
+  logic    [        3:0]                       count_r;
+  logic    [   HITS-1:0]                       live_r;
+  logic    [   HITS-1:0][                 4:0] rank_r;
+  logic    [RECORDS-1:0][CYCLE_W+GROUP_IW-1:0] place_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

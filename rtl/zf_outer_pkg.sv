@@ -18,11 +18,14 @@ package zf_outer_pkg;
   localparam int PAIR_W = 5;
   localparam int JOB_W = 5;  // 0..16 jobs
   localparam int DEFER_W = 6;  // 0..48 deferrals
-  localparam int CHIEN_CYCLES = 62;  // ceil(3920 / 64)
-  localparam int CHIEN_LAST_K = OUT_N - (CHIEN_CYCLES - 1) * CHIEN_WIDTH;  // 16
-  localparam int CYCLE_W = 6;
+  localparam int CHIEN_CYCLES = OUTER_ROUND_CYCLES;  // ceil(3920 / 128)
+  localparam int CHIEN_LAST_K = OUT_N - (CHIEN_CYCLES - 1) * CHIEN_WIDTH;  // 80
+  localparam int CHIEN_ROUNDS = CHIEN_BUDGET / CHIEN_ENGINES;  // 4
+  localparam int ROUND_W = 2;
+  localparam int CYCLE_W = 5;
   localparam int GROUP_W = 8;  // positions per root record
-  localparam int GROUPS = CHIEN_WIDTH / GROUP_W;  // 8
+  localparam int GROUPS = CHIEN_WIDTH / GROUP_W;  // 16
+  localparam int GROUP_IW = 4;
   localparam int RECORDS = OUT_T;
   localparam int GE_ROWS = OUT_M + 1;  // 12 basis rows and the affine row
 
@@ -50,10 +53,10 @@ package zf_outer_pkg;
 
   // Hits of one group of eight positions in one search cycle
   typedef struct packed {
-    logic [CYCLE_W-1:0] cycle;
-    logic [2:0]         group;
-    logic [GROUP_W-1:0] mask;
-    logic [3:0]         found;  // hits in the mask
+    logic [CYCLE_W-1:0]  cycle;
+    logic [GROUP_IW-1:0] group;
+    logic [GROUP_W-1:0]  mask;
+    logic [3:0]          found;  // hits in the mask
   } root_record_t;
 
   typedef struct packed {
@@ -66,6 +69,14 @@ package zf_outer_pkg;
     logic [RECORDS-1:0][4:0]    base;      // hits in the records below
     logic [4:0]                 total;     // hits in all records
   } chien_result_t;
+
+  // Listed result of one Chien job, positions ascending and zero past count
+  typedef struct packed {
+    logic                 accept;
+    out_cw_t              cw;
+    logic [3:0]           count;
+    out_deg_t [OUT_T-1:0] pos;
+  } chien_dec_t;
 
   // ==========================================================================
   // Gaussian elimination rows of the closed-form solver

@@ -99,8 +99,8 @@ package zf_pkg;
   localparam int INNER_CAP       = 512;                   // corrected bits per inner half
   localparam int FLIP_QUEUE      = FLIP_BUDGET_IN + FLIP_BUDGET_OUT;
   localparam int INNER_ENGINES   = 4;
-  localparam int CHIEN_ENGINES   = 8;
-  localparam int CHIEN_WIDTH     = 64;                    // positions per cycle and engine
+  localparam int CHIEN_ENGINES   = 4;
+  localparam int CHIEN_WIDTH     = 128;                   // positions per cycle and engine
   localparam int UPDATE_PORTS    = 8;                     // syndrome increments per bank and cycle
   localparam int FLIP_PORTS      = 8;                     // flip requests per cycle
 
@@ -135,7 +135,10 @@ package zf_pkg;
   localparam int KES_LATENCY   = 15;                      // zf_outer, solver pair to stored result
   localparam int OUTER_COMMIT_GAP  = 16;                  // zf_outer, last solver pair to commit start, at least
   localparam int OUTER_FIRST_DEC   = 20;                  // zf_outer, commit start to first decode, at least
-  localparam int OUTER_DONE_LATENCY = 135;                // zf_outer, commit start to o_done, at most
+  localparam int OUTER_DONE_LATENCY = 127;                // zf_outer, commit start to o_done, at most
+  localparam int OUTER_SEARCH_START = 17;                 // zf_outer, fourth Chien job's pair to first search
+  localparam int OUTER_ROUND_CYCLES = 31;                 // zf_outer, search cycles of a Chien round of CHIEN_ENGINES jobs
+  localparam int OUTER_ROUND_DEC    = 6;                  // zf_outer, last search cycle of a round to its first decode, at most
   localparam int TX_LATENCY    = 4;                       // zf_tx, client word k+816 to line word k
 
   localparam int APB_ADDR_W = 12;

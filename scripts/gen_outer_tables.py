@@ -18,7 +18,7 @@ M = 12
 ORDER = (1 << M) - 1
 PRIM = 0x1053  # x^12 + x^6 + x^4 + x + 1
 
-CHIEN_WIDTH = 64
+CHIEN_WIDTH = 128
 OUT_T = 8
 GROUP_W = 8
 
@@ -110,7 +110,7 @@ def main():
     put(",\n".join("      12'h%03X" % alpha(k) for k in range(96)))
     put("  };")
     put("")
-    put("  // a^(-64 j) for j = 0..8, the per-cycle step of Chien term j")
+    put("  // a^(-%d j) for j = 0..8, the per-cycle step of Chien term j" % CHIEN_WIDTH)
     put("  localparam logic [11:0] CHIEN_STEP[9] = '{")
     put(",\n".join("      12'h%03X" % alpha(-CHIEN_WIDTH * j) for j in range(OUT_T + 1)))
     put("  };")
