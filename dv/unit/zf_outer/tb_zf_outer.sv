@@ -28,7 +28,8 @@ module tb_zf_outer;
   // Settings
   // ==========================================================================
 
-  localparam int HALVES = 36;
+  localparam int HALVES = 42;
+  localparam int FULL_RATE_FIRST = 36;  // halves from here on are all of MODE_DEGREE8
   localparam int MAX_ERRORS = 10;
   localparam int PAIRS_PER_HALF = OUT_CW / 2;
   // The last pair comes OUTER_COMMIT_GAP cycles before the commit, the least
@@ -46,7 +47,8 @@ module tb_zf_outer;
     MODE_DISCARD_AFTER,
     MODE_DISCARD_DURING,
     MODE_DISCARD_RUNNING,
-    MODE_ALL_CHIEN
+    MODE_ALL_CHIEN,
+    MODE_DEGREE8
   } mode_e;
 
   // ==========================================================================
@@ -129,6 +131,7 @@ module tb_zf_outer;
       end
       MODE_CLOSED: return $urandom_range(1, 3);
       MODE_ALL_CHIEN: return $urandom_range(4, 8);
+      MODE_DEGREE8: return (cw >= OUT_CW - CHIEN_BUDGET) ? OUT_T : $urandom_range(0, 3);
       MODE_WORST:
       return (cw >= OUT_CW - CHIEN_BUDGET) ? $urandom_range(4, 8) : $urandom_range(1, 3);
       MODE_SHORTENED: return $urandom_range(1, 8);
@@ -225,6 +228,10 @@ module tb_zf_outer;
   int    next_item = 0;
   int    done_latency_max = 0;
   int    first_dec_min = 1000;
+  int    last_dec_cycle = 0;
+  int    degree8_halves = 0;
+  int    degree8_last_max = 0;
+  int    degree8_done_max = 0;
 
   // ==========================================================================
   // Stimulus
@@ -256,6 +263,9 @@ module tb_zf_outer;
       endcase
       // Every codeword a Chien candidate, 48 deferrals
       if (h == 16) schedule[h] = MODE_ALL_CHIEN;
+      // Back-to-back halves of both lanes whose 16 Chien jobs are degree-8
+      // locators in the last codewords, the latest that round 0 can start
+      if (h >= FULL_RATE_FIRST) schedule[h] = MODE_DEGREE8;
     end
   end
 
@@ -340,6 +350,12 @@ module tb_zf_outer;
              halves_checked, closed_seen, chien_seen, deferred_seen, rejected_seen);
     $display("earliest decode %0d and latest done %0d cycles after commit", first_dec_min,
              done_latency_max);
+    if (degree8_halves != HALVES - FULL_RATE_FIRST) begin
+      $fatal(1, "%0d full-rate degree-8 halves checked", degree8_halves);
+    end
+    $display(
+      "full rate, 16 degree-8 Chien jobs a half: last root at most %0d and done at most %0d cycles after commit (bound %0d)",
+      degree8_last_max, degree8_done_max, OUTER_DONE_LATENCY);
     $display("PASS tb_zf_outer");
     $finish;
   end
@@ -382,6 +398,7 @@ module tb_zf_outer;
         if (item.count > 3) chien_seen++;
         else closed_seen++;
         if (cycle - commit_cycle < first_dec_min) first_dec_min = cycle - commit_cycle;
+        last_dec_cycle = cycle;
         next_item <= next_item + 1;
       end
 
@@ -398,8 +415,18 @@ module tb_zf_outer;
         if (int'(chien_defer) != half_defer[h]) begin
           $fatal(1, "half %0d: %0d deferrals, expected %0d", h, chien_defer, half_defer[h]);
         end
-        if (cycle - commit_cycle > SLOT_WORDS - 1) begin
-          $fatal(1, "half %0d: done %0d cycles after commit", h, cycle - commit_cycle);
+        if (cycle - commit_cycle > OUTER_DONE_LATENCY) begin
+          $fatal(1, "half %0d: done %0d cycles after commit, bound %0d", h, cycle - commit_cycle,
+                 OUTER_DONE_LATENCY);
+        end
+        if (half_mode[h] == MODE_DEGREE8) begin
+          if (chien_jobs[h] != CHIEN_BUDGET)
+            $fatal(1, "half %0d: %0d Chien jobs", h, chien_jobs[h]);
+          degree8_halves++;
+          if (last_dec_cycle - commit_cycle > degree8_last_max) begin
+            degree8_last_max = last_dec_cycle - commit_cycle;
+          end
+          if (cycle - commit_cycle > degree8_done_max) degree8_done_max = cycle - commit_cycle;
         end
         if (cycle - commit_cycle > done_latency_max) done_latency_max = cycle - commit_cycle;
         deferred_seen += half_defer[h];
