@@ -285,9 +285,15 @@ module zf_outer_chien
   logic          [   JOB_W-2:0] listed_index_r;
   chien_result_t                list_result;
 
+  // Jobs of a round sit on the lowest engines, so the listing ends at the
+  // last engine that has one. The half can then end right behind it.
+  logic                         list_end;
+
   always_comb begin
     list_result = results[list_engine_r];
-    list_valid  = list_active_r && list_result.valid && !abort;
+    list_valid = list_active_r && list_result.valid && !abort;
+    list_end    = (list_engine_r == ENGINE_W'(CHIEN_ENGINES - 1))
+        || !results[list_engine_r+ENGINE_W'(1)].valid;
   end
 
   always_ff @(posedge i_clk) begin
@@ -302,7 +308,7 @@ module zf_outer_chien
         list_round_r  <= capture_round_r;
       end else if (list_active_r) begin
         list_engine_r <= list_engine_r + 1'b1;
-        if (list_engine_r == ENGINE_W'(CHIEN_ENGINES - 1) || abort) list_active_r <= 1'b0;
+        if (list_end || abort) list_active_r <= 1'b0;
       end
     end
   end
