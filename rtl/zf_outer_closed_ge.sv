@@ -8,7 +8,7 @@ module zf_outer_closed_ge
   import zf_outer_pkg::*;
 #(
   parameter int FIRST_BIT = 0,
-  parameter int BITS      = 3
+  parameter int BITS      = 2
 ) (
   input  logic                 i_clk,
   input  ge_rows_t             i_rows,
@@ -17,48 +17,84 @@ module zf_outer_closed_ge
   output logic     [OUT_M-1:0] o_pivoted
 );
 
-  ge_rows_t             rows_nxt;
-  logic     [OUT_M-1:0] pivoted_nxt;
+  localparam int LOW = FIRST_BIT;
+  localparam int HIGH = FIRST_BIT + 1;
 
-  // Per image bit, the lowest basis row that has it and is not yet a pivot
-  // clears that bit from every row, the affine row included.
+  // Lowest set bit
+  function automatic logic [OUT_M-1:0] lowest(logic [OUT_M-1:0] candidate);
+    logic [OUT_M-1:0] select;
+    for (int r = 0; r < OUT_M; r++) begin
+      select[r] = candidate[r] && !(|(candidate & ((OUT_M'(1) << r) - 1'b1)));
+    end
+    return select;
+  endfunction
+
+  function automatic ge_row_t pick(logic [OUT_M-1:0] select, ge_rows_t rows);
+    ge_row_t row;
+    row = '0;
+    for (int r = 0; r < OUT_M; r++) begin
+      if (select[r]) row = row | rows[r];
+    end
+    return row;
+  endfunction
+
+  // ==========================================================================
+  // Two pivots
+  // ==========================================================================
+
+  // For each of the two image bits, the lowest basis row that has it and is
+  // not yet a pivot clears it from every row, the affine row included. A
+  // pivot row clears itself as well, because it is never read again. The
+  // second pivot is chosen for both values that the first pivot can leave
+  // in the second bit, in parallel with the first, and picked afterwards,
+  // so that the two eliminations do not run one behind the other.
+  logic     [OUT_M-1:0] candidate_low;
+  logic     [OUT_M-1:0] candidate_clear;
+  logic     [OUT_M-1:0] candidate_flip;
+  logic     [OUT_M-1:0] select_low;
+  logic     [OUT_M-1:0] select_clear;
+  logic     [OUT_M-1:0] select_flip;
+  logic     [OUT_M-1:0] select_high;
+  ge_row_t              pivot_low;
+  ge_row_t              raw_clear;
+  ge_row_t              raw_flip;
+  ge_row_t              pivot_high;
+  logic                 flip;
+  logic                 high_had_low;
+  ge_rows_t             rows_nxt;
+
   always_comb begin
-    rows_nxt    = i_rows;
-    pivoted_nxt = i_pivoted;
-    for (int b = FIRST_BIT; b < FIRST_BIT + BITS; b++) begin
-      logic  [OUT_M-1:0] candidate;
-      logic  [OUT_M-1:0] select;
-      gf12_t             pivot_image;
-      gf12_t             pivot_tag;
-      for (int r = 0; r < OUT_M; r++) begin
-        candidate[r] = !pivoted_nxt[r] && rows_nxt[r].image[b];
-      end
-      for (int r = 0; r < OUT_M; r++) begin
-        select[r] = candidate[r] && !(|(candidate & ((OUT_M'(1) << r) - 1'b1)));
-      end
-      pivot_image = '0;
-      pivot_tag   = '0;
-      for (int r = 0; r < OUT_M; r++) begin
-        if (select[r]) begin
-          pivot_image = pivot_image | rows_nxt[r].image;
-          pivot_tag   = pivot_tag | rows_nxt[r].tag;
-        end
-      end
-      // The pivot row clears itself as well. Its content is never read
-      // again, and leaving it out would put the select on this path.
-      for (int r = 0; r < GE_ROWS; r++) begin
-        if (rows_nxt[r].image[b]) begin
-          rows_nxt[r].image = rows_nxt[r].image ^ pivot_image;
-          rows_nxt[r].tag   = rows_nxt[r].tag ^ pivot_tag;
-        end
-      end
-      pivoted_nxt = pivoted_nxt | select;
+    for (int r = 0; r < OUT_M; r++) begin
+      candidate_low[r]   = !i_pivoted[r] && i_rows[r].image[LOW];
+      candidate_clear[r] = !i_pivoted[r] && i_rows[r].image[HIGH];
+      candidate_flip[r]  = !i_pivoted[r] && (i_rows[r].image[HIGH] ^ i_rows[r].image[LOW]);
+    end
+    select_low   = lowest(candidate_low);
+    select_clear = lowest(candidate_clear);
+    select_flip  = lowest(candidate_flip);
+    pivot_low    = pick(select_low, i_rows);
+    raw_clear    = pick(select_clear, i_rows);
+    raw_flip     = pick(select_flip, i_rows);
+
+    // The first pivot flips the second bit of every row that holds the
+    // first bit exactly when it holds the second bit itself.
+    flip         = pivot_low.image[HIGH];
+    select_high  = flip ? select_flip : select_clear;
+    high_had_low = |(select_high & candidate_low);
+    pivot_high   = (flip ? raw_flip : raw_clear) ^ (high_had_low ? pivot_low : '0);
+
+    for (int r = 0; r < GE_ROWS; r++) begin
+      logic has_low;
+      logic has_high;
+      has_low     = i_rows[r].image[LOW];
+      has_high    = i_rows[r].image[HIGH] ^ (has_low && flip);
+      rows_nxt[r] = i_rows[r] ^ (has_low ? pivot_low : '0) ^ (has_high ? pivot_high : '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
     o_rows    <= rows_nxt;
-    o_pivoted <= pivoted_nxt;
+    o_pivoted <= i_pivoted | select_low | select_high;
   end
 
   // ==========================================================================
@@ -66,8 +102,8 @@ module zf_outer_closed_ge
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  if (FIRST_BIT < 0 || FIRST_BIT + BITS > OUT_M) begin : g_bits_check
-    $error("zf_outer_closed_ge: bits %0d..%0d outside the field", FIRST_BIT, FIRST_BIT + BITS - 1);
+  if (BITS != 2 || FIRST_BIT < 0 || FIRST_BIT + BITS > OUT_M) begin : g_bits_check
+    $error("zf_outer_closed_ge: two bits from %0d, got %0d", FIRST_BIT, BITS);
   end
 `endif
 
