@@ -323,17 +323,25 @@ module zf_outer_closed
   // Ascending order
   // ==========================================================================
 
+  // All three compares run side by side. Equal degrees, which only unused
+  // entries have, keep their index order.
   out_deg_t [CLOSED_MAX-1:0] sorted;
 
-  function automatic logic [2*OUT_M-1:0] order_pair(out_deg_t low, out_deg_t high);
-    return (low > high) ? {high, low} : {low, high};
-  endfunction
-
   always_comb begin
-    sorted                 = degree_degree;
-    {sorted[0], sorted[1]} = order_pair(sorted[0], sorted[1]);
-    {sorted[1], sorted[2]} = order_pair(sorted[1], sorted[2]);
-    {sorted[0], sorted[1]} = order_pair(sorted[0], sorted[1]);
+    logic [CLOSED_MAX-1:0][1:0] rank;
+    for (int i = 0; i < CLOSED_MAX; i++) begin
+      rank[i] = '0;
+      for (int j = 0; j < CLOSED_MAX; j++) begin
+        if (j < i && degree_degree[j] <= degree_degree[i]) rank[i] = rank[i] + 2'd1;
+        if (j > i && degree_degree[j] < degree_degree[i]) rank[i] = rank[i] + 2'd1;
+      end
+    end
+    sorted = '0;
+    for (int k = 0; k < CLOSED_MAX; k++) begin
+      for (int i = 0; i < CLOSED_MAX; i++) begin
+        if (rank[i] == 2'(k)) sorted[k] = sorted[k] | degree_degree[i];
+      end
+    end
   end
 
   out_cw_t                   cw_out;
