@@ -270,7 +270,7 @@ module zf_outer
       dec_valid_r <= dec_valid_nxt;
       done_r      <= running_r && finish;
       done_lane_r <= lane_r;
-      defer_out_r <= 6'(defer_lane);
+      defer_out_r <= defer_lane;
     end
   end
 
