@@ -13,18 +13,21 @@ zf_outer microarchitecture
 
 zf_outer decodes the outer BCH(3920,3824) codewords of both lanes. One
 key-equation solver (KES) takes two codewords per cycle in a lane's inner
-slot and leaves its results in that lane's buffer. At the lane's commit, in
-the following slot, the buffered locators of degree 1 to 3 are solved in
-closed form one per cycle, while eight Chien engines search the locators of
-degree 4 to 8 in two rounds of eight jobs. The first round can start before
-the commit, because only the delivery of decodes is a committed effect. The accepted decodes leave on
+slot and leaves its results in that lane's buffer. Locators of degree 1 to 3
+wait there for the lane's commit, in the following slot, and are then solved
+in closed form one per cycle. Locators of degree 4 to 8 become Chien jobs.
+Four Chien engines search them in rounds of four jobs, and a round starts as
+soon as its jobs are stored and the engines are free, before the commit if
+possible. The roots of each finished round are listed in ascending order into
+a result store while the next round searches. The accepted decodes leave on
 ``o_dec`` one per cycle, closed-form decodes first and Chien decodes after,
 each group by codeword index. ``o_done`` ends the half and carries the Chien
 deferrals of the lane.
 
-The KES of one lane runs while the Chien engines still serve the other lane,
-so each lane has its own buffer. A lane's buffer is cleared by the first pair
-of its next half or by a relock cut.
+The KES of one lane runs while the other lane's half is delivered, so each
+lane has its own buffer. A lane's buffer is cleared by the first pair of its
+next half or by a relock cut. The engines and the result store belong to one
+lane at a time, from its first round until its half ends.
 
 The unit is split into the modules listed in the next table.
 
@@ -41,10 +44,10 @@ The unit is split into the modules listed in the next table.
    zf_outer_closed         Closed-form solver for degrees 1 to 3
    zf_outer_closed_ge      Two pivots of the Gaussian elimination
    zf_gf12_log             Discrete logarithm in four stages
-   zf_outer_chien          Round control and pending results of the engines
-   zf_outer_chien_engine   One engine of 64 positions per cycle
+   zf_outer_chien          Lane ownership, rounds, root listing, result store
+   zf_outer_chien_engine   One engine of 128 positions per cycle
    zf_outer_expand         Root records to an ordered position list
-   zf_outer_pkg            Types and linear field maps
+   zf_outer_pkg            Types, Karatsuba multiplier and linear field maps
    zf_outer_tables_pkg     Generated constant tables (scripts/gen_outer_tables.py)
    ======================  ====================================================
 
@@ -86,32 +89,89 @@ The degrees in ``o_dec.pos`` are in ascending order, and the entries past
 =========
 
 Cycle numbers in the next table count from the cycle in which
-``i_commit_start`` is asserted (cycle 0) or in which a pair is presented.
+``i_commit_start`` is asserted (cycle 0) or in which a pair is presented. The
+bound on ``o_done`` holds whenever the lane's last pair came at least
+``OUTER_COMMIT_GAP`` cycles before its commit.
 
 .. table:: Latencies
 
-   ==========================================  ======  ==========================
-   Event                                       Cycles  Package name
-   ==========================================  ======  ==========================
-   Pair presented to its result stored         16      ``KES_LATENCY`` + 1
-   Last pair of a lane to its commit, at least 16      ``OUTER_COMMIT_GAP``
-   Commit to the first closed-form decode      20      ``OUTER_FIRST_DEC``
-   First Chien round searches, at the latest   1-62
-   Second Chien round searches, at the latest  63-124
-   Last decode and ``o_done``, at most         135     ``OUTER_DONE_LATENCY``
-   ==========================================  ======  ==========================
+   ==================================================  ======  ========================
+   Event                                               Cycles  Package name
+   ==================================================  ======  ========================
+   Pair presented to its result stored                 16      ``KES_LATENCY`` + 1
+   Last pair of a lane to its commit, at least         16      ``OUTER_COMMIT_GAP``
+   Commit to the first decode, at least                20      ``OUTER_FIRST_DEC``
+   Pair of the fourth Chien job to round 0, at least   17      ``OUTER_SEARCH_START``
+   Search cycles of one round                          31      ``OUTER_ROUND_CYCLES``
+   Last search cycle of a round to its first decode    6       ``OUTER_ROUND_DEC``
+   Commit to the last decode and ``o_done``, at most   127     ``OUTER_DONE_LATENCY``
+   ==================================================  ======  ========================
 
 Closed-form decodes leave one per cycle from cycle 20 on, and a rejected
-locator leaves a gap of one cycle. The Chien rounds usually start earlier
-than the table shows, because the first round of a lane can start before its
-commit (section 7). In the latest case, the results of the first round are
-pending from cycle 64 and those of the second round from cycle 126. The last
-Chien decode and ``o_done`` leave in the same cycle, at cycle 135 at the
-latest, which is the last cycle of the slot. In a half without Chien jobs,
-``o_done`` follows the last decode by one cycle. ``o_done`` is given for
-every committed half, also when it delivers nothing.
+locator leaves a gap of one cycle. Chien decodes follow in job order. Job
+``4r + e`` of round ``r`` is decoded at the earliest ``OUTER_ROUND_DEC + e``
+cycles after the round's last search cycle, never before the closed-form
+decodes of the half are out and never before cycle 20. A rejected job takes
+one cycle without a decode. The last decode and ``o_done`` leave in the same
+cycle. In a half without Chien jobs, ``o_done`` follows the last
+closed-form decode by one cycle. ``o_done`` is given for every committed
+half, also when it delivers nothing.
 
-4. Key-equation solver
+The latest ``o_done`` comes with 16 Chien jobs in codewords 48 to 63 and the
+last pair at cycle -16. Pair 25, which holds the fourth job, is then at cycle
+-22 at the latest, round 0 searches from cycle -5, round 3 ends at cycle 118
+and its fourth job leaves with ``o_done`` at cycle 127. Each cycle that the
+fourth job's pair comes earlier moves this by one cycle, as long as the
+engines are free. They are, because the other lane's half ended at least nine
+cycles before the commit. At the full-rate feed of the zf_sched unit test
+(pairs at slot cycles 86 to 117), ``o_done`` comes at most 124 cycles after
+the commit.
+
+4. Lane bound and solver rate
+=============================
+
+The KES runs at two codewords per cycle, one path for each codeword of a
+pair, and this is the lowest rate that meets the lane bound with the present
+Chien engines. The derivation follows.
+
+An outer half with 16 Chien jobs searches for 4 x 31 = 124 cycles, and its
+last decode and ``o_done`` leave 9 cycles after the last search cycle. With
+``S`` the first search cycle counted from the commit, ``o_done`` comes at
+``S + 132``. Its increments leave zf_xupd ``XUPD_INC_LATENCY`` = 7 cycles
+later and must land in the slot of 136 cycles, so ``o_done`` must come by
+cycle 128 and round 0 must start by cycle -4.
+
+Round 0 needs the four lowest Chien jobs, which in the worst case are the
+codewords 48 to 51 (the R8 case of the design review). The solver feed of a
+lane starts once the lane's inner half has landed, at slot cycle 86 of the
+inner slot at full rate in the zf_sched unit test. At a rate of ``R``
+codewords per cycle, codeword 51 is stored ``52 / R + 15`` cycles after the
+feed starts, so round 0 starts at ``86 + 52 / R + 16 - 136`` and ``o_done``
+comes at about ``98 + 52 / R`` cycles after the commit. This meets cycle 128
+for ``R`` of 1.73 or more. The next table lists the figures.
+
+.. table:: Solver rate against the end of the outer half
+
+   ======================  =========================  ============================
+   Rate (codewords/cycle)  ``o_done`` after commit    Meets cycle 128
+   ======================  =========================  ============================
+   2                       124                        yes
+   1.75                    128                        just
+   1.5                     133                        no
+   1.33                    137                        no
+   1.17                    142                        no
+   ======================  =========================  ============================
+
+A rate between 1.73 and 2 would need a folded path behind a syndrome FIFO of
+at least eight codewords, because zf_sched sends a pair every cycle. It could
+save at most about 5,000 cells, so the two unfolded paths are kept. The
+design review's figure of 1.17 codewords per cycle spends the spare cycles of
+the two-slot lane budget on the KES. The specification lands every half
+within its own slot (section 8.3), so the spare cycles of the inner slot
+cannot be passed on to the outer slot, and the rate follows from the outer
+slot alone.
+
+5. Key-equation solver
 ======================
 
 Each solver path runs the simplified inversionless Berlekamp-Massey
@@ -132,12 +192,17 @@ locator before iteration ``r`` has degree at most ``2r - 1`` and ``B`` at most
 ``2r``, so coefficients past those bounds get neither a multiplier nor a
 register. A path has 141 general multipliers.
 
+General products in the KES, the closed-form solver and the logarithm are
+formed with two Karatsuba levels (12 = 2 x 6, 6 = 2 x 3) followed by the
+reduction. In a synthesis of 16 registered multipliers this took 190 cells
+a multiplier against 245 for the schoolbook product.
+
 The result is the length ``L`` and a locator equal to the one of the
 textbook algorithm up to a nonzero factor. Coefficients above ``x^8`` are
 dropped, which changes nothing for a codeword that can be accepted, because
 such a coefficient can only appear once ``L`` exceeds 8.
 
-5. Buffer and Chien budget
+6. Buffer and Chien budget
 ==========================
 
 A codeword result is classified as it leaves the solver. Let ``deg`` be the
@@ -156,7 +221,7 @@ pending mask of the lane is copied. Each cycle the scan takes the lowest
 codeword left in the copy, clears it there, and reads its slot one cycle
 later through a one-hot select.
 
-6. Closed-form solver
+7. Closed-form solver
 =====================
 
 The roots ``X = a^d`` of the reversed locator
@@ -181,9 +246,13 @@ three degrees end in the same form ``d = log(U) - log(lambda0) mod 4095``.
 Both systems are solved by one Gaussian elimination on 13 rows. Row ``k``
 holds the image of ``a^k`` with ``a^k`` as its tag, and the affine row holds
 the right-hand side of degree 2 with an empty tag. Pivots run over the 12
-image bits, two per stage. Rows that never become a pivot have a zero image,
-and their tags span the kernel. The affine row is solved when its image is
-zero at the end, and its tag is then ``U0``.
+image bits, two per stage. A pivot row clears its own bit too, which empties
+it, because a row is never read again once it is a pivot. The second pivot
+of a stage is chosen for both values that the first pivot can leave in the
+second bit, and picked once the first pivot is known, so the two
+eliminations of a stage run side by side. Rows that never become a pivot
+have a zero image, and their tags span the kernel. The affine row is solved
+when its image is zero at the end, and its tag is then ``U0``.
 
 Each logarithm is taken by parts. Because 4095 = 63 x 65, ``x^65`` lies in
 GF(64) and gives ``log x mod 63``, and ``x^63`` is a 65th root of unity and
@@ -193,59 +262,79 @@ bits for GF(64), 9 bits for the roots of unity, chosen by the generator so
 that they tell every member apart), and the table entries are already
 weighted for the Chinese remainder theorem, so the two parts are added
 modulo 4095. A decode is accepted when the system is solved and every
-degree is below 3,920. The degrees leave in ascending order.
+degree is below 3,920. The degrees are ordered by ranks from three parallel
+compares and leave in ascending order.
 
-7. Chien search
+8. Chien search
 ===============
 
-Engine ``e`` takes job ``e`` in the first round and job ``8 + e`` in the
-second. The search has no committed effect, so the engines start a lane's
-first round as soon as they are free and the lane's first eight jobs are
-stored, or its solver results are complete. They are free once the half of
-the other lane has ended, and they then belong to the new lane until its own
-half ends. Jobs are stored in codeword order and never rewritten within a
-half, so an early first round searches exactly the jobs that a round started
-at the commit would search. A lane with no jobs is never searched early.
+8.1 Rounds and ownership
+------------------------
 
-The second round overwrites the results of the first, so it is loaded only
-after the commit, once the closed-form decodes are done or, at the latest,
-62 cycles after the commit. Until then the engines hold the first round's
-results. The second round is dropped when the complete lane has at most
-eight jobs.
+Engine ``e`` takes job ``4r + e`` in round ``r``, so a lane with 16 jobs has
+four rounds. Round 0 of a lane starts as soon as the engines are free and the
+lane's first four jobs are stored, or its solver results are complete. Every
+later round starts in the cycle after the previous round's last search cycle,
+or later once its four jobs are stored or the lane is complete. Rounds never
+wait for the commit, because their results go to the result store, which is
+read only after the commit. Jobs are stored in codeword order and never
+rewritten within a half, so a search started early searches exactly the jobs
+that a search started at the commit would search. A lane with no jobs is
+never searched early.
 
-An early search is dropped, and its results are never read, when the lane
-is cut, when the lane starts a new solver read without having been
-committed, or when the other lane is committed. In the last case the
-committed lane's first round starts one cycle after its commit. In search cycle ``c`` (0 to 61) it tests the degrees ``64c + k``,
-``k`` = 0 to 63, by evaluating ``L(a^-d)``. Term register ``j`` holds
-``lambda_j a^(-64cj)`` and is multiplied by the constant ``a^(-64j)`` each
+The engines belong to one lane from its round 0 until its half ends. An early
+search is dropped, and its stored results are cleared, when the lane is cut,
+when the lane starts a new solver read without having been committed, or when
+the other lane is committed. In the last case the committed lane's round 0
+starts one cycle after its commit. Under zf_sched none of these happens to a
+lane with jobs, because such a lane is always committed or cut at the next
+slot boundary.
+
+8.2 Position network
+--------------------
+
+In search cycle ``c`` (0 to 30) an engine tests the degrees ``128c + k``,
+``k`` = 0 to 127, by evaluating ``L(a^-d)``. Term register ``j`` holds
+``lambda_j a^(-128cj)`` and is multiplied by the constant ``a^(-128j)`` each
 cycle. Degrees 3,920 to 3,967 of the last cycle are masked.
 
 The value at position ``k`` is ``lambda0`` plus a fixed GF(2)-linear function
 of the 96 term bits. The term bits are cut into 12 groups of 8, and every
 XOR combination of a group is built once (247 gates per group), from the
-combinations of its two nibbles, which come from two bit pairs each, so no
-combination is more than three gates deep. Each of the 768 value bits is the
-XOR of one combination per group, picked by the generated table
-``CHIEN_ROW``. By count this is 12 x 247 + 768 x 11, about
-11,400 two-input gates per engine, where separate constant multipliers and
-adders would need about 36,000.
+combinations of its two nibbles. The nibble combinations are registered
+beside the terms, from the terms' next value, so that their wide fan-out
+starts at a register. Each of the 1,536 value bits is the XOR of one
+combination per group, picked by the generated table ``CHIEN_ROW``. By count
+this is 12 x 247 + 1,536 x 11, about 19,900 two-input gates per engine, where
+two engines of 64 positions need 22,800.
 
-Hits are kept as root records. Each group of eight positions that has a hit
-in a cycle takes the next of eight records (cycle, group, mask, hit count).
-A ninth such group marks an overflow, which can only mean more roots than
-any accepted degree. At the end of the round each engine keeps its records
-and the hit count below each record. A job is accepted when it did not
-overflow and its hit count equals ``L``. zf_outer_expand lists the roots of
-one engine per cycle in ascending degree.
+8.3 Root records and listing
+----------------------------
 
-8. Output order, done and relock cut
+The hits of a search cycle are registered, then grouped by eight positions
+and ranked, and the ranks are registered ahead of the record update, which
+does not fit behind them in one cycle. Each group that has a hit takes the
+next of eight records (cycle, group, mask, hit count). A ninth such group
+marks an overflow, which can only mean more roots than any accepted degree.
+One cycle after a round's last record update, each engine takes its records,
+the hit count below each record and the overflow into its result register.
+
+zf_outer_expand then lists the roots of one engine per cycle, in job order,
+while the next round searches. The listing of a round ends at its last engine
+with a job. A job is accepted when it did not overflow and its hit count
+equals ``L``. The listed result (accept, codeword, count and eight degrees,
+107 bits) is written into the store entry of its job. The store has one entry
+per job, 16 in all, and is emptied when a lane's round 0 loads and when a
+search is dropped.
+
+9. Output order, done and relock cut
 ====================================
 
-Chien results are read only after the closed-form scan and its pipeline are
-empty. The engines of a round are read in index order, which is codeword
-order, and the second round ends only after the first round has been read.
-A rejected Chien job takes a cycle without a decode.
+Chien results are delivered only after the closed-form scan and its pipeline
+are empty, and never earlier than ``OUTER_FIRST_DEC`` cycles after the
+commit. A head pointer reads the store in job order. A result that is being
+listed for the head job is passed on in the cycle in which it is written. A
+rejected job takes a cycle without a decode.
 
 ``i_discard_valid`` clears the buffer of a lane that is not delivering,
 removes that lane's pairs that are still in the solver, and marks the lane as
@@ -258,44 +347,47 @@ last pair has been stored.
 ``o_chien_defer`` is 6 bits wide, because a half can defer up to 48
 codewords.
 
-9. Synthesis
-============
+10. Synthesis
+=============
 
 The unit was synthesized at the slow corner for 2,353 ps (syn/zf.sdc), each
-module as its own top and then the whole unit. The results are listed in the
-next table. Slack is by ideal clocks, before any repair.
+module as its own top and then the whole unit
+(``make SYNTH_THREADS=2 build/synth/<module>/synth.log``). The results are
+listed in the next table. Slack is by ideal clocks, before any repair.
 
 .. table:: Synthesis results
 
    ======================  ========  =========  ==========
    Module                  Cells     Registers  Slack (ps)
    ======================  ========  =========  ==========
-   zf_outer_kes              70,631      7,149        +509
-   zf_outer_chien            94,584      4,833        +249
-   zf_outer_chien_engine     11,473        598        +253
-   zf_outer_closed           19,112      2,827        +148
+   zf_outer_kes              53,888      7,101        +456
+   zf_outer_chien            92,208      6,963        +118
+   zf_outer_chien_engine     20,334      1,219         +13
+   zf_outer_closed           17,635      2,642        +222
    zf_outer_buffer           37,025     10,517         +42
    zf_outer_expand            2,571        468        +863
-   zf_outer                 225,130     25,614        +103
+   zf_outer                 201,074     27,345         +34
    ======================  ========  =========  ==========
 
-The unit is 75,130 cells over its share of 150,000. Each solver path holds
-141 general multipliers, and a general multiplier took 245 cells in a
-synthesis of its own. Each Chien engine is 11,473 cells, most of them in its
-position network. The per-lane stores hold 10,517 registers. The
-closed-form solver shrank from 41,677 to 19,112 cells when the 4,096-entry
-logarithm tables were replaced by the logarithm by parts.
+The unit is 71,074 cells over its share of 130,000 and 46,074 over the floor
+estimate of 155,000. The four Chien engines hold about 81,000 cells, most of
+them in their position networks, and the KES holds 53,888. The per-lane
+locator stores take 37,025 cells for 10,176 bits. The worst path of the unit
+runs through one stage of the Gaussian elimination. The build before this one
+had eight engines of 64 positions and schoolbook multipliers, and gave
+224,742 cells with a worst slack of -23 ps.
 
-10. Verification
+11. Verification
 ================
 
-The unit testbench (dv/unit/zf_outer) runs 36 halves back to back, lanes
-alternating, with the solver fed from cycle 88 of each slot and the commit
-at the next slot boundary. The expected decodes and deferrals of each half
-come from the reference model: its syndromes, its decoder, and its own
-Berlekamp-Massey step for the length and degree that the budget counts. The
-testbench compares every decode, the done lane, the deferral count and the
-done cycle. The halves are of these kinds:
+The unit testbench (dv/unit/zf_outer) runs 42 halves back to back, lanes
+alternating, with the solver fed from cycle 89 of each slot, so that its last
+pair comes ``OUTER_COMMIT_GAP`` cycles before the commit at the next slot
+boundary. The expected decodes and deferrals of each half come from the
+reference model: its syndromes, its decoder, and its own Berlekamp-Massey
+step for the length and degree that the budget counts. The testbench
+compares every decode, the done lane and the deferral count, and checks the
+done cycle against ``OUTER_DONE_LATENCY``. The halves are of these kinds:
 
 - random, 0 to 10 errors per codeword,
 - Chien budget exhausted, 17 to 47 candidates with 4 to 8 errors,
@@ -305,7 +397,16 @@ done cycle. The halves are of these kinds:
 - clean,
 - relock cut after the solver feed, in the middle of it, and during the
   delivery of the lane's half,
-- every codeword a Chien candidate, which defers 48.
+- every codeword a Chien candidate, which defers 48,
+- full rate with 16 degree-8 Chien jobs, six halves in a row with 8 errors
+  in each of the codewords 48 to 63 and 0 to 3 in the others.
 
-All decodes, done cycles, lanes and deferral counts match the model in the simulator
-and in Verilator.
+The unit test ``dv/unit/zf_outer_model`` feeds 96 slots of random profiles,
+with random feed starts, gaps and cuts, and compares every decode with the
+reference model.
+
+Both testbenches pass in the event-driven simulator and in Verilator. The
+worst-case and full-rate degree-8 halves end 127 cycles after their commit,
+at ``OUTER_DONE_LATENCY``, with the last root listed in the same cycle. The
+halves of ``dv/unit/zf_outer_model`` end at most 122 cycles after their
+commit, and no decode leaves earlier than cycle 20.
