@@ -29,8 +29,10 @@ module zf_outer_chien_engine
 );
 
   localparam int COEFFS = OUT_T;
-  localparam int GROUPS_IN = CHIEN_BITS / CHIEN_GROUP;  // 12
+  localparam int GROUPS_IN = CHIEN_BITS / CHIEN_GROUP;  // 16
   localparam int COMBOS = 1 << CHIEN_GROUP;
+  localparam int HALF_W = CHIEN_GROUP / 2;
+  localparam int HALF_COMBOS = 1 << HALF_W;
 
 
   // ==========================================================================
@@ -72,23 +74,19 @@ module zf_outer_chien_engine
   // Position network
   // ==========================================================================
 
-  // The 96 term bits are cut into groups of eight. Every XOR combination of
+  // The 96 term bits are cut into groups of six. Every XOR combination of
   // a group is formed once, and each value bit of each position is the XOR
   // of one combination per group, as picked by CHIEN_ROW. The combinations
-  // of each nibble are registered with the terms, from their next value, so
-  // that the wide fan-out of the first levels starts at a register.
-  logic [GROUPS_IN-1:0][1:0][15:0] nibble_r;
+  // of each half group are registered with the terms, from their next
+  // value, so that the wide fan-out of the first levels starts at a register.
+  logic [GROUPS_IN-1:0][1:0][HALF_COMBOS-1:0] half_r;
 
   always_ff @(posedge i_clk) begin
     for (int g = 0; g < GROUPS_IN; g++) begin
       for (int h = 0; h < 2; h++) begin
-        logic [3:0] bits;
-        logic [3:0] low_pair;
-        logic [3:0] high_pair;
-        bits      = term_nxt[1+(CHIEN_GROUP*g+4*h)/OUT_M][(CHIEN_GROUP*g+4*h)%OUT_M+:4];
-        low_pair  = {bits[0] ^ bits[1], bits[1], bits[0], 1'b0};
-        high_pair = {bits[2] ^ bits[3], bits[3], bits[2], 1'b0};
-        for (int n = 0; n < 16; n++) nibble_r[g][h][n] <= low_pair[n&3] ^ high_pair[n>>2];
+        logic [HALF_W-1:0] bits;
+        bits = term_nxt[1+(CHIEN_GROUP*g+HALF_W*h)/OUT_M][(CHIEN_GROUP*g+HALF_W*h)%OUT_M+:HALF_W];
+        for (int n = 0; n < HALF_COMBOS; n++) half_r[g][h][n] <= ^(bits & HALF_W'(n));
       end
     end
   end
@@ -99,7 +97,9 @@ module zf_outer_chien_engine
   always_comb begin
     logic [COMBOS-1:0] combo[GROUPS_IN];
     for (int g = 0; g < GROUPS_IN; g++) begin
-      for (int m = 0; m < COMBOS; m++) combo[g][m] = nibble_r[g][0][m&15] ^ nibble_r[g][1][m>>4];
+      for (int m = 0; m < COMBOS; m++) begin
+        combo[g][m] = half_r[g][0][m%HALF_COMBOS] ^ half_r[g][1][m/HALF_COMBOS];
+      end
     end
     for (int k = 0; k < CHIEN_WIDTH; k++) begin
       for (int b = 0; b < OUT_M; b++) begin

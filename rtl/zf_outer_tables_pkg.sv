@@ -8,7 +8,7 @@ package zf_outer_tables_pkg;
 
   localparam int GF12_ORDER  = 4095;
   localparam int CHIEN_BITS  = 96;
-  localparam int CHIEN_GROUP = 8;
+  localparam int CHIEN_GROUP = 6;
 
   // a^k for k = 0..95
   localparam logic [11:0] GF12_POW[96] = '{

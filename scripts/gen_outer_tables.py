@@ -20,7 +20,7 @@ PRIM = 0x1053  # x^12 + x^6 + x^4 + x + 1
 
 CHIEN_WIDTH = 128
 OUT_T = 8
-GROUP_W = 8
+GROUP_W = 6
 
 EXP = [0] * ORDER
 value = 1

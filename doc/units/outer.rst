@@ -299,14 +299,15 @@ In search cycle ``c`` (0 to 30) an engine tests the degrees ``128c + k``,
 cycle. Degrees 3,920 to 3,967 of the last cycle are masked.
 
 The value at position ``k`` is ``lambda0`` plus a fixed GF(2)-linear function
-of the 96 term bits. The term bits are cut into 12 groups of 8, and every
-XOR combination of a group is built once (247 gates per group), from the
-combinations of its two nibbles. The nibble combinations are registered
-beside the terms, from the terms' next value, so that their wide fan-out
-starts at a register. Each of the 1,536 value bits is the XOR of one
-combination per group, picked by the generated table ``CHIEN_ROW``. By count
-this is 12 x 247 + 1,536 x 11, about 19,900 two-input gates per engine, where
-two engines of 64 positions need 22,800.
+of the 96 term bits. The term bits are cut into 16 groups of 6, and every
+XOR combination of a group is built once, from the combinations of its two
+halves of three bits. The half combinations are registered beside the
+terms, from the terms' next value, so that their wide fan-out starts at a
+register. Each of the 1,536 value bits is the XOR of one combination per
+group and ``lambda0``, picked by the generated table ``CHIEN_ROW``. Groups of
+six gave 19,852 cells an engine, groups of eight 20,334 and groups of four
+21,602 (each engine synthesized alone), because the synthesis forms the
+value bits from three-input XORs.
 
 8.3 Root records and listing
 ----------------------------
@@ -361,16 +362,16 @@ listed in the next table. Slack is by ideal clocks, before any repair.
    Module                  Cells     Registers  Slack (ps)
    ======================  ========  =========  ==========
    zf_outer_kes              53,888      7,101        +456
-   zf_outer_chien            92,208      6,963        +118
-   zf_outer_chien_engine     20,334      1,219         +13
+   zf_outer_chien            90,622      6,035        +146
+   zf_outer_chien_engine     19,852        987        +132
    zf_outer_closed           17,635      2,642        +222
    zf_outer_buffer           37,025     10,517         +42
    zf_outer_expand            2,571        468        +863
-   zf_outer                 201,074     27,345         +34
+   zf_outer                 200,205     26,417         +44
    ======================  ========  =========  ==========
 
-The unit is 71,074 cells over its share of 130,000 and 46,074 over the floor
-estimate of 155,000. The four Chien engines hold about 81,000 cells, most of
+The unit is 70,205 cells over its share of 130,000 and 45,205 over the floor
+estimate of 155,000. The four Chien engines hold about 79,000 cells, most of
 them in their position networks, and the KES holds 53,888. The per-lane
 locator stores take 37,025 cells for 10,176 bits. The worst path of the unit
 runs through one stage of the Gaussian elimination. The build before this one
