@@ -25,9 +25,8 @@ module zf_outer_enc
   // Remainder update
   // ==========================================================================
 
-  rem_t rem      [ROW_CW];
-  rem_t rem_inv_r[ROW_CW];
-  rem_t rem_nxt  [ROW_CW];
+  rem_t rem    [ROW_CW];
+  rem_t rem_nxt[ROW_CW];
 
   always_comb begin
     for (int j = 0; j < ROW_CW; j++) begin
@@ -53,15 +52,23 @@ module zf_outer_enc
   end
 
   // The register holds the complement. Flip-flops of the library have only an
-  // inverted output, so this saves an inverter per bit.
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      for (int j = 0; j < ROW_CW; j++) rem_inv_r[j] <= ~rem_nxt[j];
-    end
-  end
+  // inverted output, so this saves an inverter per bit. Each codeword has its
+  // own clock gate, which takes the place of the hold path.
+  for (genvar j = 0; j < ROW_CW; j++) begin : g_rem
+    logic gated_clk;
+    rem_t rem_inv_r;
 
-  always_comb begin
-    for (int j = 0; j < ROW_CW; j++) rem[j] = ~rem_inv_r[j];
+    zf_clock_gate u_gate (
+      .i_clk(i_clk),
+      .i_en (i_valid),
+      .o_clk(gated_clk)
+    );
+
+    always_ff @(posedge gated_clk) begin
+      rem_inv_r <= ~rem_nxt[j];
+    end
+
+    assign rem[j] = ~rem_inv_r;
   end
 
   // Word 95 sends the first parity bits in the cycle of its own update.

@@ -448,20 +448,31 @@ module zf_tx
   // A half's parity is taken at the start of its next block, while the states
   // still hold it: the lower half's for block rows 0 to 3, then the upper
   // half's for rows 4 to 7. Word h holds codewords 8h to 8h + 7 of the half.
-  word_t [HELD_WORDS-1:0] held_r;
+  // Each word has its own clock gate, so the register needs no hold path.
+  logic                   held_load;
+  word_t [HELD_WORDS-1:0] held;
 
-  always_ff @(posedge i_clk) begin
-    for (int h = 0; h < HELD_WORDS; h++) begin
+  assign held_load = lower_clear_r || upper_clear_r;
+
+  for (genvar h = 0; h < HELD_WORDS; h++) begin : g_held
+    logic  gated_clk;
+    word_t parity_r;
+
+    zf_clock_gate u_gate (
+      .i_clk(i_clk),
+      .i_en (held_load),
+      .o_clk(gated_clk)
+    );
+
+    always_ff @(posedge gated_clk) begin
       for (int t = 0; t < PAR_GROUP; t++) begin
-        if (lower_clear_r) begin
-          held_r[h][WORD_W-1-IN_PAR*t-:IN_PAR] <= lower_parity[PAR_GROUP*h+t];
-        end else if (upper_clear_r) begin
-          held_r[h][WORD_W-1-IN_PAR*t-:IN_PAR] <= upper_parity[PAR_GROUP*h+t];
-        end
+        parity_r[WORD_W-1-IN_PAR*t-:IN_PAR] <=
+            lower_clear_r ? lower_parity[PAR_GROUP*h+t] : upper_parity[PAR_GROUP*h+t];
       end
     end
-  end
 
+    assign held[h] = parity_r;
+  end
 
   // ==========================================================================
   // Output word assembly
@@ -501,7 +512,7 @@ module zf_tx
 
   assign held_pick  = b_word_r[1:0] + 2'd2;
   assign held_index = {b_frow_r, held_pick};
-  assign held_word  = held_r[held_index];
+  assign held_word  = held[held_index];
 
   word_t               row_word;
   logic                b_stored;

@@ -110,7 +110,9 @@ The held register contains 16 parity words. Word ``w`` holds codewords
 ``8 w`` to ``8 w + 7`` of one half, codeword ``8 w + t`` at bits
 ``319 - 40 t`` down to ``280 - 40 t`` with degree 39 at the top. It is loaded
 as shown in the next table, in the cycle in which the half clears its states
-and before they change.
+and before they change. Each held word has its own clock gate (zf_clock_gate),
+enabled by either load, so the flip-flops need no hold path and keep only a
+two-way select of the lower and upper half.
 
 .. table:: Held register loads and reads
 
@@ -144,7 +146,8 @@ access per cycle, and an assertion checks it.
 
 The word read from the store passes through eight 40-bit parallel encoders of
 the outer code, one per codeword of the row. Each keeps a 96-bit remainder and
-adds 40 message bits per word, or 24 bits in word 95. Outer parity bit ``k`` of
+adds 40 message bits per word, or 24 bits in word 95. Each remainder is clocked
+through its own clock gate, which is enabled by the stored words of the row. Outer parity bit ``k`` of
 codeword ``j`` is row bit ``8(3824 + k) + j`` at degree ``95 - k``. Bits 0 to
 15 fill the last 128 bits of word 95 from the remainder of that same cycle,
 and the rest fill words 96 and 97. Words 98 to 101 take the held inner parity,
@@ -197,19 +200,21 @@ same cycle.
 ============
 
 The unit was synthesized alone at the slow corner with the project
-constraints (``make build/synth/zf_tx/synth.log``). The result is given in the
-next table.
+constraints (``make SYNTH_THREADS=2 build/synth/zf_tx/synth.log``). The result
+is given in the next table.
 
 .. table:: Synthesis of zf_tx
 
-   =============================  ============
-   Result                         Value
-   =============================  ============
-   Cells                          72,405
-   Flip-flops                     17,593
-   Share                          40,000
-   Worst slack, ideal clock       +606 ps
-   =============================  ============
+   ==================================  ============
+   Result                              Value
+   ==================================  ============
+   Cells                               67,095
+   Flip-flops                          17,593
+   Clock gates                         24
+   Share                               40,000
+   Worst slack, ideal clock            +555 ps
+   Spare time, layout estimate         48 ps
+   ==================================  ============
 
 The unit is above its share. The next table gives the cells by part. The
 modules were synthesized alone, and the last row is the rest of the unit.
@@ -220,14 +225,15 @@ modules were synthesized alone, and the last row is the rest of the unit.
    Part                                    Cells    Main users
    ======================================  =======  ==============================================
    Encoder half (zf_inner_enc), twice      17,430   5,120 flip-flops, step select, feedback XOR
-   Outer encoders (zf_outer_enc)           11,752   Eight 40-bit remainder updates
+   Outer encoders (zf_outer_enc)           10,550   Eight 40-bit remainder updates, 8 clock gates
    Scrambler (zf_scrambler)                1,330    320-bit output mask
-   Held parity, store ports, pipeline      24,463   5,120 held flip-flops with two load sources,
-                                                    16:1 read select, four 320-bit word registers
+   Held parity, store ports, pipeline      20,355   5,120 held flip-flops with a two-way load
+                                                    select behind 16 clock gates, 16:1 read
+                                                    select, four 320-bit word registers
    ======================================  =======  ==============================================
 
 The 15,360 bits of encoder and held state set the size. A state bit takes
 about 3.4 cells (flip-flop, select, XOR and an inverter for the inverted
-flip-flop output on part of the bits), and a held bit about 3 cells plus its
-share of the read select. Behind a clock gate the held bits and the outer
-remainders would need no hold path.
+flip-flop output on part of the bits), and a held bit about 2 cells plus its
+share of the read select. The encoder states are not gated, because they step
+on almost every word and the hold is one term of their step select.
