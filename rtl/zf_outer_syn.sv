@@ -45,7 +45,6 @@ module zf_outer_syn
   // ==========================================================================
 
   out_syn_t [ROW_CW-1:0] acc;
-  out_syn_t [ROW_CW-1:0] acc_inv_r;
   out_syn_t [ROW_CW-1:0] acc_nxt;
 
   always_comb begin
@@ -62,14 +61,24 @@ module zf_outer_syn
   end
 
   // The register holds the complement. Flip-flops of the library have only an
-  // inverted output, so this saves an inverter per bit.
-  always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      acc_inv_r <= ~acc_nxt;
-    end
-  end
+  // inverted output, so this saves an inverter per bit. Each codeword has its
+  // own clock gate, which takes the place of the hold path.
+  for (genvar j = 0; j < ROW_CW; j++) begin : g_acc
+    logic     gated_clk;
+    out_syn_t acc_inv_r;
 
-  assign acc = ~acc_inv_r;
+    zf_clock_gate u_gate (
+      .i_clk(i_clk),
+      .i_en (i_valid),
+      .o_clk(gated_clk)
+    );
+
+    always_ff @(posedge gated_clk) begin
+      acc_inv_r <= ~acc_nxt[j];
+    end
+
+    assign acc[j] = ~acc_inv_r;
+  end
 
   // ==========================================================================
   // Row holding registers
@@ -79,16 +88,35 @@ module zf_outer_syn
   // starts, so only rows 0 to 6 are held.
   localparam int HELD_ROWS = BLOCK_ROWS - 1;
 
-  out_syn_t [HELD_ROWS-1:0][ROW_CW-1:0] hold_inv_r;
+  // Every row and codeword has its own clock gate.
+  logic     [HELD_ROWS-1:0]             hold_load;
+  out_syn_t [HELD_ROWS-1:0][ROW_CW-1:0] hold;
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     for (int r = 0; r < HELD_ROWS; r++) begin
-      if (i_valid && i_row_end && (i_row == ROW_W'(r))) begin
-        hold_inv_r[r] <= ~acc_nxt;
-      end
+      hold_load[r] = i_valid && i_row_end && (i_row == ROW_W'(r));
     end
   end
 
-  assign o_syn = ~{acc_inv_r, hold_inv_r};
+  for (genvar r = 0; r < HELD_ROWS; r++) begin : g_row
+    for (genvar j = 0; j < ROW_CW; j++) begin : g_cw
+      logic     gated_clk;
+      out_syn_t hold_inv_r;
+
+      zf_clock_gate u_gate (
+        .i_clk(i_clk),
+        .i_en (hold_load[r]),
+        .o_clk(gated_clk)
+      );
+
+      always_ff @(posedge gated_clk) begin
+        hold_inv_r <= ~acc_nxt[j];
+      end
+
+      assign hold[r][j] = ~hold_inv_r;
+    end
+  end
+
+  assign o_syn = {acc, hold};
 
 endmodule

@@ -90,7 +90,12 @@ and odd ``e`` from 1 to 15 the accumulator becomes
 
 where ``b_i`` is the bit of degree ``i`` within the word's 40 bits. Word 0 of a
 row starts from zero. At word 97 the row's 768 syndrome bits are copied into
-that row's holding registers, which drive ``o_syn_out``. Row 7 needs no
+that row's holding registers, which drive ``o_syn_out``. The accumulators and
+the holding registers are clocked through clock gates (zf_clock_gate), one for
+each codeword of the accumulators and one for each row and codeword of the
+holding registers, so their flip-flops need no hold path. The accumulator
+gates are enabled by words 0 to 97 of a row, and the gates of row ``r`` by its
+word 97. Row 7 needs no
 holding registers, because its accumulators are not touched between its word
 97 and the next block's first word. The next block overwrites row 0 at its
 word 97, long after the output cycle.
@@ -187,17 +192,20 @@ test also passes with seeds 2 to 5, and from a random start state of the unit
 ============
 
 The unit was synthesized alone at the slow corner with the project
-constraints (``make synth``). The result is given in the next table.
+constraints (``make SYNTH_THREADS=2 build/synth/zf_rx_map/synth.log``). The
+result is given in the next table.
 
 .. table:: Synthesis of zf_rx_map
 
    ==============================  ===========
    Result                          Value
    ==============================  ===========
-   Cells                           75,762
+   Cells                           66,646
    Flip-flops                      17,248
+   Clock gates                     64
    Share                           40,000
-   Worst slack                     +329 ps
+   Worst slack, ideal clock        +758 ps
+   Spare time, layout estimate     385 ps
    ==============================  ===========
 
 The unit is above its share. The next table gives the cells by part, each
@@ -212,14 +220,12 @@ logic across the parts, so the parts do not add up to the unit.
    Inner syndrome ring (zf_inner_syn)    47,813    10,240 flip-flops, each with a ring step
                                                    select, an increment select and an XOR,
                                                    and the parity networks
-   Outer accumulators (zf_outer_syn)     26,754    5,376 row flip-flops with a load select
-                                                   and an inverter, 8 Horner steps of 96
-                                                   bits
+   Outer accumulators (zf_outer_syn)     14,414    6,144 gated flip-flops, 8 Horner steps
+                                                   of 96 bits, 64 clock gates
    Slot placement (zf_inner_slots)       1,173     Phase selects and parity slot decode
    ====================================  ========  ========================================
 
 The floor of this structure is about 4 cells for each of the 10,240 ring bits
-and 3 for each of the 6,144 outer flip-flops, about 59,400 cells before any
-network. Behind a clock gate the outer flip-flops would need no load select.
-The project has no clock-gate wrapper yet, and the synthesis script excludes
-the platform's gating cells.
+and 1 for each of the 6,144 gated outer flip-flops, about 47,100 cells before
+any network. The ring is not gated, because it steps on every payload word and
+its hold is one term of the step select that also clears it.

@@ -1,5 +1,6 @@
 rtl/zf_pkg.sv
 rtl/zf_gf_pow_pkg.sv
+rtl/zf_clock_gate.sv
 rtl/zf_inner_slots.sv
 rtl/zf_inner_syn.sv
 rtl/zf_outer_syn.sv
