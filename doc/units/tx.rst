@@ -147,12 +147,13 @@ access per cycle, and an assertion checks it.
 The word read from the store passes through eight 40-bit parallel encoders of
 the outer code, one per codeword of the row. Each keeps a 96-bit remainder and
 adds 40 message bits per word, or 24 bits in word 95. Each remainder is clocked
-through its own clock gate, which is enabled by the stored words of the row. Outer parity bit ``k`` of
-codeword ``j`` is row bit ``8(3824 + k) + j`` at degree ``95 - k``. Bits 0 to
-15 fill the last 128 bits of word 95 from the remainder of that same cycle,
-and the rest fill words 96 and 97. Words 98 to 101 take the held inner parity,
-codeword ``c`` at row bit ``31360 + 40 (c mod 32) + k``, degree ``39 - k``.
-Client bits in the FEC area are never used. When the FEC enable of the line
+through its own clock gate, which is enabled by the stored words of the row.
+Outer parity bit ``k`` of codeword ``j`` is row bit ``8(3824 + k) + j`` at
+degree ``95 - k``. Bits 0 to 15 fill the last 128 bits of word 95 from the
+remainder of that same cycle, and the rest fill words 96 and 97. Words 98 to
+101 take the held inner parity, codeword ``c`` at row bit
+``31360 + 40 (c mod 32) + k``, degree ``39 - k``. Client bits in the FEC area
+are never used. When the FEC enable of the line
 frame is clear, the FEC area is sent as zeros.
 
 The scrambler adds the sequence of 1 + x + x^3 + x^12 + x^16 to every bit of
