@@ -51,9 +51,11 @@ module zf_inner_bm
   logic             delta1_nz;
   logic             syn3_nz;
 
-  gf10_t [IN_T-1:0] lambda2;
+  gf10_t [IN_T-1:1] lambda2;  // lambda2_0 is S1, or 1
   logic  [IN_T-1:1] corr2;  // B = corr2[1] x + corr2[2] S1 x^2 + corr2[3] x^3
   gf10_t            gamma2;
+  gf10_t            syn13;
+  gf10_t            scaled0;  // gamma2 lambda2_0
   len_t             len2;
   gf10_t            delta2;
   gf10_t            next_p;  // sum of lambda2_i S_(7-i)
@@ -66,26 +68,29 @@ module zf_inner_bm
     syn1_nz   = (s1_syn1_r != '0);
     delta1_nz = (delta1 != '0);
     syn3_nz   = (s1_syn3_r != '0);
+    syn13     = gf10_product(s1_syn1_r, s1_syn3_r);
 
     if (syn1_nz) begin
-      lambda2 = {gf10_t'(0), delta1, syn2, s1_syn1_r};
+      lambda2 = {gf10_t'(0), delta1, syn2};
       delta2 = gf10_product(s1_syn1_r, s1_syn5_r) ^ gf10_square(s1_cube_r) ^
           gf10_product(delta1, s1_syn3_r);
-      next_p = gf10_product(s1_syn1_r, s1_syn7_r) ^
-          gf10_square(gf10_product(s1_syn1_r, s1_syn3_r)) ^ gf10_product(delta1, s1_syn5_r);
+      next_p = gf10_product(s1_syn1_r, s1_syn7_r) ^ gf10_square(syn13) ^
+          gf10_product(delta1, s1_syn5_r);
       if (delta1_nz) begin
-        corr2  = 3'b011;
-        gamma2 = delta1;
-        len2   = len_t'(2);
-        next_q = s1_syn5_r ^ gf10_product(s1_syn1_r, syn4);
+        corr2   = 3'b011;
+        gamma2  = delta1;
+        len2    = len_t'(2);
+        next_q  = s1_syn5_r ^ gf10_product(s1_syn1_r, syn4);
+        scaled0 = syn13 ^ syn4;  // D1 S1 = S1 S3 + S1^4
       end else begin
-        corr2  = 3'b100;
-        gamma2 = s1_syn1_r;
-        len2   = len_t'(1);
-        next_q = s1_syn3_r;
+        corr2   = 3'b100;
+        gamma2  = s1_syn1_r;
+        len2    = len_t'(1);
+        next_q  = s1_syn3_r;
+        scaled0 = syn2;
       end
     end else begin
-      lambda2 = {s1_syn3_r, gf10_t'(0), gf10_t'(0), gf10_t'(1)};
+      lambda2 = {s1_syn3_r, gf10_t'(0), gf10_t'(0)};
       delta2  = s1_syn5_r;
       next_p  = s1_syn7_r;
       if (syn3_nz) begin
@@ -99,10 +104,12 @@ module zf_inner_bm
         len2   = len_t'(0);
         next_q = '0;
       end
+      scaled0 = gamma2;
     end
   end
 
-  gf10_t [IN_T-1:0] s2_lambda_r;
+  gf10_t [IN_T-1:1] s2_lambda_r;
+  gf10_t            s2_scaled0_r;
   logic  [IN_T-1:1] s2_corr_r;
   gf10_t            s2_syn1_r;
   gf10_t            s2_gamma_r;
@@ -112,14 +119,15 @@ module zf_inner_bm
   gf10_t            s2_q_r;
 
   always_ff @(posedge i_clk) begin
-    s2_lambda_r <= lambda2;
-    s2_corr_r   <= corr2;
-    s2_syn1_r   <= s1_syn1_r;
-    s2_gamma_r  <= gamma2;
-    s2_len_r    <= len2;
-    s2_delta_r  <= delta2;
-    s2_p_r      <= next_p;
-    s2_q_r      <= next_q;
+    s2_lambda_r  <= lambda2;
+    s2_scaled0_r <= scaled0;
+    s2_corr_r    <= corr2;
+    s2_syn1_r    <= s1_syn1_r;
+    s2_gamma_r   <= gamma2;
+    s2_len_r     <= len2;
+    s2_delta_r   <= delta2;
+    s2_p_r       <= next_p;
+    s2_q_r       <= next_q;
   end
 
   // ==========================================================================
@@ -129,28 +137,31 @@ module zf_inner_bm
   // This stage chains two product levels, which fit in one period because
   // both start from registers.
 
-  gf10_t [  IN_T:0] lambda3;
+  gf10_t [     2:0] lambda3;  // degrees 3 and 4 in closed form below
   gf10_t [IN_T-1:1] corr3;
+  gf10_t            lambda2_0;
   gf10_t            gamma3;
   len_t             len3;
   gf10_t            delta3;
   logic             update2;
 
-  always_comb begin
-    // Update of iteration 2, lambda3 = gamma2 lambda2 + delta2 x B2
-    for (int i = 0; i < IN_T; i++) begin
-      lambda3[i] = gf10_product(s2_gamma_r, s2_lambda_r[i]);
-    end
-    lambda3[IN_T] = '0;
-    lambda3[2] ^= s2_corr_r[1] ? s2_delta_r : '0;
-    lambda3[3] ^= s2_corr_r[2] ? gf10_product(s2_delta_r, s2_syn1_r) : '0;
-    lambda3[4] ^= s2_corr_r[3] ? s2_delta_r : '0;
+  // lambda2_0 is S1, or 1 when S1 is zero.
+  assign lambda2_0 = (s2_syn1_r != '0) ? s2_syn1_r : gf10_t'(1);
 
-    delta3  = gf10_product(s2_gamma_r, s2_p_r) ^ gf10_product(s2_delta_r, s2_q_r);
+  always_comb begin
+    // Update of iteration 2, lambda3 = gamma2 lambda2 + delta2 x B2. Where
+    // lambda2_2 is nonzero, gamma2 equals it, so that product is a square.
+    // gamma2 lambda2_0 comes from stage 2.
+    lambda3[0] = s2_scaled0_r;
+    lambda3[1] = gf10_product(s2_gamma_r, s2_lambda_r[1]);
+    lambda3[2] = gf10_square(s2_lambda_r[2]) ^ (s2_corr_r[1] ? s2_delta_r : '0);
+
+    delta3 = gf10_product(s2_gamma_r, s2_p_r) ^ gf10_product(s2_delta_r, s2_q_r);
 
     update2 = (s2_delta_r != '0) && (s2_len_r <= len_t'(2));
     if (update2) begin
-      for (int i = 1; i < IN_T; i++) begin
+      corr3[1] = lambda2_0;
+      for (int i = 2; i < IN_T; i++) begin
         corr3[i] = s2_lambda_r[i-1];
       end
       gamma3 = s2_delta_r;
@@ -165,13 +176,26 @@ module zf_inner_bm
 
   // Update of iteration 3
   gf10_t [IN_T:0] lambda4;
+  gf10_t          high_left;
+  gf10_t          high_right;
   len_t           len4;
   logic           update3;
 
   always_comb begin
-    for (int i = 0; i <= IN_T; i++) begin
+    for (int i = 0; i < 3; i++) begin
       lambda4[i] = gf10_product(gamma3, lambda3[i]);
     end
+
+    // gamma3 times degrees 3 and 4 of lambda3 in closed form. When B2 has an
+    // S1 x^2 or x^3 term, l2 is at most 2, so gamma3 is d2 whenever d2 is
+    // nonzero, and the terms are d2^2 S1 and d2^2. Otherwise degree 3 of
+    // lambda3 is lambda2_3^2 (gamma2 equals lambda2_3 where it is nonzero) and
+    // degree 4 is zero.
+    high_left  = s2_corr_r[2] ? gf10_square(s2_delta_r) : gamma3;
+    high_right = s2_corr_r[2] ? s2_syn1_r : gf10_square(s2_lambda_r[3]);
+    lambda4[3] = gf10_product(high_left, high_right);
+    lambda4[4] = s2_corr_r[3] ? gf10_square(s2_delta_r) : '0;
+
     for (int i = 2; i <= IN_T; i++) begin
       lambda4[i] ^= gf10_product(delta3, corr3[i-1]);
     end

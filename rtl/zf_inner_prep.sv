@@ -25,7 +25,7 @@ module zf_inner_prep
   // Six multipliers are shared between the cases, so their operands are
   // chosen by the case. The comments give the product of each case.
 
-  localparam int PRODUCTS = 6;
+  localparam int PRODUCTS = 5;
 
   gf10_t                lambda_square0;
   gf10_t                lambda_square1;
@@ -85,13 +85,11 @@ module zf_inner_prep
       default:     right[2] = i_locator[4];
     endcase
 
-    // L2 L3, L1^4 L4 and L1^2 L2, quartic transform only
+    // L2 L3 and L1^4 L4, quartic transform only
     left[3]  = i_locator[2];
     right[3] = i_locator[3];
     left[4]  = gf10_square(lambda_square1);
     right[4] = i_locator[4];
-    left[5]  = lambda_square1;
-    right[5] = i_locator[2];
 
     for (int i = 0; i < PRODUCTS; i++) begin
       product[i] = gf10_product(left[i], right[i]);
@@ -100,6 +98,7 @@ module zf_inner_prep
 
   gf10_t                s1_lambda0_r;
   gf10_t                s1_lambda1_r;
+  gf10_t                s1_lambda2_r;
   gf10_t                s1_lambda3_r;
   gf10_t [PRODUCTS-1:0] s1_product_r;
   side_t                s1_side_r;
@@ -107,6 +106,7 @@ module zf_inner_prep
   always_ff @(posedge i_clk) begin
     s1_lambda0_r        <= i_locator[0];
     s1_lambda1_r        <= i_locator[1];
+    s1_lambda2_r        <= i_locator[2];
     s1_lambda3_r        <= i_locator[3];
     s1_product_r        <= product;
     s1_side_r.cw_valid  <= i_cw_valid;
@@ -154,7 +154,9 @@ module zf_inner_prep
     endcase
     second   = gf10_product(second_left, second_right);
     mixed    = gf10_product(s1_product_r[1], s1_product_r[3]);
-    rho_term = gf10_product(square1, rho);
+
+    // L1^2 L2 + L1^2 rho, as one product
+    rho_term = gf10_product(square1, s1_lambda2_r ^ rho);
 
     case (s1_side_r.kind)
       KIND_ONE: begin
@@ -183,7 +185,7 @@ module zf_inner_prep
       end
       KIND_MOBIUS: begin
         affine.c4 = second ^ mixed ^ s1_product_r[4];
-        affine.c2 = s1_product_r[5] ^ rho_term;
+        affine.c2 = rho_term;
         affine.c1 = square1;
         affine.c0 = s1_lambda0_r;
       end
