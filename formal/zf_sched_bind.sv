@@ -25,9 +25,10 @@ bind zf_sched_ctrl zf_sched_ctrl_props u_props (
 );
 
 bind zf_sched_lane zf_sched_lane_props u_props (
-  .i_clk      (i_clk),
-  .i_rst_n    (i_rst_n),
-  .i_slot_end (i_slot_end),
-  .i_occupied (occupied_r),
-  .i_half_done(phase_r == PH_DONE)
+  .i_clk          (i_clk),
+  .i_rst_n        (i_rst_n),
+  .i_slot_end     (i_slot_end),
+  .i_occupied     (occupied_r),
+  .i_half_done    (phase_r == PH_DONE),
+  .i_half_in_bound(half_cycles_r <= HALF_W'(inner_half_r ? SCHED_INNER_BOUND : SCHED_OUTER_BOUND))
 );

@@ -114,6 +114,8 @@ package zf_pkg;
   localparam int SCHED_GROUPS    = IN_CW / INNER_ENGINES;  // inner reads per half
   localparam int SCHED_PAIRS     = OUT_CW / 2;             // KES reads per half
   localparam int SCHED_DONE_WAIT = 1;                      // zf_outer done to a settled busy
+  localparam int SCHED_INNER_BOUND = 136;                  // cycles, inner half start to evaluation, at most
+  localparam int SCHED_OUTER_BOUND = 160;                  // cycles, outer half start to evaluation, at most
 
   typedef logic [2:0] iter_t;                             // 1..6
   typedef logic       lane_t;

@@ -41,17 +41,21 @@ module zf_sched
   input  lane_t          i_outer_done_lane,
 
   // Updates from zf_xupd
-  input logic     [INNER_ENGINES-1:0] i_in_clear_valid,
-  input lane_t                        i_in_clear_lane,
-  input in_cw_t   [INNER_ENGINES-1:0] i_in_clear_cw,
-  input logic                         i_out_clear_valid,
-  input lane_t                        i_out_clear_lane,
-  input out_cw_t                      i_out_clear_cw,
-  input logic     [ UPDATE_PORTS-1:0] i_out_inc_valid,
-  input out_inc_t [ UPDATE_PORTS-1:0] i_out_inc,
-  input logic     [ UPDATE_PORTS-1:0] i_in_inc_valid,
-  input in_inc_t  [ UPDATE_PORTS-1:0] i_in_inc,
-  input logic     [              1:0] i_xupd_busy,
+  input logic     [INNER_ENGINES-1:0]                 i_in_clear_valid,
+  input lane_t                                        i_in_clear_lane,
+  input in_cw_t   [INNER_ENGINES-1:0]                 i_in_clear_cw,
+  input logic                                         i_out_clear_valid,
+  input lane_t                                        i_out_clear_lane,
+  input out_cw_t                                      i_out_clear_cw,
+  input logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                           i_out_inc_valid,
+  input lane_t    [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                           i_out_inc_lane,
+  input logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0][$clog2(OUT_GROUP_CW)-1:0] i_out_inc_index,
+  input out_syn_t [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                           i_out_inc,
+  input logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                           i_in_inc_valid,
+  input lane_t    [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                           i_in_inc_lane,
+  input logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0][ $clog2(IN_GROUP_CW)-1:0] i_in_inc_index,
+  input in_syn_t  [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                           i_in_inc,
+  input logic     [              1:0]                                           i_xupd_busy,
 
   // Lane information for zf_xupd
   output rx_addr_t [1:0] o_lane_base,
@@ -70,71 +74,10 @@ module zf_sched
 
   localparam int IN_COUNT_W = $clog2(IN_CW + 1);
   localparam int OUT_COUNT_W = $clog2(OUT_CW + 1);
-  localparam int IN_CW_W = $bits(in_cw_t);
-  localparam int OUT_CW_W = $bits(out_cw_t);
-
-  // ==========================================================================
-  // Update traffic
-  // ==========================================================================
-
-  logic     [UPDATE_PORTS-1:0][ IN_CW_W-1:0] in_inc_cw;
-  in_syn_t  [UPDATE_PORTS-1:0]               in_inc_syn;
-  logic     [UPDATE_PORTS-1:0][OUT_CW_W-1:0] out_inc_cw;
-  out_syn_t [UPDATE_PORTS-1:0]               out_inc_syn;
-  logic     [             1:0]               in_inc_lane;
-  logic     [             1:0]               out_inc_lane;
-  logic     [             1:0]               in_clear_lane;
-  logic     [             1:0]               out_clear_lane;
-  logic     [             1:0]               lane_update;
-
-  always_comb begin
-    in_inc_lane  = '0;
-    out_inc_lane = '0;
-    for (int k = 0; k < UPDATE_PORTS; k++) begin
-      in_inc_cw[k]   = i_in_inc[k].cw;
-      in_inc_syn[k]  = i_in_inc[k].inc;
-      out_inc_cw[k]  = i_out_inc[k].cw;
-      out_inc_syn[k] = i_out_inc[k].inc;
-      if (i_in_inc_valid[k]) in_inc_lane[i_in_inc[k].lane] = 1'b1;
-      if (i_out_inc_valid[k]) out_inc_lane[i_out_inc[k].lane] = 1'b1;
-    end
-    in_clear_lane  = '0;
-    out_clear_lane = '0;
-    if (|i_in_clear_valid) in_clear_lane[i_in_clear_lane] = 1'b1;
-    if (i_out_clear_valid) out_clear_lane[i_out_clear_lane] = 1'b1;
-    lane_update = in_inc_lane | out_inc_lane | in_clear_lane | out_clear_lane;
-  end
-
-  // Increments of a kind all go to one lane, the one whose bank is in the
-  // update role, so one spread of the ports serves both lanes.
-  in_syn_t  [ IN_CW-1:0] in_spread;
-  out_syn_t [OUT_CW-1:0] out_spread;
-
-  zf_sched_scatter #(
-    .NUM_CW(IN_CW),
-    .SYN_W ($bits(in_syn_t)),
-    .PORTS (UPDATE_PORTS)
-  ) u_in_scatter (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(i_in_inc_valid),
-    .i_cw   (in_inc_cw),
-    .i_inc  (in_inc_syn),
-    .o_inc  (in_spread)
-  );
-
-  zf_sched_scatter #(
-    .NUM_CW(OUT_CW),
-    .SYN_W ($bits(out_syn_t)),
-    .PORTS (UPDATE_PORTS)
-  ) u_out_scatter (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(i_out_inc_valid),
-    .i_cw   (out_inc_cw),
-    .i_inc  (out_inc_syn),
-    .o_inc  (out_spread)
-  );
+  localparam int ENGINE_COUNT_W = $clog2(INNER_ENGINES + 1);
+  localparam int IN_INDEX_W = $clog2(IN_GROUP_CW);
+  localparam int OUT_INDEX_W = $clog2(OUT_GROUP_CW);
+  localparam int RATE_MASK = GROUP_RATE - 1;
 
   // ==========================================================================
   // Control
@@ -148,12 +91,9 @@ module zf_sched
   logic     [1:0]                  enter;
   iter_t                           enter_iterations;
   rx_addr_t                        enter_base;
-  logic                            hold_load;
-  logic                            outer_load_read;
-  logic                            outer_load_update;
+  logic     [1:0]                  load;
 
   logic     [1:0]                  lane_in_read;
-  logic     [1:0]                  lane_in_fill;
   logic     [1:0][            5:0] lane_group;
   logic     [1:0][            5:0] lane_offset;
   logic     [1:0]                  lane_kes_read;
@@ -190,7 +130,6 @@ module zf_sched
     .i_lane_inner_half  (lane_inner_half),
     .i_lane_last_iter   (lane_last_iter),
     .i_lane_stop        (lane_stop),
-    .i_lane_fill        (lane_in_fill),
     .i_lane_report      (lane_report),
     .i_lane_report_cut  (lane_report_cut),
     .i_lane_report_inner(lane_report_inner),
@@ -202,9 +141,7 @@ module zf_sched
     .o_enter            (enter),
     .o_enter_iterations (enter_iterations),
     .o_enter_base       (enter_base),
-    .o_hold_load        (hold_load),
-    .o_outer_load_read  (outer_load_read),
-    .o_outer_load_update(outer_load_update),
+    .o_load             (load),
     .o_blk_decoded      (o_blk_decoded),
     .o_blk_undecoded    (o_blk_undecoded),
     .o_blk_cut          (o_blk_cut),
@@ -214,92 +151,196 @@ module zf_sched
   );
 
   // ==========================================================================
-  // Holding bank
+  // Group ports
   // ==========================================================================
 
-  in_syn_t [INNER_ENGINES-1:0] hold_head;
+  // Sub-port k of a group carries the codewords whose index within the group
+  // is k modulo GROUP_RATE, so every bank bit has a single increment source.
+  // The last half of a block takes no increments: its banks are not read
+  // again and may already hold the next block.
+  logic     [1:0][ IN_CW-1:0] in_inc_hit;
+  logic     [1:0][OUT_CW-1:0] out_inc_hit;
+  in_syn_t  [1:0][ IN_CW-1:0] in_inc_syn;
+  out_syn_t [1:0][OUT_CW-1:0] out_inc_syn;
 
-  zf_syn_bank_hold u_hold (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_load    (hold_load),
-    .i_load_syn(i_syn_in),
-    .i_rotate  (|(lane_in_read & lane_in_fill)),
-    .o_head    (hold_head)
-  );
+  // Increment data of each lane, zero while its sub-port carries nothing for
+  // that lane
+  in_syn_t  [1:0][UPD_GROUPS-1:0][GROUP_RATE-1:0] in_port_syn;
+  out_syn_t [1:0][UPD_GROUPS-1:0][GROUP_RATE-1:0] out_port_syn;
+  logic     [1:0][UPD_GROUPS-1:0][GROUP_RATE-1:0] in_port_take;
+  logic     [1:0][UPD_GROUPS-1:0][GROUP_RATE-1:0] out_port_take;
 
-  // ==========================================================================
-  // Banks
-  // ==========================================================================
-
-  lane_t                        in_lane;
-  lane_t                        out_lane;
-  logic     [        IN_CW-1:0] in_clear;
-  logic     [       OUT_CW-1:0] out_clear;
-  in_syn_t  [INNER_ENGINES-1:0] read_head;
-  logic     [   IN_COUNT_W-1:0] read_dirty;
-  logic     [   IN_COUNT_W-1:0] update_dirty;
-  out_syn_t [              1:0] kes_head;
-  logic     [              1:0] kes_head_dirty;
-
-  // Lane with the inner unit in this slot, and the one with the outer unit
-  assign in_lane  = lane_t'(slot_inner[1]);
-  assign out_lane = !in_lane;
-
-  // Inner clears name codewords; the read bank has moved four per read step.
   always_comb begin
-    in_clear = '0;
-    for (int e = 0; e < INNER_ENGINES; e++) begin
-      if (i_in_clear_valid[e]) begin
-        in_clear[i_in_clear_cw[e]-in_cw_t'({lane_offset[in_lane], 2'b00})] = 1'b1;
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int g = 0; g < UPD_GROUPS; g++) begin
+        for (int k = 0; k < GROUP_RATE; k++) begin
+          in_port_take[lane][g][k] = i_in_inc_valid[g][k]
+              && (i_in_inc_lane[g][k] == lane_t'(lane)) && !lane_final_half[lane];
+          out_port_take[lane][g][k] = i_out_inc_valid[g][k]
+              && (i_out_inc_lane[g][k] == lane_t'(lane));
+          in_port_syn[lane][g][k] = in_port_take[lane][g][k] ? i_in_inc[g][k] : '0;
+          out_port_syn[lane][g][k] = out_port_take[lane][g][k] ? i_out_inc[g][k] : '0;
+        end
       end
     end
   end
 
-  // A restart admission can fall one cycle after a boundary of the idle grid.
-  // The banks then hold nothing, so that boundary's swap is skipped to keep it
-  // off the cycle of the admission's bank load.
-  logic bank_swap;
-
-  assign bank_swap = boundary && !(outer_load_read || outer_load_update);
-
-  // A final outer half keeps its bank for the waiting block's syndromes.
   always_comb begin
-    out_clear = '0;
-    if (i_out_clear_valid && !lane_final_half[out_lane]) out_clear[i_out_clear_cw] = 1'b1;
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int c = 0; c < IN_CW; c++) begin
+        int group;
+        int sub;
+        group = c / IN_GROUP_CW;
+        sub   = c % GROUP_RATE;
+        in_inc_syn[lane][c] = in_port_syn[lane][group][sub];
+        in_inc_hit[lane][c] = in_port_take[lane][group][sub]
+            && (i_in_inc_index[group][sub] == IN_INDEX_W'(c % IN_GROUP_CW));
+      end
+      for (int c = 0; c < OUT_CW; c++) begin
+        int group;
+        int sub;
+        group = c % UPD_GROUPS;
+        sub   = (c / UPD_GROUPS) % GROUP_RATE;
+        out_inc_syn[lane][c] = out_port_syn[lane][group][sub];
+        out_inc_hit[lane][c] = out_port_take[lane][group][sub]
+            && (i_out_inc_index[group][sub] == OUT_INDEX_W'(c / UPD_GROUPS));
+      end
+    end
   end
 
-  zf_syn_bank_inner u_inner (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_swap        (bank_swap),
-    .i_rotate      (|lane_in_read),
-    .i_fill        (|(lane_in_read & lane_in_fill)),
-    .i_fill_syn    (hold_head),
-    .i_clear       (in_clear),
-    .i_inc         (in_spread),
-    .o_head        (read_head),
-    .o_read_dirty  (read_dirty),
-    .o_update_dirty(update_dirty)
-  );
+  logic [1:0] in_inc_lane;
+  logic [1:0] out_inc_lane;
+  logic [1:0] in_clear_lane;
+  logic [1:0] out_clear_lane;
+  logic [1:0] lane_update;
 
-  zf_syn_bank_outer u_outer (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_swap       (bank_swap),
-    .i_load_read  (outer_load_read),
-    .i_load_update(outer_load_update),
-    .i_load_syn   (i_syn_out),
-    .i_rotate     (|lane_kes_read),
-    .i_clear      (out_clear),
-    .i_inc        (out_spread),
-    .o_head       (kes_head),
-    .o_head_dirty (kes_head_dirty)
-  );
+  always_comb begin
+    in_inc_lane  = '0;
+    out_inc_lane = '0;
+    for (int g = 0; g < UPD_GROUPS; g++) begin
+      for (int k = 0; k < GROUP_RATE; k++) begin
+        if (i_in_inc_valid[g][k]) in_inc_lane[i_in_inc_lane[g][k]] = 1'b1;
+        if (i_out_inc_valid[g][k]) out_inc_lane[i_out_inc_lane[g][k]] = 1'b1;
+      end
+    end
+    in_clear_lane  = '0;
+    out_clear_lane = '0;
+    if (|i_in_clear_valid) in_clear_lane[i_in_clear_lane] = 1'b1;
+    if (i_out_clear_valid) out_clear_lane[i_out_clear_lane] = 1'b1;
+    lane_update = in_inc_lane | out_inc_lane | in_clear_lane | out_clear_lane;
+  end
+
+  // ==========================================================================
+  // Clears
+  // ==========================================================================
+
+  // Inner clears name codewords, and the reading bank has moved four places
+  // per read step. A last outer half leaves its outer bank alone and counts
+  // its solved codewords in the lane.
+  logic [IN_CW-1:0]         in_clear_pos;
+  logic [1:0][ IN_CW-1:0]   in_clear;
+  logic [1:0][OUT_CW-1:0]   out_clear;
+  logic [ENGINE_COUNT_W-1:0] in_clear_count;
+
+  always_comb begin
+    in_clear_pos   = '0;
+    in_clear_count = '0;
+    for (int e = 0; e < INNER_ENGINES; e++) begin
+      if (i_in_clear_valid[e]) begin
+        in_clear_pos[i_in_clear_cw[e]-in_cw_t'({lane_offset[i_in_clear_lane], 2'b00})] = 1'b1;
+      end
+      in_clear_count = in_clear_count + ENGINE_COUNT_W'(i_in_clear_valid[e]);
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      in_clear[lane]  = (i_in_clear_lane == lane_t'(lane)) ? in_clear_pos : '0;
+      out_clear[lane] = '0;
+      if (i_out_clear_valid && (i_out_clear_lane == lane_t'(lane)) && !lane_final_half[lane]) begin
+        out_clear[lane][i_out_clear_cw] = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Lane banks
+  // ==========================================================================
+
+  in_syn_t  [1:0][INNER_ENGINES-1:0] in_head;
+  out_syn_t [1:0][              1:0] kes_head;
+  logic     [1:0]                    in_zero;
+  logic     [1:0]                    out_zero;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_bank
+    zf_syn_bank #(
+      .NUM_CW(IN_CW),
+      .SYN_W ($bits(in_syn_t)),
+      .STEP  (INNER_ENGINES)
+    ) u_inner (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (load[lane]),
+      .i_load_syn(i_syn_in),
+      .i_rotate  (lane_in_read[lane]),
+      .i_clear   (in_clear[lane]),
+      .i_inc     (in_inc_hit[lane]),
+      .i_inc_syn (in_inc_syn[lane]),
+      .o_head    (in_head[lane]),
+      .o_zero    (in_zero[lane])
+    );
+
+    zf_syn_bank #(
+      .NUM_CW(OUT_CW),
+      .SYN_W ($bits(out_syn_t)),
+      .STEP  (2)
+    ) u_outer (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (load[lane]),
+      .i_load_syn(i_syn_out),
+      .i_rotate  (lane_kes_read[lane]),
+      .i_clear   (out_clear[lane]),
+      .i_inc     (out_inc_hit[lane]),
+      .i_inc_syn (out_inc_syn[lane]),
+      .o_head    (kes_head[lane]),
+      .o_zero    (out_zero[lane])
+    );
+  end
+
+  // ==========================================================================
+  // Inner read port
+  // ==========================================================================
+
+  lane_t                             read_lane;
+  in_syn_t [INNER_ENGINES-1:0]       read_head;
+  logic    [INNER_ENGINES-1:0]       read_dirty;
+  logic    [ENGINE_COUNT_W-1:0]      read_dirty_count;
+
+  assign read_lane = lane_t'(lane_in_read[1]);
+  assign read_head = in_head[read_lane];
+
+  always_comb begin
+    read_dirty_count = '0;
+    for (int e = 0; e < INNER_ENGINES; e++) begin
+      read_dirty[e]    = (|lane_in_read) && (|read_head[e]);
+      read_dirty_count = read_dirty_count + ENGINE_COUNT_W'(read_dirty[e]);
+    end
+  end
+
+  assign o_in_valid     = |lane_in_read;
+  assign o_in_cw_valid  = read_dirty;
+  assign o_in_tag.lane  = read_lane;
+  assign o_in_tag.iter  = lane_iter[read_lane];
+  assign o_in_tag.group = lane_group[read_lane];
+  assign o_in_tag.last  = (lane_group[read_lane] == 6'(SCHED_GROUPS - 1));
+  assign o_in_syn       = read_head;
 
   // ==========================================================================
   // Lanes
   // ==========================================================================
+
+  lane_t          kes_lane;
+  logic           kes_send;
+  out_syn_t [1:0] kes_syn;
+  logic     [1:0] kes_dirty;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     zf_sched_lane u_lane (
@@ -315,12 +356,13 @@ module zf_sched
       .i_busy            (i_xupd_busy[lane]),
       .i_update          (lane_update[lane]),
       .i_outer_done      (i_outer_done && (i_outer_done_lane == lane_t'(lane))),
-      .i_inner_dirty     (slot_inner[lane] ? read_dirty : update_dirty),
-      .i_kes_dirty       (kes_head_dirty),
+      .i_inner_zero      (in_zero[lane]),
+      .i_read_dirty      (lane_in_read[lane] ? read_dirty_count : '0),
+      .i_in_clears       ((i_in_clear_lane == lane_t'(lane)) ? in_clear_count : '0),
+      .i_kes_dirty       (kes_dirty),
       .i_out_clear       (i_out_clear_valid && (i_out_clear_lane == lane_t'(lane))),
       .i_out_clear_cw    (i_out_clear_cw),
       .o_in_read         (lane_in_read[lane]),
-      .o_in_fill         (lane_in_fill[lane]),
       .o_in_group        (lane_group[lane]),
       .o_kes_read        (lane_kes_read[lane]),
       .o_kes_send        (lane_kes_send[lane]),
@@ -344,44 +386,26 @@ module zf_sched
   end
 
   // ==========================================================================
-  // Inner read port
-  // ==========================================================================
-
-  // The read ports come straight from the bank heads, so the KES read ends
-  // as early as possible before the commit at the slot boundary.
-  lane_t                       read_lane;
-  in_syn_t [INNER_ENGINES-1:0] in_head;
-  lane_t                       kes_lane;
-  logic                        kes_send;
-
-  assign read_lane = lane_t'(lane_in_read[1]);
-  assign in_head   = lane_in_fill[read_lane] ? hold_head : read_head;
-
-  always_comb begin
-    for (int e = 0; e < INNER_ENGINES; e++) begin
-      o_in_cw_valid[e] = (|lane_in_read) && (|in_head[e]);
-    end
-  end
-
-  assign o_in_valid      = |lane_in_read;
-  assign o_in_tag.lane   = read_lane;
-  assign o_in_tag.iter   = lane_iter[read_lane];
-  assign o_in_tag.group  = lane_group[read_lane];
-  assign o_in_tag.last   = (lane_group[read_lane] == 6'(SCHED_GROUPS - 1));
-  assign o_in_syn        = in_head;
-
-  // ==========================================================================
   // KES read port
   // ==========================================================================
 
-  assign kes_lane        = lane_t'(lane_kes_read[1]);
-  assign kes_send        = |(lane_kes_read & lane_kes_send);
+  // The read port comes straight from the bank heads, so the KES read ends
+  // as early as possible before the commit at the slot boundary.
+  assign kes_lane = lane_t'(lane_kes_read[1]);
+  assign kes_send = |(lane_kes_read & lane_kes_send);
+  assign kes_syn  = kes_head[kes_lane];
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      kes_dirty[e] = |kes_syn[e];
+    end
+  end
 
   assign o_kes_valid     = kes_send;
-  assign o_kes_cw_valid  = kes_head_dirty & {2{kes_send}};
+  assign o_kes_cw_valid  = kes_dirty & {2{kes_send}};
   assign o_kes_lane      = kes_lane;
   assign o_kes_pair      = lane_pair[kes_lane];
-  assign o_kes_syn       = kes_head;
+  assign o_kes_syn       = kes_syn;
   assign o_kes_first     = kes_send && (lane_pair[kes_lane] == '0);
   assign o_kes_last      = kes_send && (lane_pair[kes_lane] == 5'(SCHED_PAIRS - 1));
 
@@ -408,18 +432,33 @@ module zf_sched
   a_one_kes_reader :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lane_kes_read));
 
-  // Each kind of update goes to the lane whose bank holds that role.
-  a_in_inc_lane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (in_inc_lane & ~(2'b01 << out_lane)) == '0);
+  // Increments reach a lane in its inner half (outer syndromes) or its outer
+  // half (inner syndromes), clears in the other one.
+  a_in_inc_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (in_inc_lane & lane_inner_half & ~lane_final_half) == '0);
 
-  a_out_inc_lane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (out_inc_lane & ~(2'b01 << in_lane)) == '0);
+  a_out_inc_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (out_inc_lane & ~lane_inner_half) == '0);
 
-  a_in_clear_lane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (in_clear_lane & ~(2'b01 << in_lane)) == '0);
+  a_in_clear_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (in_clear_lane & ~lane_inner_half) == '0);
 
-  a_out_clear_lane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (out_clear_lane & ~(2'b01 << out_lane)) == '0);
+  a_out_clear_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (out_clear_lane & lane_inner_half) == '0);
+
+  // A sub-port carries only the codewords of its own residue.
+  for (genvar g = 0; g < UPD_GROUPS; g++) begin : g_port_check
+    for (genvar k = 0; k < GROUP_RATE; k++) begin : g_sub
+      a_in_port_residue :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_in_inc_valid[g][k] |-> (32'(i_in_inc_index[g][k]) & RATE_MASK) == k);
+
+      a_out_port_residue :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_out_inc_valid[g][k] |-> (32'(i_out_inc_index[g][k]) & RATE_MASK) == k);
+    end
+  end
 
   a_no_update_without_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (lane_update & ~lane_occupied) == '0);

@@ -23,7 +23,6 @@ module zf_sched_ctrl
     input logic [1:0]                       i_lane_inner_half,
     input logic [1:0]                       i_lane_last_iter,
     input logic [1:0]                       i_lane_stop,
-    input logic [1:0]                       i_lane_fill,
     input logic [1:0]                       i_lane_report,
     input logic [1:0]                       i_lane_report_cut,
     input logic [1:0][ $clog2(IN_CW+1)-1:0] i_lane_report_inner,
@@ -38,10 +37,8 @@ module zf_sched_ctrl
     output iter_t          o_enter_iterations,
     output rx_addr_t       o_enter_base,
 
-    // Bank loads in the admission cycle
-    output logic o_hold_load,
-    output logic o_outer_load_read,
-    output logic o_outer_load_update,
+    // Bank load in the admission cycle
+    output logic [1:0] o_load,
 
     // Counters
     output logic       o_blk_decoded,
@@ -124,7 +121,7 @@ module zf_sched_ctrl
   assign due_free = !i_lane_occupied[due_lane] || i_lane_stop[due_lane];
   assign other_free = !i_lane_occupied[other_lane] || i_lane_stop[other_lane] ||
                       (i_lane_inner_half[other_lane] && i_lane_last_iter[other_lane]);
-  assign hold_free = !hold_wait_r && !(|i_lane_fill);
+  assign hold_free = !hold_wait_r;
   assign direct = due_free;
   assign wait_slot = !due_free && other_free;
   assign refused = admit && !(slot_end && hold_free && (direct || wait_slot));
@@ -139,12 +136,17 @@ module zf_sched_ctrl
     if (iterations > iter_t'(MAX_ITER)) iterations = iter_t'(MAX_ITER);
   end
 
-  // The due lane has its outer half now, so its outer syndromes sit in the
-  // read bank until the swap. The other lane, in its inner half, is in the
-  // update bank and swaps twice before the waiting block runs.
-  assign o_hold_load         = accept;
-  assign o_outer_load_read   = accept && direct;
-  assign o_outer_load_update = accept && !direct;
+  // Both banks of the chosen lane are free now. The due lane's block, if
+  // any, is ending its last outer half. The other lane's block has read its
+  // outer bank for the last time and runs a last half that writes neither
+  // bank, so a waiting block sits in that lane's banks.
+  always_comb begin
+    o_load = '0;
+    if (accept && !i_blk_clean) begin
+      if (direct) o_load[due_lane] = 1'b1;
+      else o_load[other_lane] = 1'b1;
+    end
+  end
 
   // ==========================================================================
   // Entry at the boundary

@@ -26,14 +26,15 @@ module zf_sched_lane
     input logic i_outer_done,
 
     // Bank state
-    input logic    [$clog2(IN_CW+1)-1:0] i_inner_dirty,
-    input logic    [                1:0] i_kes_dirty,
-    input logic                          i_out_clear,
-    input out_cw_t                       i_out_clear_cw,
+    input logic                                    i_inner_zero,
+    input logic    [$clog2(INNER_ENGINES+1)-1:0] i_read_dirty,
+    input logic    [$clog2(INNER_ENGINES+1)-1:0] i_in_clears,
+    input logic    [                          1:0] i_kes_dirty,
+    input logic                                    i_out_clear,
+    input out_cw_t                                 i_out_clear_cw,
 
     // Reads
     output logic       o_in_read,
-    output logic       o_in_fill,
     output logic [5:0] o_in_group,
     output logic       o_kes_read,
     output logic       o_kes_send,
@@ -63,6 +64,8 @@ module zf_sched_lane
   localparam int OUT_COUNT_W = $clog2(OUT_CW + 1);
   localparam int DRAIN_W = $clog2(INNER_LATENCY + 2);
   localparam int WAIT_W = 2;
+  localparam int HALF_LIMIT = 2 * SCHED_OUTER_BOUND;
+  localparam int HALF_W = $clog2(HALF_LIMIT + 1);
 
   typedef enum logic [3:0] {
     PH_IDLE,
@@ -87,7 +90,6 @@ module zf_sched_lane
   iter_t                      iter_r;
   iter_t                      iterations_r;
   rx_addr_t                   base_r;
-  logic                       fill_r;
   logic                       cut_r;
   logic                       kes_send_r;
   logic                       stop_r;
@@ -99,6 +101,7 @@ module zf_sched_lane
   logic     [     OUT_CW-1:0] pending_r;
   logic     [     OUT_CW-1:0] solved_r;
   logic     [ IN_COUNT_W-1:0] count_inner_r;
+  logic     [ IN_COUNT_W-1:0] live_inner_r;
   logic     [OUT_COUNT_W-1:0] count_outer_r;
 
   logic                       landed;
@@ -109,12 +112,14 @@ module zf_sched_lane
   logic                       in_last;
   logic                       kes_last;
   logic     [OUT_COUNT_W-1:0] unsolved_sum;
+  logic                       clean;
 
   assign landed     = !i_busy && !i_update;
   assign final_half = occupied_r && !inner_half_r && (iter_r == iterations_r);
   assign in_last    = (phase_r == PH_IN_READ) && (group_r == 6'(SCHED_GROUPS - 1));
   assign kes_last   = (phase_r == PH_KES_READ) && (pair_r == 5'(SCHED_PAIRS - 1));
   assign stop_now   = occupied_r && (stop_r || cut_r || i_relock);
+  assign clean      = !final_half && i_inner_zero && (unsolved_sum == '0);
 
   // A relock word in the boundary cycle already belongs to the new slot.
   assign retire     = occupied_r && (stop_r || cut_r);
@@ -150,7 +155,6 @@ module zf_sched_lane
       iter_r        <= iter_t'(1);
       iterations_r  <= iter_t'(1);
       base_r        <= '0;
-      fill_r        <= 1'b0;
       cut_r         <= 1'b0;
       kes_send_r    <= 1'b0;
       stop_r        <= 1'b0;
@@ -160,6 +164,7 @@ module zf_sched_lane
       drain_r       <= '0;
       wait_r        <= '0;
       count_inner_r <= '0;
+      live_inner_r  <= '0;
       count_outer_r <= '0;
     end else if (i_boundary) begin
       // Slot boundary: retire, enter, advance
@@ -173,10 +178,8 @@ module zf_sched_lane
         iter_r       <= iter_t'(1);
         iterations_r <= i_enter_iterations;
         base_r       <= i_enter_base;
-        fill_r       <= 1'b1;
       end else if (retire) begin
         occupied_r <= 1'b0;
-        fill_r     <= 1'b0;
       end else if (occupied_r && !inner_half_r) begin
         iter_r <= iter_r + iter_t'(1);
       end
@@ -195,7 +198,6 @@ module zf_sched_lane
         group_r     <= group_r + 6'd1;
         in_offset_r <= in_offset_r + 6'd1;
         if (in_last) begin
-          fill_r  <= 1'b0;
           drain_r <= DRAIN_W'(INNER_LATENCY);
         end
       end else if (phase_r == PH_IN_DRAIN && drain_r != '0) begin
@@ -217,12 +219,45 @@ module zf_sched_lane
         wait_r <= wait_r - WAIT_W'(1);
       end
 
-      // One cycle after landing the registered inner count is final.
-      if (phase_r == PH_EVAL) begin
-        stop_r <= cut_r || i_relock || final_half || (i_inner_dirty == '0 && unsolved_sum == '0);
-        count_inner_r <= i_inner_dirty;
-        count_outer_r <= unsolved_sum;
+      // Inner codewords not clean: those read dirty less those cleared
+      if (phase_r == PH_IN_WAIT) begin
+        live_inner_r <= '0;
+      end else if (inner_half_r) begin
+        live_inner_r <= live_inner_r + IN_COUNT_W'(i_read_dirty) - IN_COUNT_W'(i_in_clears);
       end
+
+      // One cycle after landing the registered zero flag is final. The final
+      // half keeps the inner count of the last inner half, because its bank
+      // may already hold the next block.
+      if (phase_r == PH_EVAL) begin
+        stop_r        <= cut_r || i_relock || final_half || clean;
+        count_outer_r <= unsolved_sum;
+        if (clean) begin
+          count_inner_r <= '0;
+        end else if (inner_half_r) begin
+          count_inner_r <= live_inner_r;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Half length
+  // ==========================================================================
+
+  // Cycles from the half start to its evaluation, held once the half is done
+  logic [HALF_W-1:0] half_cycles_r;
+  logic              half_open;
+
+  assign half_open = (phase_r != PH_IDLE) && (phase_r != PH_DONE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      half_cycles_r <= '0;
+    end else if (i_boundary) begin
+      half_cycles_r <= '0;
+    end else if (half_open && (half_cycles_r != HALF_W'(HALF_LIMIT))) begin
+      half_cycles_r <= half_cycles_r + HALF_W'(1);
     end
   end
 
@@ -260,7 +295,6 @@ module zf_sched_lane
   // ==========================================================================
 
   assign o_in_read      = (phase_r == PH_IN_READ);
-  assign o_in_fill      = fill_r;
   assign o_in_group     = group_r;
   assign o_in_offset    = in_offset_r;
   assign o_kes_read     = (phase_r == PH_KES_READ);
@@ -290,6 +324,17 @@ module zf_sched_lane
   a_half_in_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_slot_end && occupied_r |-> (phase_r == PH_DONE));
+
+  // Every half ends within the bound of its kind.
+  a_half_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_slot_end && occupied_r |->
+      half_cycles_r <= HALF_W'(inner_half_r ? SCHED_INNER_BOUND : SCHED_OUTER_BOUND));
+
+  // The inner count never runs below zero.
+  a_live_inner_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      inner_half_r |-> live_inner_r + IN_COUNT_W'(i_read_dirty) >= IN_COUNT_W'(i_in_clears));
 
   // A lane takes a new block only when its previous one leaves or it is empty,
   // and always for an inner half.

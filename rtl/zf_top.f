@@ -9,6 +9,7 @@ rtl/zf_tx_tables_pkg.sv
 rtl/zf_xupd_tables_pkg.sv
 rtl/zf_xupd_pkg.sv
 rtl/zf_bufctl.sv
+rtl/zf_clock_gate.sv
 rtl/zf_flip_queue.sv
 rtl/zf_gf12_log.sv
 rtl/zf_inner.sv
@@ -42,11 +43,8 @@ rtl/zf_rx_out.sv
 rtl/zf_sched.sv
 rtl/zf_sched_ctrl.sv
 rtl/zf_sched_lane.sv
-rtl/zf_sched_scatter.sv
 rtl/zf_scrambler.sv
-rtl/zf_syn_bank_hold.sv
-rtl/zf_syn_bank_inner.sv
-rtl/zf_syn_bank_outer.sv
+rtl/zf_syn_bank.sv
 rtl/zf_top.sv
 rtl/zf_tx.sv
 rtl/zf_xupd.sv

@@ -16,6 +16,16 @@ create_clock -name core_clk -period $CLOCK_PERIOD [get_ports $CLOCK_PORT]
 set_clock_uncertainty 50 [get_clocks core_clk]
 
 # ============================================================================
+# Gated clocks
+# ============================================================================
+
+# The syndrome banks of zf_sched clock each codeword through an integrated
+# clock gate (zf_clock_gate). The gate passes core_clk unchanged, so its
+# registers stay in core_clk and no generated clock is declared. The enable
+# is checked against the rising edge at the gate, with the margins below.
+set_clock_gating_check -setup 50 -hold 20 [get_clocks core_clk]
+
+# ============================================================================
 # Port delays
 # ============================================================================
 

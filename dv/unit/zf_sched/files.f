@@ -1,8 +1,6 @@
 rtl/zf_pkg.sv
-rtl/zf_sched_scatter.sv
-rtl/zf_syn_bank_inner.sv
-rtl/zf_syn_bank_outer.sv
-rtl/zf_syn_bank_hold.sv
+rtl/zf_clock_gate.sv
+rtl/zf_syn_bank.sv
 rtl/zf_sched_lane.sv
 rtl/zf_sched_ctrl.sv
 rtl/zf_sched.sv

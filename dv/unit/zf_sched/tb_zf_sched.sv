@@ -12,6 +12,8 @@ module tb_zf_sched;
   localparam int CHIEN_CYCLES = 62;
   localparam int CHIEN_LATENCY = 2;
   localparam int NONE = -1;
+  localparam int IN_INDEX_W = $clog2(IN_GROUP_CW);
+  localparam int OUT_INDEX_W = $clog2(OUT_GROUP_CW);
 
   // ==========================================================================
   // Clock, reset and design
@@ -50,10 +52,14 @@ module tb_zf_sched;
   logic                         out_clear_valid;
   lane_t                        out_clear_lane;
   out_cw_t                      out_clear_cw;
-  logic     [ UPDATE_PORTS-1:0] out_inc_valid;
-  out_inc_t [ UPDATE_PORTS-1:0] out_inc;
-  logic     [ UPDATE_PORTS-1:0] in_inc_valid;
-  in_inc_t  [ UPDATE_PORTS-1:0] in_inc;
+  logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                           out_inc_valid;
+  lane_t    [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                           out_inc_lane;
+  logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0][OUT_INDEX_W-1:0] out_inc_index;
+  out_syn_t [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                           out_inc;
+  logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                           in_inc_valid;
+  lane_t    [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                           in_inc_lane;
+  logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0][ IN_INDEX_W-1:0] in_inc_index;
+  in_syn_t  [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                           in_inc;
   logic     [              1:0] xupd_busy;
   rx_addr_t [              1:0] lane_base;
   iter_t    [              1:0] lane_iter;
@@ -104,8 +110,12 @@ module tb_zf_sched;
       .i_out_clear_lane (out_clear_lane),
       .i_out_clear_cw   (out_clear_cw),
       .i_out_inc_valid  (out_inc_valid),
+      .i_out_inc_lane   (out_inc_lane),
+      .i_out_inc_index  (out_inc_index),
       .i_out_inc        (out_inc),
       .i_in_inc_valid   (in_inc_valid),
+      .i_in_inc_lane    (in_inc_lane),
+      .i_in_inc_index   (in_inc_index),
       .i_in_inc         (in_inc),
       .i_xupd_busy      (xupd_busy),
       .o_lane_base      (lane_base),
@@ -132,6 +142,7 @@ module tb_zf_sched;
     int        base;
     bit        admit;
     bit        late_outer;  // outer decodes refused before the last outer half
+    int        inner_left;  // inner codewords not clean after the last inner half
   endclass
 
   block_c blocks  [int];
@@ -145,6 +156,7 @@ module tb_zf_sched;
     b.base       = $urandom_range(RX_DELAY - 1);
     b.admit      = admit;
     b.late_outer = 1'b0;
+    b.inner_left = 0;
     for (int c = 0; c < IN_CW; c++) b.inner[c] = '0;
     for (int c = 0; c < OUT_CW; c++) b.outer[c] = '0;
     blocks[next_id] = b;
@@ -522,8 +534,8 @@ module tb_zf_sched;
   endtask
 
   // Update unit: released updates leave in order, at most four inner clears,
-  // one outer clear and eight increments of each kind a cycle, each kind for
-  // one lane and distinct codewords. Increments to one codeword merge.
+  // one outer clear and one increment per group sub-port a cycle, each kind
+  // for one lane. Increments to one codeword merge.
   task automatic apply_update(upd_t u);
     block_c b;
     if (lane_blk[u.lane] == NONE) $fatal(1, "cycle %0d: update for empty lane %0d", cycle, u.lane);
@@ -534,7 +546,12 @@ module tb_zf_sched;
         b.outer[u.cw] = '0;
         if (hold_blk != NONE && hold_lane == u.lane) late_clears++;
       end
-      UPD_IN_INC:   b.inner[u.cw] ^= u.data[39:0];
+      // The last half of a block adds nothing to its inner syndromes.
+      UPD_IN_INC: begin
+        if (lane_inner[u.lane] || lane_iter_ref[u.lane] != b.iterations) begin
+          b.inner[u.cw] ^= u.data[39:0];
+        end
+      end
       default:      b.outer[u.cw] ^= u.data;
     endcase
   endtask
@@ -545,10 +562,10 @@ module tb_zf_sched;
     int   in_clears;
     bit   out_clear_taken;
     int   lane_of         [4];
-    int   slot_of         [4] [int];
-    int   used            [4];
+    int   port_cw         [4] [UPD_GROUPS] [GROUP_RATE];
     int   kind;
-    int   port;
+    int   group;
+    int   sub;
 
     in_clear_valid  = '0;
     in_clear_lane   = 1'b0;
@@ -557,14 +574,20 @@ module tb_zf_sched;
     out_clear_lane  = 1'b0;
     out_clear_cw    = '0;
     in_inc_valid    = '0;
+    in_inc_lane     = '0;
+    in_inc_index    = '0;
     in_inc          = '0;
     out_inc_valid   = '0;
+    out_inc_lane    = '0;
+    out_inc_index   = '0;
     out_inc         = '0;
     in_clears       = 0;
     out_clear_taken = 1'b0;
     for (int k = 0; k < 4; k++) begin
       lane_of[k] = NONE;
-      used[k]    = 0;
+      for (int g = 0; g < UPD_GROUPS; g++) begin
+        for (int r = 0; r < GROUP_RATE; r++) port_cw[k][g][r] = NONE;
+      end
     end
 
     while (updates.size() != 0) begin
@@ -596,26 +619,30 @@ module tb_zf_sched;
           out_clear_taken = 1'b1;
         end
         default: begin
-          if (slot_of[kind].exists(u.cw)) begin
-            port = slot_of[kind][u.cw];
-          end else if (used[kind] < UPDATE_PORTS) begin
-            port = used[kind];
-            slot_of[kind][u.cw] = port;
-            used[kind]++;
+          // Group port and its sub-port by the codeword index within the group
+          if (u.kind == UPD_IN_INC) begin
+            group = u.cw / IN_GROUP_CW;
+            sub   = (u.cw % IN_GROUP_CW) % GROUP_RATE;
           end else begin
+            group = u.cw % UPD_GROUPS;
+            sub   = (u.cw / UPD_GROUPS) % GROUP_RATE;
+          end
+          if (port_cw[kind][group][sub] == NONE) begin
+            port_cw[kind][group][sub] = u.cw;
+          end else if (port_cw[kind][group][sub] != u.cw) begin
             keep.push_back(u);
             continue;
           end
           if (u.kind == UPD_IN_INC) begin
-            in_inc_valid[port] = 1'b1;
-            in_inc[port].lane  = lane_t'(u.lane);
-            in_inc[port].cw    = in_cw_t'(u.cw);
-            in_inc[port].inc   = in_inc[port].inc ^ u.data[39:0];
+            in_inc_valid[group][sub] = 1'b1;
+            in_inc_lane[group][sub]  = lane_t'(u.lane);
+            in_inc_index[group][sub] = IN_INDEX_W'(u.cw % IN_GROUP_CW);
+            in_inc[group][sub]       = in_inc[group][sub] ^ u.data[39:0];
           end else begin
-            out_inc_valid[port] = 1'b1;
-            out_inc[port].lane  = lane_t'(u.lane);
-            out_inc[port].cw    = out_cw_t'(u.cw);
-            out_inc[port].inc   = out_inc[port].inc ^ u.data;
+            out_inc_valid[group][sub] = 1'b1;
+            out_inc_lane[group][sub]  = lane_t'(u.lane);
+            out_inc_index[group][sub] = OUT_INDEX_W'(u.cw / UPD_GROUPS);
+            out_inc[group][sub]       = out_inc[group][sub] ^ u.data;
           end
         end
       endcase
@@ -786,6 +813,13 @@ module tb_zf_sched;
       end
     end
 
+    // Inner count after each inner half
+    for (int lane = 0; lane < 2; lane++) begin
+      if (lane_blk[lane] != NONE && lane_inner[lane]) begin
+        blocks[lane_blk[lane]].inner_left = dirty_inner(blocks[lane_blk[lane]]);
+      end
+    end
+
     // Stops at the end of the slot
     for (int lane = 0; lane < 2; lane++) begin
       stop[lane] = 1'b0;
@@ -809,7 +843,7 @@ module tb_zf_sched;
       if (stop[lane]) begin
         if (slot_cut) expect_cut++;
         else expect_decoded++;
-        expect_uncorr_inner += longint'(dirty_inner(b));
+        expect_uncorr_inner += block_clean(b) ? 0 : longint'(b.inner_left);
         expect_uncorr_outer += longint'(dirty_outer(b));
         expect_discard[lane] = lane_inner[lane] && kes_seen[lane];
       end else if (lane_inner[lane]) begin
