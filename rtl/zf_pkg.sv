@@ -110,7 +110,9 @@ package zf_pkg;
   localparam int UPD_GROUPS      = 8;
   localparam int OUT_GROUP_CW    = OUT_CW / UPD_GROUPS;    // 8
   localparam int IN_GROUP_CW     = IN_CW / UPD_GROUPS;     // 32
-  localparam int GROUP_RATE      = 2;                      // codeword writes per group port and cycle
+  localparam int GROUP_RATE      = 1;                      // codeword writes per group port and cycle
+  localparam int GROUP_BUDGET_IN  = 16;                    // crossings per outer group and inner half
+  localparam int GROUP_BUDGET_OUT = 12;                    // crossings per inner group and outer half
   localparam int SCHED_GROUPS    = IN_CW / INNER_ENGINES;  // inner reads per half
   localparam int SCHED_PAIRS     = OUT_CW / 2;             // KES reads per half
   localparam int SCHED_DONE_WAIT = 1;                      // zf_outer done to a settled busy
