@@ -43,8 +43,8 @@ constexpr int CHIEN_BUDGET  = 16;
 constexpr int FLIP_BUDGET_IN  = 32;
 constexpr int INNER_CAP       = 512;
 constexpr int FLIP_BUDGET_OUT = 12;
-constexpr int GROUP_BUDGET_IN  = 64;
-constexpr int GROUP_BUDGET_OUT = 64;
+constexpr int GROUP_BUDGET_IN  = 16;
+constexpr int GROUP_BUDGET_OUT = 12;
 
 // ============================================================================
 // Update groups
