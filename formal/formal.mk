@@ -16,10 +16,11 @@ FORMAL_XUPD_RTL  := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_xupd_tables_pkg.sv r
                     rtl/zf_xupd_budget.sv rtl/zf_xupd_front.sv rtl/zf_xupd_power12.sv \
                     rtl/zf_xupd_power10.sv rtl/zf_xupd.sv
 
-# Reduced scheduler sizes: 4 inner and 2 outer codewords, an inner latency
-# of 1 and a 10-word slot, which leaves the same kind of slack as the full
-# slot budget.
-FORMAL_SMALL_SET := --set IN_CW=4 --set OUT_CW=2 --set INNER_LATENCY=1 --set SLOT_WORDS=10
+# Reduced scheduler sizes: 4 inner and 2 outer codewords in one update group,
+# an inner latency of 1 and a 10-word slot, which leaves the same kind of
+# slack as the full slot budget. Both half bounds are the slot length.
+FORMAL_SMALL_SET := --set IN_CW=4 --set OUT_CW=2 --set INNER_LATENCY=1 --set SLOT_WORDS=10 \
+                    --set UPD_GROUPS=1 --set SCHED_INNER_BOUND=10 --set SCHED_OUTER_BOUND=10
 
 # proof name, sby file, task
 FORMAL_PROOFS := \

@@ -30,5 +30,5 @@ bind zf_sched_lane zf_sched_lane_props u_props (
   .i_slot_end     (i_slot_end),
   .i_occupied     (occupied_r),
   .i_half_done    (phase_r == PH_DONE),
-  .i_half_in_bound(half_cycles_r <= HALF_W'(inner_half_r ? SCHED_INNER_BOUND : SCHED_OUTER_BOUND))
+  .i_half_in_bound(half_in_bound)
 );

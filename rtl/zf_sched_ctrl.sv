@@ -139,10 +139,12 @@ module zf_sched_ctrl
   // Both banks of the chosen lane are free now. The due lane's block, if
   // any, is ending its last outer half. The other lane's block has read its
   // outer bank for the last time and runs a last half that writes neither
-  // bank, so a waiting block sits in that lane's banks.
+  // bank, so a waiting block sits in that lane's banks. A clean block is
+  // loaded as well, into a lane that it never enters, which keeps the wide
+  // clean test off the path to the bank clock gates.
   always_comb begin
     o_load = '0;
-    if (accept && !i_blk_clean) begin
+    if (accept) begin
       if (direct) o_load[due_lane] = 1'b1;
       else o_load[other_lane] = 1'b1;
     end

@@ -248,8 +248,10 @@ module zf_sched_lane
   // Cycles from the half start to its evaluation, held once the half is done
   logic [HALF_W-1:0] half_cycles_r;
   logic              half_open;
+  logic              half_in_bound;
 
-  assign half_open = (phase_r != PH_IDLE) && (phase_r != PH_DONE);
+  assign half_open     = (phase_r != PH_IDLE) && (phase_r != PH_DONE);
+  assign half_in_bound = half_cycles_r <= HALF_W'(inner_half_r ? SCHED_INNER_BOUND : SCHED_OUTER_BOUND);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -328,8 +330,7 @@ module zf_sched_lane
   // Every half ends within the bound of its kind.
   a_half_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_slot_end && occupied_r |->
-      half_cycles_r <= HALF_W'(inner_half_r ? SCHED_INNER_BOUND : SCHED_OUTER_BOUND));
+      i_slot_end && occupied_r |-> half_in_bound);
 
   // The inner count never runs below zero.
   a_live_inner_range :

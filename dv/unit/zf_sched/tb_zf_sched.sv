@@ -1157,6 +1157,29 @@ module tb_zf_sched;
              cycle);
   endtask
 
+  // Design review R11: back-to-back blocks at full rate, heavy ones that run
+  // all iterations between clean and light ones, so blocks load into lanes
+  // that end their last half and into lanes that still run it
+  task automatic scenario_handoff();
+    block_c list[$];
+    block_c b;
+    gap_pct = 0;
+    for (int k = 0; k < 10; k++) begin
+      b = new_block(MAX_ITER, 1'b1);
+      if (k % 3 == 0 || k == 7) begin
+        add_stuck_core(b, (7 * k + 5) % OUT_CW, (13 * k + 3) % IN_CW);
+        add_random_errors(b, 30);
+        add_outer_cluster(b, 8 * (k % 6), 5, 16 * k + 3, 5);
+      end else if (k % 3 == 1) begin
+        add_random_errors(b, 4);
+      end
+      list.push_back(b);
+    end
+    plan_blocks(40, list);
+    run_until_idle(2);
+    $display("handoff: done at cycle %0d", cycle);
+  endtask
+
   // Relock cuts in an inner half, in a KES read, in an outer half and while
   // a block waits
   task automatic scenario_cut();
@@ -1260,6 +1283,8 @@ module tb_zf_sched;
     scenario_cut();
     apply_reset();
     scenario_reset();
+    apply_reset();
+    scenario_handoff();
     $display(
         "halves checked: %0d inner, %0d outer; blocks decoded %0d, cut %0d, clean %0d, undecoded %0d",
         halves_inner, halves_outer, seen_decoded, seen_cut, seen_clean, seen_undecoded);
