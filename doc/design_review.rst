@@ -28,9 +28,9 @@ The findings of the first review are listed in the next table.
    ====  ========  ============================================================  ==============================================================  ===================================
    Id    Severity  Failing case                                                  Fix                                                             Test or run
    ====  ========  ============================================================  ==============================================================  ===================================
-   R1    High      With three syndrome banks, a block that waits one slot for    A holding bank for the waiting block, reduced to its inner      ``nonconverge_full_rate``
-                   its lane and the next block's first word need four banks,     syndromes (specification 8.2)
-                   so one block in two loses its syndromes
+   R1    High      With three syndrome banks, a block that waits one slot for    The waiting block is loaded into the banks of its lane, whose   ``nonconverge_full_rate``,
+                   its lane and the next block's first word need four banks,     block runs a last half that writes neither bank                 unit test ``zf_sched``
+                   so one block in two loses its syndromes                       (specification 8.2, 8.5)
    R2    High      A ring of 26 rows restarted at relock lets a short row        A 2,652-word delay line on a free-running pointer              ``offsets``, ``bit_slip``
                    overwrite data not yet read                                   (specification 6.2)
    R3    High      A free-running slot grid is misaligned after a relock, and    Grid aligned to each admitted block, cut at half boundaries     ``lof_mid_block``, model test
@@ -67,11 +67,32 @@ gives each case, its status and its cover.
    S2    High      Flips of a block's last half, queued behind a full queue,     Budgets chosen so that a queue empties within the 69 words      ``worst_case_budget``,
                    land after the word was read and corrupt a later word         left after the last half (specification 9.2), with an           ``flip_class_adversarial``
                                                                                  assertion on every output read
-   S3    High      A retiring block's accepted Chien decode clears the outer     Outer syndrome writes are dropped in a block's final outer      unit test ``zf_sched``,
-                   syndromes of the waiting block that shares its bank           half, with solved flags kept for the count                     ``nonconverge_full_rate``
+   S3    High      A retiring block's accepted Chien decode clears the outer     Syndrome writes are dropped in a block's final outer half,      unit test ``zf_sched``,
+                   syndromes of the waiting block that shares its bank           with solved flags kept for the outer count (specification       ``nonconverge_full_rate``
+                                                                                 8.5)
    S4    Medium    Sixteen update ports per cycle cannot fit the cell limit      Eight update ports per bank, and a cap of 512 corrected bits    ``make synth``, unit test
                                                                                  per inner half (specification 7.3). The cell counts of          ``zf_xupd_model``
                                                                                  zf_xupd and zf_sched stay far over their shares (README).
    S5    Medium    The storage total leaves out the transmit outer parity and    Outer parity is computed as rows leave the transmit store,     ``tx_loopback_clean``,
                    the receive tags                                              and receive tags are regenerated at the output                  ``los_relock``
+   ====  ========  ============================================================  ==============================================================  ===================================
+
+4. Area revision review
+=======================
+
+The area revision was reviewed in the same way. The next table gives each
+finding, its fix and its cover.
+
+.. table:: Area revision review
+
+   ====  ========  ============================================================  ==============================================================  ===================================
+   Id    Severity  Failing case                                                  Fix or reason for none                                          Test or run
+   ====  ========  ============================================================  ==============================================================  ===================================
+   R11   High      The next block's first word adds to all inner accumulators    All syndromes of a block move into its lane's banks in the      unit test ``zf_sched`` (handoff
+                   one cycle after a block's last word, and group ports move     admission cycle. A last half writes neither bank, and the       case), ``nonconverge_full_rate``
+                   too few codewords a cycle to empty them in time               inner count is taken after the last inner half
+                                                                                 (specification 8.5)
+   R15   High      A bank bit with a gated increment and a clear costs at        Banks rotate for reading and sit behind a clock gate per        ``make synth``
+                   least three cells, so the banks alone nearly fill the share   codeword, so a bit is three cells with no read multiplexer.
+                                                                                 zf_sched stays over its share (README)
    ====  ========  ============================================================  ==============================================================  ===================================

@@ -355,7 +355,8 @@ block whose syndromes are all clean at the end of a half stops there.
 
 A block stops for one of three reasons: it is clean, it has run its iterations,
 or a relock cut it (section 8.4). When it stops, its uncorrectable count is the
-number of inner codewords and the number of outer codewords that are not clean.
+number of inner codewords and the number of outer codewords that are not clean,
+taken as section 8.5 gives.
 A bit that is flipped twice is counted twice by the correction counters
 (section 11).
 
@@ -383,11 +384,11 @@ slots. A block runs its halves in consecutive slots of one lane, inner half in
 the lane's inner slots and outer half in its outer slots.
 
 At admission, the block enters the lane that has the inner unit in the first
-slot, if that lane is free. Otherwise it waits one slot in the holding bank and
-enters the other lane, which is then due for the inner unit and free. A lane is
-free once its block has stopped. With blocks arriving every six slots, every
-other block waits one slot, and the last half of any block ends at most 13
-slots (1,768 words) after its last word.
+slot, if that lane is free. Otherwise it waits one slot and enters the other
+lane, which is then due for the inner unit and free. A lane is free once its
+block has stopped. With blocks arriving every six slots, every other block
+waits one slot, and the last half of any block ends at most 13 slots (1,768
+words) after its last word.
 
 8.3 Timing within a slot
 ------------------------
@@ -405,8 +406,29 @@ before the end of its slot, at full rate and in the worst case of section 9.
 
 A relock with an aligned word in slot ``k`` of the grid stops every block in a
 lane at the end of the half that it runs in slot ``k``, and counts it as cut. A
-block that waits in the holding bank in slot ``k`` is not started, passes
-undecoded and is counted as cut. The grid restarts at the next admitted block.
+block that waits for its lane in slot ``k`` is not started, passes undecoded
+and is counted as cut. The grid restarts at the next admitted block.
+
+8.5 Handoff at the block boundary
+---------------------------------
+
+The next block's syndromes start to accumulate in the cycle after a block's
+last word, so all syndromes of an admitted block move in its admission cycle
+into the banks of the lane that will decode it. That lane is free for the
+move. Its previous block has stopped, or ends its last outer half in the
+admission slot, or, for a block that waits, runs its last half in the waiting
+slot after its last read of the outer syndromes.
+
+The last half of a block is the outer half of iteration ``ITERATIONS``. Its
+accepted decodes flip their bits, but add nothing to the block's inner
+syndromes and clear none of its outer syndromes, since neither is read again.
+The stop counts of section 7.5 are taken as follows:
+
+- A block that stops clean counts no inner and no outer codeword.
+- Otherwise, its inner count is the number of inner codewords not clean at
+  the end of its last inner half, and its outer count is the number of outer
+  codewords not clean at the end of its last half, decodes of that half
+  included.
 
 9. Corrections and flips
 ========================

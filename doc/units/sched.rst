@@ -18,15 +18,14 @@ two codewords a cycle, applies the clears and increments that zf_xupd sends
 back, and decides at every half boundary whether a block goes on, stops early
 or is cut. It also counts blocks and their uncorrectable codewords.
 
-The banks are held in registers and are read only in sequence, through
-rotating registers. There are two inner banks and two outer banks, one pair
-for each role rather than for each lane. In a slot, the read bank of each kind
-holds the lane whose inner half runs, or whose outer half runs for the outer
-kind, and the update bank holds the other lane. The roles are chosen so that
-only one bank of each kind ever takes increments, and only one bank of each
-kind rotates. At every slot boundary the two banks of a kind trade contents,
-which follows the lanes trading halves. A third inner bank holds the inner
-syndromes of an admitted block until its first inner half has read them.
+Each lane owns one inner bank (256 codewords of 40 bits) and one outer bank
+(64 codewords of 96 bits). A lane's role in a slot is chosen at the ports:
+the read heads, the increment enables and the clears select the lane, and no
+bank is ever copied into another. A bank is read in sequence by rotating it,
+and every codeword sits behind its own clock gate, so a bank bit is a
+flip-flop, one AO-type select and one XOR. The block's syndromes are loaded
+into its lane's banks in the admission cycle, and a block that waits for its
+lane waits in that lane's banks, so there is no holding bank.
 
 The unit is split into the modules listed in the next table.
 
@@ -35,23 +34,24 @@ The unit is split into the modules listed in the next table.
    ==================  ==========================================================
    Module              Content
    ==================  ==========================================================
-   zf_sched            Update decoding, clear masks, bank and lane wiring, read
-                       ports, half control outputs
-   zf_sched_ctrl       Slot grid, admission, holding state, block counters
-   zf_sched_lane       Half sequencer, block state, outer solved flags of one lane
-   zf_sched_scatter    Increment ports spread to codeword positions
-   zf_syn_bank_inner   Read and update inner banks, dirty counts
-   zf_syn_bank_outer   Read and update outer banks
-   zf_syn_bank_hold    Holding bank of an admitted block
+   zf_sched            Group-port decoding, clear positions, banks and lanes,
+                       read ports, half control outputs
+   zf_sched_ctrl       Slot grid, admission, waiting block, block counters
+   zf_sched_lane       Half sequencer, block state, counts and solved flags of
+                       one lane, half length
+   zf_syn_bank         Syndrome bank of one lane and kind, rotating and clock
+                       gated, zero flag
+   zf_clock_gate       Integrated clock gate wrapper
    ==================  ==========================================================
 
 2. Ports
 ========
 
 All ports are synchronous to ``i_clk``. The ports are listed in the next
-table. Every output depends on registers only, so no input reaches an output
-in the same cycle. The read ports pass the bank heads through a multiplexer
-without a register.
+table, with the group ports at ``GROUP_RATE`` = 1 (the second dimension of
+each group port, its sub-port, is left out). Every output depends on
+registers only, so no input reaches an output in the same cycle. The read
+ports pass the bank heads through a lane multiplexer without a register.
 
 .. table:: Ports of zf_sched
 
@@ -89,10 +89,14 @@ without a register.
    i_out_clear_valid    in     1          Clear of outer codeword ``i_out_clear_cw``
    i_out_clear_lane     in     1          Lane of the outer clear
    i_out_clear_cw       in     6          Outer codeword to clear
-   i_out_inc_valid      in     8          Outer increment port valid
-   i_out_inc            in     8x103      Lane, outer codeword, increment
-   i_in_inc_valid       in     8          Inner increment port valid
-   i_in_inc             in     8x49       Lane, inner codeword, increment
+   i_out_inc_valid      in     8x1        Outer group port ``g`` valid
+   i_out_inc_lane       in     8x1        Lane of the outer increment
+   i_out_inc_index      in     8x3        Codeword ``8 index + g``
+   i_out_inc            in     8x96       Outer increment
+   i_in_inc_valid       in     8x1        Inner group port ``g`` valid
+   i_in_inc_lane        in     8x1        Lane of the inner increment
+   i_in_inc_index       in     8x5        Codeword ``32 g + index``
+   i_in_inc             in     8x40       Inner increment
    i_xupd_busy          in     2          Updates of the lane still in zf_xupd
    o_lane_base          out    2x12       Store base address of each lane's block
    o_lane_iter          out    2x3        Iteration of each lane's current half
@@ -109,73 +113,90 @@ without a register.
 3. Banks
 ========
 
-3.1 Roles
----------
+3.1 Operations
+--------------
 
-The four lane banks and what they take in a slot are listed in the next
-table. The inner half's lane is the lane with the inner unit in the slot.
+What each bank of a lane takes is listed in the next table. A codeword takes
+at most one of rotation, increment and load in a cycle, and a clear opens its
+clock with none of them selected.
 
-.. table:: Bank roles
+.. table:: Bank operations
 
-   ====================  ============================  ==============================================
-   Bank                  Holds                         Operations
-   ====================  ============================  ==============================================
-   Inner read bank       Inner half's lane             Rotation by 4 codewords for the inner read,
-                                                       up to 4 clears a cycle
-   Inner update bank     Outer half's lane             Up to 8 increments a cycle
-   Outer update bank     Inner half's lane             Up to 8 increments a cycle, then rotation by
-                                                       2 codewords for the solver
-   Outer read bank       Outer half's lane             One clear a cycle
-   Holding bank          Admitted block, until read    Parallel load, rotation by 4 codewords
-   ====================  ============================  ==============================================
+   ============  ==================================  ===============================================
+   Bank          When                                Operation
+   ============  ==================================  ===============================================
+   Inner         Admission cycle                     Load of all 256 codewords from zf_rx_map
+   Inner         Inner half, read                    Rotation by 4 codewords a read step
+   Inner         Inner half, after each read         Up to 4 clears a cycle
+   Inner         Outer half, except the last half    One increment per inner group a cycle
+   Outer         Admission cycle                     Load of all 64 codewords from zf_rx_map
+   Outer         Inner half, before the solver read  One increment per outer group a cycle
+   Outer         Inner half, solver read             Rotation by 2 codewords a pair
+   Outer         Outer half, except the last half    One clear a cycle
+   ============  ==================================  ===============================================
 
-Every half lands before its slot ends, so at the boundary cycle no bank is
-written by an update and the two banks of a kind trade contents in one cycle.
-The banks hold data only and have no reset.
+The banks hold data only and have no reset. Assertions check that increments
+never meet a rotation, a load or a clear in one bank.
 
-3.2 Rotation
+3.2 Bank bit
 ------------
 
-The inner read bank rotates by four codewords for each group that it issues.
+Each codeword's registers are clocked through a zf_clock_gate whose enable is
+the OR of rotation, load, its own clear and its own increment, so a register
+holds without a multiplexer. The next value of a bit is
+
+``(rotate and not cleared(p + STEP) and bank(p + STEP)) or (hit(p) and bank(p))
+or (load and new(p))``, XOR ``data(p)``,
+
+where ``data(p)`` is the increment of the group port that serves codeword
+``p``, forced to zero unless that port carries an increment for this lane.
+The data can be nonzero for codewords of the same port that are not hit, but
+their clocks are closed then. The registers hold the complement of the
+syndromes, because the library's flip-flops have only an inverted output.
+
+3.3 Rotation
+------------
+
+The inner bank rotates by four codewords for each group that it issues.
 After ``r`` steps, position ``p`` holds codeword ``p + 4r`` modulo 256, so a
 full read of 64 steps returns every codeword to its own position. An inner
 clear for codeword ``c`` is applied at position ``c - 4r``, with ``r`` the
-lane's step count in that cycle. Clears arrive while the bank rotates, since
-the decodes of a group return ``INNER_LATENCY`` cycles after it is issued.
-Increments never meet a rotation, so they use codeword positions directly.
+lane's step count in that cycle, and a clear during a step zeroes the
+codeword as it moves. The outer bank rotates by two codewords for each pair
+that it sends to the solver and is back in place after 32 steps. Increments
+and outer clears always find the bank at rest and use codeword positions.
 
-The outer update bank rotates by two codewords for each pair that it sends to
-the solver and is back in place after 32 steps. It takes increments only
-before the read, and the read bank takes clears only after it, so neither
-needs a translation.
+3.4 Group ports
+---------------
 
-3.3 Increments
---------------
+Group port ``g`` of the outer kind carries outer codewords ``8 index + g``
+and port ``g`` of the inner kind inner codewords ``32 g + index``. With more
+than one sub-port, sub-port ``k`` carries only indices congruent to ``k``
+modulo ``GROUP_RATE``. Every bank bit therefore has a single increment
+source. Each port's data is gated by lane once, and its index is decoded to
+the codeword enables of each lane.
 
-All increments of one kind in a cycle go to the update bank of that kind.
-zf_sched_scatter decodes the eight targets once and selects, for every
-codeword, the one port that names it, so each bank bit sees one XOR. The
-targets of a cycle must be distinct, and an assertion checks it.
+3.5 Handoff and the last half
+-----------------------------
 
-3.4 Holding and fill
---------------------
+In the admission cycle zf_sched_ctrl names the lane that will decode the
+block, and both banks of that lane load the block's syndromes from
+zf_rx_map. That lane is the due lane, whose block has stopped or ends its last
+outer half in this cycle, or, for a block that waits, the other lane, whose
+block has made its last solver read and runs its last half in the waiting
+slot. A lane in its last half takes no increments into its inner bank and
+writes no clears into its outer bank. It keeps a solved flag per outer
+codeword instead, so its outer count stays exact.
 
-The inner syndromes of every admitted block are loaded into the holding bank
-in the admission cycle. The block's first inner half reads them from the
-holding bank, which rotates in step with the inner read bank, and the read
-bank takes each group into its tail as it leaves the holding head. The read
-bank thereby drops the retiring block of that lane only while the new block's
-first half reads, after every update of the retiring block has landed and its
-count has been taken.
+3.6 Zero flag and counts
+------------------------
 
-The outer syndromes go straight into a lane bank in the admission cycle. A
-block that enters its lane at the next boundary is written into the outer
-read bank, which holds that lane during the admission slot and becomes its
-update bank at the boundary. A block that waits is written into the outer
-update bank. That bank holds the other lane, whose solver read is complete,
-and becomes the read bank of that lane's final outer half in the waiting
-slot. Clears in a block's final outer half are therefore not written to the
-bank. The lane keeps a solved flag per codeword instead.
+The inner bank has a registered flag that all its codewords are clean, one
+cycle behind the bank, which decides the early stop. The inner count of a
+lane is kept from its reads: it restarts at the inner half's read, adds the
+codewords read dirty and subtracts the clears of the lane. After the inner
+half has landed it is the number of inner codewords not clean, and it is
+kept through the outer half.
 
 4. Slot timing
 ==============
@@ -226,17 +247,24 @@ and evaluates in the next cycle.
 --------------
 
 A lane evaluates one cycle after its half has landed, when the registered
-inner dirty count of its bank is final. The block stops if any of these holds:
+zero flag of its inner bank is final. The block stops if any of these holds:
 
 - A relock was seen in the slot (cut).
 - The half is the outer half of iteration ``ITERATIONS`` of the block.
-- No inner codeword is dirty and no outer codeword is pending.
+- The half is not the last, its inner bank is clean and no outer codeword is
+  pending.
+
+A block that stops clean reports zero counts. Otherwise the inner count is
+the one kept since its last inner half (section 3.6), and the outer count is
+the number of pending outer codewords.
 
 The outer codewords pending are those that the solver read found dirty and
 that no clear has solved since. After an inner half this is the dirty count
 of the read, and after an outer half it is the count that is left. Every
-occupied lane must have evaluated by the end cycle of its slot. A late half
-fails an assertion and never stalls the grid.
+occupied lane must have evaluated by the end cycle of its slot, and within
+``SCHED_INNER_BOUND`` = 136 cycles of the half start for an inner half or
+``SCHED_OUTER_BOUND`` = 160 for an outer half. A late half fails an assertion
+and never stalls the grid.
 
 5. Admission, cut and counters
 ==============================
@@ -248,9 +276,10 @@ In the end cycle in which ``i_blk_valid`` and ``i_blk_admit`` are high, the
 block is clean if all its syndromes are zero. A clean block is counted and
 enters no lane. Otherwise it enters the lane that has the inner unit in the
 next slot if that lane is empty or its block stops in this end cycle. Else it
-waits one slot in the holding bank and enters the other lane, whose block
-must then be empty, stopping, or in its last iteration. A block that finds
-no lane, or the holding bank in use, or the grid running while its last word
+waits one slot and enters the other lane, whose block must then be empty,
+stopping, or in its last iteration. In either case its syndromes are loaded
+into the chosen lane's banks in this cycle (section 3.5). A block that finds
+no lane, or another block waiting, or the grid running while its last word
 is not a slot end, is refused and counted as cut. Each of these cases fails
 an assertion.
 
@@ -258,7 +287,7 @@ an assertion.
 --------------
 
 A relock word in a slot cuts every block in a lane at the end of that slot
-and drops a block waiting in the holding bank. A relock word in the boundary
+and drops a block that waits for its lane. A relock word in the boundary
 cycle belongs to the new slot. If the solver has read the lane's outer
 syndromes for a half that will not run, ``o_discard_valid`` is pulsed in the
 boundary cycle, and the same is done for a block that stops early after its
@@ -325,6 +354,9 @@ The concurrent assertions are listed in the next table.
    ============================  ==================  ================================================
    a_half_in_slot                zf_sched_lane       Every occupied lane has evaluated by the end
                                                      cycle of its slot
+   a_half_bound                  zf_sched_lane       Every half has evaluated within the bound of
+                                                     its kind at the end cycle of its slot
+   a_live_inner_range            zf_sched_lane       The inner count never runs below zero
    a_enter_free                  zf_sched_lane       A block enters an empty or stopping lane, for
                                                      an inner half
    a_inner_read_landed           zf_sched_lane       An inner half never starts with updates of
@@ -334,7 +366,7 @@ The concurrent assertions are listed in the next table.
    a_read_offset_home            zf_sched_lane       The inner read starts at step 0
    a_admit_on_grid               zf_sched_ctrl       A block that finds the grid running ends at a
                                                      slot end
-   a_hold_single                 zf_sched_ctrl       The holding bank is never doubly occupied
+   a_hold_single                 zf_sched_ctrl       Never two blocks waiting
    a_admit_has_lane              zf_sched_ctrl       An admitted block has a lane now or next slot
    a_one_entry                   zf_sched_ctrl       One lane entry per boundary
    a_reports_apart               zf_sched_ctrl       One stop report per cycle
@@ -342,59 +374,72 @@ The concurrent assertions are listed in the next table.
    a_iterations_set              zf_sched_ctrl       Iteration setting 1 to 6 at admission
    a_one_inner_reader            zf_sched            One lane reads its inner bank at a time
    a_one_kes_reader              zf_sched            One lane feeds the solver at a time
-   a_in_inc_lane                 zf_sched            Inner increments only for the outer half's lane
-   a_out_inc_lane                zf_sched            Outer increments only for the inner half's lane
-   a_in_clear_lane               zf_sched            Inner clears only for the inner half's lane
-   a_out_clear_lane              zf_sched            Outer clears only for the outer half's lane
+   a_in_inc_half                 zf_sched            Inner increments only in a lane's outer half
+   a_out_inc_half                zf_sched            Outer increments only in a lane's inner half
+   a_in_clear_half               zf_sched            Inner clears only in a lane's inner half
+   a_out_clear_half              zf_sched            Outer clears only in a lane's outer half
+   a_in_port_residue             zf_sched            A sub-port carries only its own indices
+   a_out_port_residue            zf_sched            A sub-port carries only its own indices
    a_no_update_without_block     zf_sched            No update for a lane without a block
    a_inner_read_not_busy         zf_sched            ``i_xupd_busy`` low for the lane at read start
    a_commit_or_discard           zf_sched            Commit and discard never together
-   a_distinct_targets            zf_sched_scatter    Increment targets of a cycle are distinct
-   a_swap_quiet                  zf_syn_bank_inner   No rotation, clear or increment at the swap
-   a_fill_with_rotate            zf_syn_bank_inner   The fill only with a rotation
-   a_inc_at_rest                 zf_syn_bank_outer   Increments only while the bank is at rest
-   a_clear_at_rest               zf_syn_bank_outer   Clears never with a load or swap
-   a_load_one_bank               zf_syn_bank_outer   One load, never with a swap or rotation
-   a_load_not_rotating           zf_syn_bank_hold    No load during the fill
+   a_inc_at_rest                 zf_syn_bank         Increment data only while the bank is at rest,
+                                                     not loading and not clearing
+   a_load_quiet                  zf_syn_bank         A load never meets a rotation or a clear
+   a_clear_not_inc               zf_syn_bank         Never a clear and an increment on one codeword
    ============================  ==================  ================================================
 
 8. Area and timing
 ==================
 
-Synthesis at the slow corner with ``syn/zf.sdc`` gave the figures in the next
-table.
+The structures were estimated before the RTL at three cells a bank bit, with
+the figures in the next table beside the result of
+``make SYNTH_THREADS=2 build/synth/zf_sched/synth.log`` at ``GROUP_RATE`` = 1.
+
+.. table:: Estimate by structure
+
+   ============================================  ===========================  ==========
+   Structure                                     Size                         Estimate
+   ============================================  ===========================  ==========
+   Inner lane banks                              2 x 256 x 40 bits            61,440
+   Outer lane banks                              2 x 64 x 96 bits             36,864
+   Clock gates, codeword enables and selects     640 codewords                1,920
+   Group-port and clear decoding                                              2,500
+   Read heads                                    352 bits                     400
+   Inner zero flags                              2 x 10,240 inputs            7,000
+   Handoff load term and fan-out                                              300
+   Control                                                                    3,500
+   Total                                                                      113,924
+   ============================================  ===========================  ==========
+
+Rotation and gating were weighed by the same estimate. A rotating bank
+without clock gates needs a hold term besides rotation, increment and load,
+which is four cells a bit, or 131,072 cells for the lane bits. Gated banks
+that do not rotate keep three cells a bit but need 256-to-4 and 64-to-2 read
+multiplexers of about 20,000 cells. Banks that rotate behind clock gates need
+neither, so both are used.
+
+The synthesis results are listed in the next table.
 
 .. table:: Synthesis of zf_sched
 
    ===========================  ==========
    Figure                       Value
    ===========================  ==========
-   Cells                        240,524
-   Registers                    43,479
-   Worst slack                  +407 ps
-   Share of the unit            90,000
+   Cells                        120,386
+   Registers                    33,239
+   Clock gates                  640
+   Worst slack                  +67 ps
+   Share of the unit            105,000
    ===========================  ==========
 
-The parts were also synthesized alone, with the results in the next table.
-
-.. table:: Cells by part
-
-   ==================================  ==========  ==========
-   Part                                Cells       Registers
-   ==================================  ==========  ==========
-   Inner read and update banks         75,961      20,498
-   Outer read and update banks         49,510      12,288
-   Holding bank                        30,827      10,240
-   Inner increment spread              43,971      0
-   ==================================  ==========  ==========
-
-The share cannot be met. The 43,000 bank register bits take half of it, and
-every bank bit needs at least a load, swap or rotation multiplexer besides.
-Spreading eight increment ports of arbitrary targets costs about four cells
-per bank bit, about 70,000 cells for both kinds. With ports assigned to
-codewords by ``cw mod 8``, the inner spread was synthesized at 11,038 cells
-against 43,971, so that contract would save about 50,000 cells. Banks per
-lane instead of per role, as first built, gave 307,800 cells.
+A bank bit came out at exactly three cells (a flip-flop, an AO332 and an
+XNOR2): 98,304 cells for the 32,768 lane bits and 640 clock gates. The inner
+bank of one lane alone gave 34,503 cells, of which about 3,200 are its zero
+flag. Beyond the estimate, the clean test of an admitted block (an OR of its
+16,384 syndrome bits) takes about 4,000 cells. The unit stays about 15,000
+cells over its share. The lane bits alone take 98,304 of the 105,000, so the
+share can be met only with fewer bank bits or a bank bit below three cells.
 
 9. Verification
 ===============
@@ -408,11 +453,13 @@ decodes come from the reference model (``zfm_inner_decode``,
 cycle in specification order, the first ``OUTER_FIRST_DEC`` cycles after the
 commit and Chien decodes in two rounds of 62 cycles on eight engines. The
 stand-in update unit uses ``XUPD_CLEAR_LATENCY`` and ``XUPD_INC_LATENCY``,
-eight ports per kind and merging per codeword.
+one group port per group and sub-port with the static sub-port rule, and
+merging per codeword.
 
 The testbench keeps its own copy of every block's syndromes and updates it
-with every clear and increment it sends. It also keeps its own slot grid,
-lanes and holding bank from the specification. Every word on the read ports
+with every clear and increment it sends, except the inner increments of a
+block's last half. It also keeps its own slot grid, lanes and waiting block
+from the specification, and the stop counts of specification section 8.5. Every word on the read ports
 is compared with that copy, and the boundary pulses, lane state and counter
 totals with the expected schedule. The cases are listed in the next table.
 
@@ -424,39 +471,39 @@ totals with the expected schedule. The cases are listed in the next table.
    Mixed traffic, full rate and 18 %     Reads, lane alternation, early stop after inner
    idle                                  and outer halves, clean and undecoded blocks,
                                          grid restarts, iteration setting 2
-   Blocks that never converge            Holding every other block, outer decodes only in
-                                         the final outer half with the next block's outer
-                                         syndromes in that bank
+   Blocks that never converge            Every other block waits, outer decodes only in
+                                         the last outer half with the next block's
+                                         syndromes already in that lane's banks
    Relock cuts                           Cut in an inner half, in a solver read, in an
                                          outer half and while a block waits, with and
                                          without discard
    Reset with both lanes busy            Restart from an empty schedule, new blocks
                                          decoded after it
+   Design review R11, full rate          Ten back-to-back blocks, heavy ones that run
+                                         all iterations between clean and light ones,
+                                         loads into lanes ending or running their last
+                                         half
    Design review R8, 18 % idle           256 dirty inner codewords and 16 Chien decodes
                                          for outer codewords 48 to 63
    Design review R8, full rate           Same, against the slot of 136 cycles
    ====================================  ==================================================
 
-The measured results are listed in the next table.
+The measured results are listed in the next table (Verilator, seed 1).
 
 .. table:: Measured results
 
    ============================================  ======================
    Result                                        Value
    ============================================  ======================
-   R8 inner half, last solver pair               Slot cycle 123
-   R8 outer half, last decode                    Slot cycle 133
-   R8 outer half, last increment out             Slot cycle 145
-   Smallest gap from last pair to commit         13 cycles
+   R8 inner half, last solver pair               Slot cycle 119
+   R8 outer half, landed (18 % idle)             Slot cycle 149
+   Smallest gap from last pair to commit         18 cycles
    ============================================  ======================
 
-The testbench ran in the event-driven simulator and in Verilator with the
-same results. Every case before the full-rate R8 case passes.
-
-At full rate the R8 outer half does not land within its slot. The last of
-the 16 Chien decodes leaves the stand-in outer decoder at slot cycle 133 and
-its increments leave the update unit 12 cycles later, past the end cycle at
-135, so the full-rate R8 case fails and stands in the known-issues list. The
-gap from the last solver pair to the commit is below the 16 cycles
-(``OUTER_COMMIT_GAP``) that zf_outer requires whenever an inner half sends
-increments late in the slot.
+The testbench ran in the event-driven simulator and in Verilator, and every
+case before the full-rate R8 case passes in both. At full rate the R8 outer
+half does not land within its slot. The last of the 16 Chien decodes leaves
+the stand-in outer decoder at slot cycle 133, after the stand-in's
+``OUTER_DONE_LATENCY`` bound of 135 cycles allows it, and its increments
+follow, past the end cycle at 135. The case fails and stands in the
+known-issues list until zf_outer bounds that tail.
