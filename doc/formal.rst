@@ -40,9 +40,9 @@ The files are listed in the next table.
    formal/strip_sva.py             RTL copies without concurrent assertions
    formal/zf_fv_macros.svh         Property macro in proof and simulation form
    formal/zf_sched_ctrl_props.sv   Admission and window properties
-   formal/zf_sched_lane_props.sv   Half timing property
+   formal/zf_sched_lane_props.sv   Half timing properties
    formal/zf_sched_bind.sv         Binds into zf_sched_ctrl and zf_sched_lane
-   formal/zf_sched_stubs.sv        Free-valued syndrome banks and increment spread
+   formal/zf_sched_stubs.sv        Free-valued syndrome bank
    formal/zf_sched_fv_env.sv       Block stream and neighbour stand-ins
    formal/zf_sched_fv_top.sv       Window harness and proof lemmas
    formal/zf_sched_window.sby      Window proof tasks
@@ -60,9 +60,9 @@ The files are listed in the next table.
 -----------
 
 The harness contains the real zf_sched, zf_sched_ctrl and zf_sched_lane. The
-syndrome banks, the holding bank and the increment spread are replaced by
-free-valued stand-ins, so the dirty counts and the solver dirty flags take any
-value, and every stop decision of a lane is free. No clears or increments are
+syndrome bank module is replaced by a free-valued stand-in, so the bank heads,
+the zero flags and the solver dirty flags take any value, and every stop
+decision of a lane is free. No clears or increments are
 sent, because the banks behind them are free already.
 
 The environment module ``zf_sched_fv_env`` produces only legal inputs from
@@ -105,17 +105,21 @@ and counts the slot ends since then.
    p_half_in_slot         zf_sched_lane        An occupied lane has evaluated its half by the
                                                end cycle of the slot, so no half of a lane
                                                starts before the previous one ends
+   p_half_bound           zf_sched_lane        At the end cycle of its slot, an occupied
+                                               lane's half has evaluated within
+                                               ``SCHED_INNER_BOUND`` or ``SCHED_OUTER_BOUND``
+                                               cycles of its start
    p_window_lane0, 1      zf_sched_ctrl        A block stops at the latest at the 13th slot
                                                end after its last word
    p_admit_on_grid        zf_sched_ctrl        A block admitted while the grid runs ends at
                                                a slot end
    p_admit_has_lane       zf_sched_ctrl        An admitted block has a lane now or after one
                                                slot
-   p_hold_single          zf_sched_ctrl        An admitted block finds the holding bank free,
-                                               so it is never doubly occupied
+   p_hold_single          zf_sched_ctrl        An admitted block finds no other block
+                                               waiting
    p_lane_tracked         zf_sched_ctrl        Every admitted block sits in its lane, and no
                                                lane holds an untracked block
-   p_hold_tracked         zf_sched_ctrl        The holding bank holds exactly the blocks that
+   p_hold_tracked         zf_sched_ctrl        The waiting state holds exactly the blocks that
                                                wait
    =====================  ===================  ===============================================
 
@@ -219,9 +223,11 @@ measured on an 8-core machine with other jobs running.
    =====================  ===========  ==============================  ================  ==========  ========
    Proof                  Engine       Sizes                           Mode              Result      Time
    =====================  ===========  ==============================  ================  ==========  ========
-   sched_window           abc pdr      4 inner and 2 outer codewords,  Unbounded         Pass        158 s
+   sched_window           abc pdr      4 inner and 2 outer codewords   Unbounded         Pass        208 s
+                                       in one update group,
                                        INNER_LATENCY 1, slot of 10
-                                       words, OUTER_SPAN 5,
+                                       words, both half bounds 10
+                                       cycles, OUTER_SPAN 5,
                                        XUPD_TAIL 1
    sched_window_full      abc bmc3     Full, OUTER_SPAN 120,           Bounded, 140      Pass        191 s
                                        XUPD_TAIL 12                    cycles

@@ -4,18 +4,18 @@
 // ============================================================================
 
 module zf_clock_gate (
-    input  logic i_clk,
-    input  logic i_en,
-    output logic o_clk
+  input  logic i_clk,
+  input  logic i_en,
+  output logic o_clk
 );
 
 `ifdef SYNTHESIS
 
   ICGx1_ASAP7_75t_R u_cell (
-      .CLK (i_clk),
-      .ENA (i_en),
-      .SE  (1'b0),
-      .GCLK(o_clk)
+    .CLK (i_clk),
+    .ENA (i_en),
+    .SE  (1'b0),
+    .GCLK(o_clk)
   );
 
 `else

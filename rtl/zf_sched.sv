@@ -41,12 +41,12 @@ module zf_sched
   input  lane_t          i_outer_done_lane,
 
   // Updates from zf_xupd
-  input logic     [INNER_ENGINES-1:0]                 i_in_clear_valid,
-  input lane_t                                        i_in_clear_lane,
-  input in_cw_t   [INNER_ENGINES-1:0]                 i_in_clear_cw,
-  input logic                                         i_out_clear_valid,
-  input lane_t                                        i_out_clear_lane,
-  input out_cw_t                                      i_out_clear_cw,
+  input logic     [INNER_ENGINES-1:0]                                           i_in_clear_valid,
+  input lane_t                                                                  i_in_clear_lane,
+  input in_cw_t   [INNER_ENGINES-1:0]                                           i_in_clear_cw,
+  input logic                                                                   i_out_clear_valid,
+  input lane_t                                                                  i_out_clear_lane,
+  input out_cw_t                                                                i_out_clear_cw,
   input logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                           i_out_inc_valid,
   input lane_t    [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                           i_out_inc_lane,
   input logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0][$clog2(OUT_GROUP_CW)-1:0] i_out_inc_index,
@@ -158,10 +158,10 @@ module zf_sched
   // is k modulo GROUP_RATE, so every bank bit has a single increment source.
   // The last half of a block takes no increments: its banks are not read
   // again and may already hold the next block.
-  logic     [1:0][ IN_CW-1:0] in_inc_hit;
-  logic     [1:0][OUT_CW-1:0] out_inc_hit;
-  in_syn_t  [1:0][ IN_CW-1:0] in_inc_syn;
-  out_syn_t [1:0][OUT_CW-1:0] out_inc_syn;
+  logic     [1:0][     IN_CW-1:0]                 in_inc_hit;
+  logic     [1:0][    OUT_CW-1:0]                 out_inc_hit;
+  in_syn_t  [1:0][     IN_CW-1:0]                 in_inc_syn;
+  out_syn_t [1:0][    OUT_CW-1:0]                 out_inc_syn;
 
   // Increment data of each lane, zero while its sub-port carries nothing for
   // that lane
@@ -191,7 +191,7 @@ module zf_sched
         int group;
         int sub;
         group = c / IN_GROUP_CW;
-        sub   = c % GROUP_RATE;
+        sub = c % GROUP_RATE;
         in_inc_syn[lane][c] = in_port_syn[lane][group][sub];
         in_inc_hit[lane][c] = in_port_take[lane][group][sub]
             && (i_in_inc_index[group][sub] == IN_INDEX_W'(c % IN_GROUP_CW));
@@ -200,7 +200,7 @@ module zf_sched
         int group;
         int sub;
         group = c % UPD_GROUPS;
-        sub   = (c / UPD_GROUPS) % GROUP_RATE;
+        sub = (c / UPD_GROUPS) % GROUP_RATE;
         out_inc_syn[lane][c] = out_port_syn[lane][group][sub];
         out_inc_hit[lane][c] = out_port_take[lane][group][sub]
             && (i_out_inc_index[group][sub] == OUT_INDEX_W'(c / UPD_GROUPS));
@@ -237,10 +237,10 @@ module zf_sched
   // Inner clears name codewords, and the reading bank has moved four places
   // per read step. A last outer half leaves its outer bank alone and counts
   // its solved codewords in the lane.
-  logic [IN_CW-1:0]         in_clear_pos;
-  logic [1:0][ IN_CW-1:0]   in_clear;
-  logic [1:0][OUT_CW-1:0]   out_clear;
-  logic [ENGINE_COUNT_W-1:0] in_clear_count;
+  logic [         IN_CW-1:0]             in_clear_pos;
+  logic [               1:0][ IN_CW-1:0] in_clear;
+  logic [               1:0][OUT_CW-1:0] out_clear;
+  logic [ENGINE_COUNT_W-1:0]             in_clear_count;
 
   always_comb begin
     in_clear_pos   = '0;
@@ -309,10 +309,10 @@ module zf_sched
   // Inner read port
   // ==========================================================================
 
-  lane_t                             read_lane;
-  in_syn_t [INNER_ENGINES-1:0]       read_head;
-  logic    [INNER_ENGINES-1:0]       read_dirty;
-  logic    [ENGINE_COUNT_W-1:0]      read_dirty_count;
+  lane_t                        read_lane;
+  in_syn_t [ INNER_ENGINES-1:0] read_head;
+  logic    [ INNER_ENGINES-1:0] read_dirty;
+  logic    [ENGINE_COUNT_W-1:0] read_dirty_count;
 
   assign read_lane = lane_t'(lane_in_read[1]);
   assign read_head = in_head[read_lane];
@@ -468,6 +468,13 @@ module zf_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
     |lane_in_read
   ) |-> (i_xupd_busy & lane_in_read) == '0);
+
+  // A clean block loads as all-zero banks, seen two cycles on.
+  for (genvar lane = 0; lane < 2; lane++) begin : g_load_check
+    a_load_clean :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        load[lane] && blk_clean |=> ##1 in_zero[lane] && out_zero[lane]);
+  end
 
   a_commit_or_discard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_commit_start && o_discard_valid));

@@ -6,47 +6,47 @@
 module zf_sched_ctrl
   import zf_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Aligned stream and block boundary
-    input logic     i_word_valid,
-    input logic     i_word_relock,
-    input logic     i_blk_valid,
-    input logic     i_blk_admit,
-    input logic     i_blk_clean,
-    input dec_cfg_t i_blk_cfg,
-    input rx_addr_t i_blk_base,
+  // Aligned stream and block boundary
+  input logic     i_word_valid,
+  input logic     i_word_relock,
+  input logic     i_blk_valid,
+  input logic     i_blk_admit,
+  input logic     i_blk_clean,
+  input dec_cfg_t i_blk_cfg,
+  input rx_addr_t i_blk_base,
 
-    // Lane state
-    input logic [1:0]                       i_lane_occupied,
-    input logic [1:0]                       i_lane_inner_half,
-    input logic [1:0]                       i_lane_last_iter,
-    input logic [1:0]                       i_lane_stop,
-    input logic [1:0]                       i_lane_report,
-    input logic [1:0]                       i_lane_report_cut,
-    input logic [1:0][ $clog2(IN_CW+1)-1:0] i_lane_report_inner,
-    input logic [1:0][$clog2(OUT_CW+1)-1:0] i_lane_report_outer,
+  // Lane state
+  input logic [1:0]                       i_lane_occupied,
+  input logic [1:0]                       i_lane_inner_half,
+  input logic [1:0]                       i_lane_last_iter,
+  input logic [1:0]                       i_lane_stop,
+  input logic [1:0]                       i_lane_report,
+  input logic [1:0]                       i_lane_report_cut,
+  input logic [1:0][ $clog2(IN_CW+1)-1:0] i_lane_report_inner,
+  input logic [1:0][$clog2(OUT_CW+1)-1:0] i_lane_report_outer,
 
-    // Grid and entry
-    output logic           o_slot_end,
-    output logic           o_boundary,
-    output logic     [1:0] o_slot_inner,
-    output logic           o_relock,
-    output logic     [1:0] o_enter,
-    output iter_t          o_enter_iterations,
-    output rx_addr_t       o_enter_base,
+  // Grid and entry
+  output logic           o_slot_end,
+  output logic           o_boundary,
+  output logic     [1:0] o_slot_inner,
+  output logic           o_relock,
+  output logic     [1:0] o_enter,
+  output iter_t          o_enter_iterations,
+  output rx_addr_t       o_enter_base,
 
-    // Bank load in the admission cycle
-    output logic [1:0] o_load,
+  // Bank load in the admission cycle
+  output logic [1:0] o_load,
 
-    // Counters
-    output logic       o_blk_decoded,
-    output logic       o_blk_undecoded,
-    output logic       o_blk_cut,
-    output logic       o_blk_clean,
-    output logic [8:0] o_uncorr_inner,
-    output logic [6:0] o_uncorr_outer
+  // Counters
+  output logic       o_blk_decoded,
+  output logic       o_blk_undecoded,
+  output logic       o_blk_cut,
+  output logic       o_blk_clean,
+  output logic [8:0] o_uncorr_inner,
+  output logic [6:0] o_uncorr_outer
 );
 
   localparam int SLOT_W = $clog2(SLOT_WORDS);
@@ -298,7 +298,7 @@ module zf_sched_ctrl
 
   a_reports_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {i_lane_report[0], report1_r, drop_late_r}
+    {i_lane_report[0], report1_r, drop_late_r}
   ));
 
   a_admit_enabled :

@@ -6,58 +6,58 @@
 module zf_sched_lane
   import zf_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Slot grid
-    input logic i_slot_end,
-    input logic i_boundary,
-    input logic i_slot_inner,
-    input logic i_relock,
+  // Slot grid
+  input logic i_slot_end,
+  input logic i_boundary,
+  input logic i_slot_inner,
+  input logic i_relock,
 
-    // Block entry at a boundary
-    input logic     i_enter,
-    input iter_t    i_enter_iterations,
-    input rx_addr_t i_enter_base,
+  // Block entry at a boundary
+  input logic     i_enter,
+  input iter_t    i_enter_iterations,
+  input rx_addr_t i_enter_base,
 
-    // Landing
-    input logic i_busy,
-    input logic i_update,
-    input logic i_outer_done,
+  // Landing
+  input logic i_busy,
+  input logic i_update,
+  input logic i_outer_done,
 
-    // Bank state
-    input logic                                    i_inner_zero,
-    input logic    [$clog2(INNER_ENGINES+1)-1:0] i_read_dirty,
-    input logic    [$clog2(INNER_ENGINES+1)-1:0] i_in_clears,
-    input logic    [                          1:0] i_kes_dirty,
-    input logic                                    i_out_clear,
-    input out_cw_t                                 i_out_clear_cw,
+  // Bank state
+  input logic                                  i_inner_zero,
+  input logic    [$clog2(INNER_ENGINES+1)-1:0] i_read_dirty,
+  input logic    [$clog2(INNER_ENGINES+1)-1:0] i_in_clears,
+  input logic    [                        1:0] i_kes_dirty,
+  input logic                                  i_out_clear,
+  input out_cw_t                               i_out_clear_cw,
 
-    // Reads
-    output logic       o_in_read,
-    output logic [5:0] o_in_group,
-    output logic       o_kes_read,
-    output logic       o_kes_send,
-    output logic [4:0] o_kes_pair,
-    output logic [5:0] o_in_offset,
+  // Reads
+  output logic       o_in_read,
+  output logic [5:0] o_in_group,
+  output logic       o_kes_read,
+  output logic       o_kes_send,
+  output logic [4:0] o_kes_pair,
+  output logic [5:0] o_in_offset,
 
-    // Block state
-    output logic     o_occupied,
-    output logic     o_inner_half,
-    output logic     o_final_half,
-    output logic     o_last_iter,
-    output logic     o_stop,
-    output iter_t    o_iter,
-    output rx_addr_t o_base,
+  // Block state
+  output logic     o_occupied,
+  output logic     o_inner_half,
+  output logic     o_final_half,
+  output logic     o_last_iter,
+  output logic     o_stop,
+  output iter_t    o_iter,
+  output rx_addr_t o_base,
 
-    // Boundary pulses
-    output logic                        o_half_start,
-    output logic                        o_commit,
-    output logic                        o_discard,
-    output logic                        o_report,
-    output logic                        o_report_cut,
-    output logic [ $clog2(IN_CW+1)-1:0] o_report_inner,
-    output logic [$clog2(OUT_CW+1)-1:0] o_report_outer
+  // Boundary pulses
+  output logic                        o_half_start,
+  output logic                        o_commit,
+  output logic                        o_discard,
+  output logic                        o_report,
+  output logic                        o_report_cut,
+  output logic [ $clog2(IN_CW+1)-1:0] o_report_inner,
+  output logic [$clog2(OUT_CW+1)-1:0] o_report_outer
 );
 
   localparam int IN_COUNT_W = $clog2(IN_CW + 1);
@@ -250,7 +250,7 @@ module zf_sched_lane
   logic              half_open;
   logic              half_in_bound;
 
-  assign half_open     = (phase_r != PH_IDLE) && (phase_r != PH_DONE);
+  assign half_open = (phase_r != PH_IDLE) && (phase_r != PH_DONE);
   assign half_in_bound = half_cycles_r <= HALF_W'(inner_half_r ? SCHED_INNER_BOUND : SCHED_OUTER_BOUND);
 
   always_ff @(posedge i_clk) begin

@@ -4,20 +4,20 @@
 // ============================================================================
 
 module zf_syn_bank #(
-    parameter int NUM_CW = 256,
-    parameter int SYN_W  = 40,
-    parameter int STEP   = 4
+  parameter int NUM_CW = 256,
+  parameter int SYN_W  = 40,
+  parameter int STEP   = 4
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_load,
-    input  logic [NUM_CW-1:0][SYN_W-1:0] i_load_syn,
-    input  logic                         i_rotate,
-    input  logic [NUM_CW-1:0]            i_clear,
-    input  logic [NUM_CW-1:0]            i_inc,
-    input  logic [NUM_CW-1:0][SYN_W-1:0] i_inc_syn,
-    output logic [  STEP-1:0][SYN_W-1:0] o_head,
-    output logic                         o_zero
+  input  logic                         i_clk,
+  input  logic                         i_rst_n,
+  input  logic                         i_load,
+  input  logic [NUM_CW-1:0][SYN_W-1:0] i_load_syn,
+  input  logic                         i_rotate,
+  input  logic [NUM_CW-1:0]            i_clear,
+  input  logic [NUM_CW-1:0]            i_inc,
+  input  logic [NUM_CW-1:0][SYN_W-1:0] i_inc_syn,
+  output logic [  STEP-1:0][SYN_W-1:0] o_head,
+  output logic                         o_zero
 );
 
   // ==========================================================================
@@ -41,7 +41,7 @@ module zf_syn_bank #(
   always_comb begin
     for (int p = 0; p < NUM_CW; p++) begin
       take_next[p] = i_rotate && !i_clear[(p+STEP)%NUM_CW];
-      open[p]      = i_rotate || i_load || i_clear[p] || i_inc[p];
+      open[p] = i_rotate || i_load || i_clear[p] || i_inc[p];
       bank_nxt[p]  = (({SYN_W{take_next[p]}} & bank[(p+STEP)%NUM_CW])
                    | ({SYN_W{i_inc[p]}} & bank[p])
                    | ({SYN_W{i_load}} & i_load_syn[p])) ^ i_inc_syn[p];
@@ -59,9 +59,9 @@ module zf_syn_bank #(
     logic [SYN_W-1:0] syn_inv_r;
 
     zf_clock_gate u_gate (
-        .i_clk(i_clk),
-        .i_en (open[p]),
-        .o_clk(gated_clk)
+      .i_clk(i_clk),
+      .i_en (open[p]),
+      .o_clk(gated_clk)
     );
 
     always_ff @(posedge gated_clk) begin

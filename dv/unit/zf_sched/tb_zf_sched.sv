@@ -19,115 +19,115 @@ module tb_zf_sched;
   // Clock, reset and design
   // ==========================================================================
 
-  logic                         clk;
-  logic                         rst_n;
-  logic                         word_valid;
-  logic                         word_relock;
-  logic                         blk_valid;
-  logic                         blk_admit;
-  dec_cfg_t                     blk_cfg;
-  rx_addr_t                     blk_base;
-  in_syn_t  [        IN_CW-1:0] syn_in;
-  out_syn_t [       OUT_CW-1:0] syn_out;
-  logic                         in_valid;
-  logic     [INNER_ENGINES-1:0] in_cw_valid;
-  in_tag_t                      in_tag;
-  in_syn_t  [INNER_ENGINES-1:0] in_syn;
-  logic                         kes_valid;
-  logic     [              1:0] kes_cw_valid;
-  lane_t                        kes_lane;
-  logic     [              4:0] kes_pair;
-  out_syn_t [              1:0] kes_syn;
-  logic                         kes_first;
-  logic                         kes_last;
-  logic                         commit_start;
-  lane_t                        commit_lane;
-  logic                         discard_valid;
-  lane_t                        discard_lane;
-  logic                         outer_done;
-  lane_t                        outer_done_lane;
-  logic     [INNER_ENGINES-1:0] in_clear_valid;
-  lane_t                        in_clear_lane;
-  in_cw_t   [INNER_ENGINES-1:0] in_clear_cw;
-  logic                         out_clear_valid;
-  lane_t                        out_clear_lane;
-  out_cw_t                      out_clear_cw;
-  logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                           out_inc_valid;
-  lane_t    [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                           out_inc_lane;
+  logic                                                          clk;
+  logic                                                          rst_n;
+  logic                                                          word_valid;
+  logic                                                          word_relock;
+  logic                                                          blk_valid;
+  logic                                                          blk_admit;
+  dec_cfg_t                                                      blk_cfg;
+  rx_addr_t                                                      blk_base;
+  in_syn_t  [        IN_CW-1:0]                                  syn_in;
+  out_syn_t [       OUT_CW-1:0]                                  syn_out;
+  logic                                                          in_valid;
+  logic     [INNER_ENGINES-1:0]                                  in_cw_valid;
+  in_tag_t                                                       in_tag;
+  in_syn_t  [INNER_ENGINES-1:0]                                  in_syn;
+  logic                                                          kes_valid;
+  logic     [              1:0]                                  kes_cw_valid;
+  lane_t                                                         kes_lane;
+  logic     [              4:0]                                  kes_pair;
+  out_syn_t [              1:0]                                  kes_syn;
+  logic                                                          kes_first;
+  logic                                                          kes_last;
+  logic                                                          commit_start;
+  lane_t                                                         commit_lane;
+  logic                                                          discard_valid;
+  lane_t                                                         discard_lane;
+  logic                                                          outer_done;
+  lane_t                                                         outer_done_lane;
+  logic     [INNER_ENGINES-1:0]                                  in_clear_valid;
+  lane_t                                                         in_clear_lane;
+  in_cw_t   [INNER_ENGINES-1:0]                                  in_clear_cw;
+  logic                                                          out_clear_valid;
+  lane_t                                                         out_clear_lane;
+  out_cw_t                                                       out_clear_cw;
+  logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc_valid;
+  lane_t    [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc_lane;
   logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0][OUT_INDEX_W-1:0] out_inc_index;
-  out_syn_t [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                           out_inc;
-  logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                           in_inc_valid;
-  lane_t    [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                           in_inc_lane;
+  out_syn_t [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc;
+  logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc_valid;
+  lane_t    [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc_lane;
   logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0][ IN_INDEX_W-1:0] in_inc_index;
-  in_syn_t  [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                           in_inc;
-  logic     [              1:0] xupd_busy;
-  rx_addr_t [              1:0] lane_base;
-  iter_t    [              1:0] lane_iter;
-  logic     [              1:0] half_start;
-  logic     [              1:0] half_inner;
-  logic                         blk_decoded;
-  logic                         blk_undecoded;
-  logic                         blk_cut;
-  logic                         blk_clean;
-  logic     [              8:0] uncorr_inner;
-  logic     [              6:0] uncorr_outer;
+  in_syn_t  [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc;
+  logic     [              1:0]                                  xupd_busy;
+  rx_addr_t [              1:0]                                  lane_base;
+  iter_t    [              1:0]                                  lane_iter;
+  logic     [              1:0]                                  half_start;
+  logic     [              1:0]                                  half_inner;
+  logic                                                          blk_decoded;
+  logic                                                          blk_undecoded;
+  logic                                                          blk_cut;
+  logic                                                          blk_clean;
+  logic     [              8:0]                                  uncorr_inner;
+  logic     [              6:0]                                  uncorr_outer;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
   zf_sched u_dut (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_word_valid     (word_valid),
-      .i_word_relock    (word_relock),
-      .i_blk_valid      (blk_valid),
-      .i_blk_admit      (blk_admit),
-      .i_blk_cfg        (blk_cfg),
-      .i_blk_base       (blk_base),
-      .i_syn_in         (syn_in),
-      .i_syn_out        (syn_out),
-      .o_in_valid       (in_valid),
-      .o_in_cw_valid    (in_cw_valid),
-      .o_in_tag         (in_tag),
-      .o_in_syn         (in_syn),
-      .o_kes_valid      (kes_valid),
-      .o_kes_cw_valid   (kes_cw_valid),
-      .o_kes_lane       (kes_lane),
-      .o_kes_pair       (kes_pair),
-      .o_kes_syn        (kes_syn),
-      .o_kes_first      (kes_first),
-      .o_kes_last       (kes_last),
-      .o_commit_start   (commit_start),
-      .o_commit_lane    (commit_lane),
-      .o_discard_valid  (discard_valid),
-      .o_discard_lane   (discard_lane),
-      .i_outer_done     (outer_done),
-      .i_outer_done_lane(outer_done_lane),
-      .i_in_clear_valid (in_clear_valid),
-      .i_in_clear_lane  (in_clear_lane),
-      .i_in_clear_cw    (in_clear_cw),
-      .i_out_clear_valid(out_clear_valid),
-      .i_out_clear_lane (out_clear_lane),
-      .i_out_clear_cw   (out_clear_cw),
-      .i_out_inc_valid  (out_inc_valid),
-      .i_out_inc_lane   (out_inc_lane),
-      .i_out_inc_index  (out_inc_index),
-      .i_out_inc        (out_inc),
-      .i_in_inc_valid   (in_inc_valid),
-      .i_in_inc_lane    (in_inc_lane),
-      .i_in_inc_index   (in_inc_index),
-      .i_in_inc         (in_inc),
-      .i_xupd_busy      (xupd_busy),
-      .o_lane_base      (lane_base),
-      .o_lane_iter      (lane_iter),
-      .o_half_start     (half_start),
-      .o_half_inner     (half_inner),
-      .o_blk_decoded    (blk_decoded),
-      .o_blk_undecoded  (blk_undecoded),
-      .o_blk_cut        (blk_cut),
-      .o_blk_clean      (blk_clean),
-      .o_uncorr_inner   (uncorr_inner),
-      .o_uncorr_outer   (uncorr_outer)
+    .i_clk            (clk),
+    .i_rst_n          (rst_n),
+    .i_word_valid     (word_valid),
+    .i_word_relock    (word_relock),
+    .i_blk_valid      (blk_valid),
+    .i_blk_admit      (blk_admit),
+    .i_blk_cfg        (blk_cfg),
+    .i_blk_base       (blk_base),
+    .i_syn_in         (syn_in),
+    .i_syn_out        (syn_out),
+    .o_in_valid       (in_valid),
+    .o_in_cw_valid    (in_cw_valid),
+    .o_in_tag         (in_tag),
+    .o_in_syn         (in_syn),
+    .o_kes_valid      (kes_valid),
+    .o_kes_cw_valid   (kes_cw_valid),
+    .o_kes_lane       (kes_lane),
+    .o_kes_pair       (kes_pair),
+    .o_kes_syn        (kes_syn),
+    .o_kes_first      (kes_first),
+    .o_kes_last       (kes_last),
+    .o_commit_start   (commit_start),
+    .o_commit_lane    (commit_lane),
+    .o_discard_valid  (discard_valid),
+    .o_discard_lane   (discard_lane),
+    .i_outer_done     (outer_done),
+    .i_outer_done_lane(outer_done_lane),
+    .i_in_clear_valid (in_clear_valid),
+    .i_in_clear_lane  (in_clear_lane),
+    .i_in_clear_cw    (in_clear_cw),
+    .i_out_clear_valid(out_clear_valid),
+    .i_out_clear_lane (out_clear_lane),
+    .i_out_clear_cw   (out_clear_cw),
+    .i_out_inc_valid  (out_inc_valid),
+    .i_out_inc_lane   (out_inc_lane),
+    .i_out_inc_index  (out_inc_index),
+    .i_out_inc        (out_inc),
+    .i_in_inc_valid   (in_inc_valid),
+    .i_in_inc_lane    (in_inc_lane),
+    .i_in_inc_index   (in_inc_index),
+    .i_in_inc         (in_inc),
+    .i_xupd_busy      (xupd_busy),
+    .o_lane_base      (lane_base),
+    .o_lane_iter      (lane_iter),
+    .o_half_start     (half_start),
+    .o_half_inner     (half_inner),
+    .o_blk_decoded    (blk_decoded),
+    .o_blk_undecoded  (blk_undecoded),
+    .o_blk_cut        (blk_cut),
+    .o_blk_clean      (blk_clean),
+    .o_uncorr_inner   (uncorr_inner),
+    .o_uncorr_outer   (uncorr_outer)
   );
 
   // ==========================================================================
@@ -136,8 +136,8 @@ module tb_zf_sched;
 
   class block_c;
     int        id;
-    bit [39:0] inner                                                           [ IN_CW];
-    bit [95:0] outer                                                           [OUT_CW];
+    bit [39:0] inner                                                              [ IN_CW];
+    bit [95:0] outer                                                              [OUT_CW];
     int        iterations;
     int        base;
     bit        admit;
@@ -481,9 +481,9 @@ module tb_zf_sched;
     outer_chien += chien_list.size();
     if (report_halves && chien_list.size() != 0) begin
       $display(
-          "  lane %0d outer half: %0d closed-form and %0d Chien decodes, last at slot cycle %0d, updates out by %0d",
-          lane, closed_list.size(), chien_list.size(), last_delivery - slot_start,
-          last_delivery - slot_start + XUPD_INC_LATENCY);
+        "  lane %0d outer half: %0d closed-form and %0d Chien decodes, last at slot cycle %0d, updates out by %0d",
+        lane, closed_list.size(), chien_list.size(), last_delivery - slot_start,
+        last_delivery - slot_start + XUPD_INC_LATENCY);
     end
     outer_done_to = lane;
   endtask
@@ -562,7 +562,7 @@ module tb_zf_sched;
     int   in_clears;
     bit   out_clear_taken;
     int   lane_of         [4];
-    int   port_cw         [4] [UPD_GROUPS] [GROUP_RATE];
+    int   port_cw         [4] [UPD_GROUPS][GROUP_RATE];
     int   kind;
     int   group;
     int   sub;
@@ -653,9 +653,9 @@ module tb_zf_sched;
     inner_incs += $countones(in_inc_valid);
     outer_incs += $countones(out_inc_valid);
     busiest_port = ($countones(in_inc_valid) > busiest_port) ? $countones(in_inc_valid) :
-        busiest_port;
+      busiest_port;
     busiest_port = ($countones(out_inc_valid) > busiest_port) ? $countones(out_inc_valid) :
-        busiest_port;
+      busiest_port;
 
     // Busy while anything of the lane is left or still in an engine
     xupd_busy = '0;
@@ -826,7 +826,7 @@ module tb_zf_sched;
       if (lane_blk[lane] == NONE) continue;
       b = blocks[lane_blk[lane]];
       stop[lane] = slot_cut || block_clean(b) ||
-          (!lane_inner[lane] && lane_iter_ref[lane] == b.iterations);
+        (!lane_inner[lane] && lane_iter_ref[lane] == b.iterations);
     end
 
     new_parity = restart ? 1'b0 : !slot_odd;
@@ -1237,11 +1237,11 @@ module tb_zf_sched;
     run_until_idle(1);
     report_halves = 1'b0;
     $display(
-        "R8 worst case, %0d%% idle: inner half ends by slot cycle %0d, outer half lands by %0d",
-        gaps, max_inner_half, max_outer_half);
+      "R8 worst case, %0d%% idle: inner half ends by slot cycle %0d, outer half lands by %0d",
+      gaps, max_inner_half, max_outer_half);
     $display(
-        "R8 worst case, %0d%% idle: smallest gap from the last KES pair to its commit %0d cycles",
-        gaps, min_commit_gap);
+      "R8 worst case, %0d%% idle: smallest gap from the last KES pair to its commit %0d cycles",
+      gaps, min_commit_gap);
   endtask
 
   // ==========================================================================
@@ -1286,13 +1286,13 @@ module tb_zf_sched;
     apply_reset();
     scenario_handoff();
     $display(
-        "halves checked: %0d inner, %0d outer; blocks decoded %0d, cut %0d, clean %0d, undecoded %0d",
-        halves_inner, halves_outer, seen_decoded, seen_cut, seen_clean, seen_undecoded);
+      "halves checked: %0d inner, %0d outer; blocks decoded %0d, cut %0d, clean %0d, undecoded %0d",
+      halves_inner, halves_outer, seen_decoded, seen_cut, seen_clean, seen_undecoded);
     $display("latest inner half end at slot cycle %0d, latest outer half landing at slot cycle %0d",
              max_inner_half, max_outer_half);
     $display(
-        "outer decodes %0d (Chien %0d), increments %0d inner and %0d outer, up to %0d in one cycle",
-        outer_decodes, outer_chien, inner_incs, outer_incs, busiest_port);
+      "outer decodes %0d (Chien %0d), increments %0d inner and %0d outer, up to %0d in one cycle",
+      outer_decodes, outer_chien, inner_incs, outer_incs, busiest_port);
     $display("smallest gap from the last KES pair to its commit: %0d cycles (zf_outer needs %0d)",
              min_commit_gap, OUTER_COMMIT_GAP);
     apply_reset();
