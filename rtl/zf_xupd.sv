@@ -31,15 +31,20 @@ module zf_xupd
     output logic                               o_out_clear_valid,
     output lane_t                              o_out_clear_lane,
     output out_cw_t                            o_out_clear_cw,
-    // Syndrome increments
-    output logic      [ UPDATE_PORTS-1:0]      o_out_inc_valid,
-    output out_inc_t  [ UPDATE_PORTS-1:0]      o_out_inc,
-    output logic      [ UPDATE_PORTS-1:0]      o_in_inc_valid,
-    output in_inc_t   [ UPDATE_PORTS-1:0]      o_in_inc,
-    output logic      [              1:0]      o_busy,
+    // Syndrome increments, one port per group
+    output logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  o_out_inc_valid,
+    output lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  o_out_inc_lane,
+    output logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][OUT_INDEX_W-1:0] o_out_inc_index,
+    output out_syn_t  [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  o_out_inc,
+    output logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  o_in_inc_valid,
+    output lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  o_in_inc_lane,
+    output logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][ IN_INDEX_W-1:0] o_in_inc_index,
+    output in_syn_t   [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  o_in_inc,
+    output logic      [              1:0]                                  o_busy,
     // Flips
-    output logic      [   FLIP_PORTS-1:0]      o_flip_valid,
-    output flip_req_t [   FLIP_PORTS-1:0]      o_flip,
+    output logic      [   FLIP_PORTS-1:0]                                  o_flip_valid,
+    output flip_req_t [   FLIP_PORTS-1:0]                                  o_flip,
+    input  logic      [   FLIP_PORTS-1:0]                                  i_flip_ready,
     // Counter events
     output logic      [     MAX_ITER-1:0][5:0] o_corr_iter,
     output logic      [              5:0]      o_flip_defer
@@ -108,24 +113,24 @@ module zf_xupd
   end
 
   // ==========================================================================
-  // Item queues
+  // Front-end outputs
   // ==========================================================================
 
   localparam int IN_FILL_W = $clog2(BANKS * IN_QUEUE_ROWS) + 1;
   localparam int OUT_FILL_W = $clog2(BANKS * OUT_QUEUE_ROWS) + 1;
 
-  logic       [        BANKS-1:0]                                    in_inc_window;
-  inc_item_t  [        BANKS-1:0]                                    in_inc_item;
-  logic       [        BANKS-1:0]                                    in_head_valid;
-  flip_item_t [        BANKS-1:0]                                    in_head_item;
-  logic       [        BANKS-1:0]                                    in_head_taken;
-  logic       [    IN_FILL_W-1:0]                                    in_fill;
-  logic       [        BANKS-1:0]                                    out_inc_window;
-  inc_item_t  [        BANKS-1:0]                                    out_inc_item;
-  logic       [        BANKS-1:0]                                    out_head_valid;
-  flip_item_t [        BANKS-1:0]                                    out_head_item;
-  logic       [        BANKS-1:0]                                    out_head_taken;
-  logic       [   OUT_FILL_W-1:0]                                    out_fill;
+  logic        [    IN_ITEMS-1:0] in_cross_valid;
+  cross_item_t [    IN_ITEMS-1:0] in_cross_item;
+  logic        [       BANKS-1:0] in_head_valid;
+  flip_req_t   [       BANKS-1:0] in_head_item;
+  logic        [       BANKS-1:0] in_head_taken;
+  logic        [   IN_FILL_W-1:0] in_fill;
+  logic        [   OUT_ITEMS-1:0] out_cross_valid;
+  cross_item_t [   OUT_ITEMS-1:0] out_cross_item;
+  logic        [       BANKS-1:0] out_head_valid;
+  flip_req_t   [       BANKS-1:0] out_head_item;
+  logic        [       BANKS-1:0] out_head_taken;
+  logic        [  OUT_FILL_W-1:0] out_fill;
 
   // ==========================================================================
   // Inner and outer front ends
@@ -171,8 +176,8 @@ module zf_xupd
       .i_base_macro (base_macro_r),
       .i_base_row   (base_row_r),
       .i_half_start (i_half_start & i_half_inner),
-      .o_inc_valid  (in_inc_window),
-      .o_inc_item   (in_inc_item),
+      .o_cross_valid(in_cross_valid),
+      .o_cross_item (in_cross_item),
       .o_head_valid (in_head_valid),
       .o_head_item  (in_head_item),
       .i_head_taken (in_head_taken),
@@ -223,8 +228,8 @@ module zf_xupd
       .i_base_macro (base_macro_r),
       .i_base_row   (base_row_r),
       .i_half_start (i_half_start & ~i_half_inner),
-      .o_inc_valid  (out_inc_window),
-      .o_inc_item   (out_inc_item),
+      .o_cross_valid(out_cross_valid),
+      .o_cross_item (out_cross_item),
       .o_head_valid (out_head_valid),
       .o_head_item  (out_head_item),
       .i_head_taken (out_head_taken),
@@ -242,40 +247,99 @@ module zf_xupd
   assign o_out_clear_cw    = out_cw_t'(out_clear_cw[0]);
 
   // ==========================================================================
+  // Group ports
+  // ==========================================================================
+
+  // Inner results feed the outer-bank ports and outer results the inner-bank
+  // ports. Every port sees all crossings of a result and keeps those of its
+  // own group.
+
+  logic [UPD_GROUPS-1:0][1:0] out_group_busy;
+  logic [UPD_GROUPS-1:0][1:0] in_group_busy;
+
+  for (genvar g = 0; g < UPD_GROUPS; g++) begin : g_group
+    zf_xupd_group #(
+        .OUTER_BANK(1'b1),
+        .GROUP     (g)
+    ) u_out_group (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_cross_valid(in_cross_valid),
+        .i_cross_item (in_cross_item),
+        .o_inc_valid  (o_out_inc_valid[g]),
+        .o_inc_lane   (o_out_inc_lane[g]),
+        .o_inc_index  (o_out_inc_index[g]),
+        .o_inc        (o_out_inc[g]),
+        .o_busy       (out_group_busy[g])
+    );
+
+    zf_xupd_group #(
+        .OUTER_BANK(1'b0),
+        .GROUP     (g)
+    ) u_in_group (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_cross_valid(out_cross_valid),
+        .i_cross_item (out_cross_item),
+        .o_inc_valid  (o_in_inc_valid[g]),
+        .o_inc_lane   (o_in_inc_lane[g]),
+        .o_inc_index  (o_in_inc_index[g]),
+        .o_inc        (o_in_inc[g]),
+        .o_busy       (in_group_busy[g])
+    );
+  end
+
+  // ==========================================================================
   // Flip selection
   // ==========================================================================
 
   // Candidates are the outer bank heads, then the inner ones, and bank b
-  // drives flip port b. An outer head goes unless an earlier outer head
-  // names its macro. An inner head goes if the outer head of its bank does
-  // not, and no outer head that goes or earlier inner head that may go
-  // names its macro. The first waiting head always goes, and the choice
-  // chains only through the outer selection.
+  // drives flip port b once the port register is free or taken in this
+  // cycle. A register that stays holds its macro against every candidate.
+  // An outer head goes unless an earlier outer head names its macro. An
+  // inner head goes if the outer head of its bank does not, and no outer
+  // head that goes or earlier inner head that may go names its macro. The
+  // choice chains only through the outer selection.
 
   logic       [CANDIDATES-1:0] cand_valid;
-  flip_item_t [CANDIDATES-1:0] cand_item;
+  flip_req_t  [CANDIDATES-1:0] cand_item;
   logic       [CANDIDATES-1:0] port_free;
   logic       [CANDIDATES-1:0] selected;
+  logic       [     PORTS-1:0] reg_free;
+  logic       [     PORTS-1:0] reg_held;
+  logic       [     PORTS-1:0] flip_valid_r;
+  flip_req_t  [     PORTS-1:0] flip_r;
 
   assign cand_valid = {in_head_valid, out_head_valid};
   assign cand_item  = {in_head_item, out_head_item};
+  assign reg_free   = ~flip_valid_r | i_flip_ready;
+  assign reg_held   = flip_valid_r & ~i_flip_ready;
 
   always_comb begin
-    for (int x = 0; x < BANKS; x++) begin
-      port_free[x] = cand_valid[x];
-      selected[x]  = cand_valid[x];
-      for (int y = 0; y < x; y++) begin
-        if (cand_valid[y] && (cand_item[y].flip.macro == cand_item[x].flip.macro)) begin
-          selected[x] = 1'b0;
-        end
+    logic [CANDIDATES-1:0] blocked;
+    for (int x = 0; x < CANDIDATES; x++) begin
+      blocked[x] = 1'b0;
+      for (int port = 0; port < PORTS; port++) begin
+        if (reg_held[port] && (flip_r[port].macro == cand_item[x].macro)) blocked[x] = 1'b1;
       end
     end
+
+    // Outer heads
+    for (int x = 0; x < BANKS; x++) begin
+      port_free[x] = cand_valid[x] && reg_free[x] && !blocked[x];
+      selected[x]  = port_free[x];
+      for (int y = 0; y < x; y++) begin
+        if (selected[y] && (cand_item[y].macro == cand_item[x].macro)) selected[x] = 1'b0;
+      end
+    end
+
+    // Inner heads
     for (int x = BANKS; x < CANDIDATES; x++) begin
-      port_free[x] = cand_valid[x] && !selected[x-BANKS];
+      port_free[x] = cand_valid[x] && reg_free[x-BANKS] && !blocked[x] && !selected[x-BANKS];
       selected[x]  = port_free[x];
       for (int y = 0; y < x; y++) begin
         if (((y < BANKS) ? selected[y] : port_free[y]) &&
-            (cand_item[y].flip.macro == cand_item[x].flip.macro)) begin
+            (cand_item[y].macro == cand_item[x].macro)) begin
           selected[x] = 1'b0;
         end
       end
@@ -285,165 +349,26 @@ module zf_xupd
   assign out_head_taken = selected[BANKS-1:0];
   assign in_head_taken  = selected[CANDIDATES-1:BANKS];
 
-  logic      [PORTS-1:0] flip_valid_r;
-  flip_req_t [PORTS-1:0] flip_r;
-  lane_t     [PORTS-1:0] flip_lane_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flip_valid_r <= '0;
     end else begin
-      flip_valid_r <= out_head_taken | in_head_taken;
+      flip_valid_r <= reg_held | out_head_taken | in_head_taken;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int port = 0; port < PORTS; port++) begin
       if (out_head_taken[port]) begin
-        flip_r[port]      <= out_head_item[port].flip;
-        flip_lane_r[port] <= out_head_item[port].lane;
-      end else begin
-        flip_r[port]      <= in_head_item[port].flip;
-        flip_lane_r[port] <= in_head_item[port].lane;
+        flip_r[port] <= out_head_item[port];
+      end else if (in_head_taken[port]) begin
+        flip_r[port] <= in_head_item[port];
       end
     end
   end
 
   assign o_flip_valid = flip_valid_r;
   assign o_flip       = flip_r;
-
-  // ==========================================================================
-  // Syndrome increments
-  // ==========================================================================
-
-  // Inner positions feed the outer-bank ports and outer positions the
-  // inner-bank ports, one power unit per port. Increments of one cycle to
-  // the same codeword are summed into the lowest port after the powers.
-
-  typedef struct packed {
-    logic                valid;
-    lane_t               lane;
-    logic [TARGET_W-1:0] target;
-  } inc_side_t;
-
-  inc_side_t [PORTS-1:0]               out_side_r;
-  inc_side_t [PORTS-1:0]               in_side_r;
-  inc_side_t [PORTS-1:0]               out_side_last_r;
-  inc_side_t [PORTS-1:0]               in_side_last_r;
-  logic      [PORTS-1:0][DEGREE_W-1:0] out_degree_r;
-  logic      [PORTS-1:0][DEGREE_W-1:0] in_degree_r;
-  out_syn_t  [PORTS-1:0]               out_power;
-  in_syn_t   [PORTS-1:0]               in_power;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_side_r      <= '0;
-      in_side_r       <= '0;
-      out_side_last_r <= '0;
-      in_side_last_r  <= '0;
-    end else begin
-      for (int port = 0; port < PORTS; port++) begin
-        out_side_r[port] <= '{
-            valid: in_inc_window[port] && in_inc_item[port].crosses,
-            lane: in_inc_item[port].lane,
-            target: in_inc_item[port].target
-        };
-        in_side_r[port] <= '{
-            valid: out_inc_window[port] && out_inc_item[port].crosses,
-            lane: out_inc_item[port].lane,
-            target: out_inc_item[port].target
-        };
-      end
-      out_side_last_r <= out_side_r;
-      in_side_last_r  <= in_side_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int port = 0; port < PORTS; port++) begin
-      out_degree_r[port] <= in_inc_item[port].degree;
-      in_degree_r[port]  <= out_inc_item[port].degree;
-    end
-  end
-
-  for (genvar port = 0; port < PORTS; port++) begin : g_power
-    zf_xupd_power12 u_power12 (
-        .i_clk   (i_clk),
-        .i_degree(out_deg_t'(out_degree_r[port])),
-        .o_inc   (out_power[port])
-    );
-
-    zf_xupd_power10 u_power10 (
-        .i_clk   (i_clk),
-        .i_degree(in_deg_t'(in_degree_r[port])),
-        .o_inc   (in_power[port])
-    );
-  end
-
-  // Merge
-  logic     [PORTS-1:0] out_inc_valid_r;
-  out_inc_t [PORTS-1:0] out_inc_r;
-  logic     [PORTS-1:0] in_inc_valid_r;
-  in_inc_t  [PORTS-1:0] in_inc_r;
-  logic     [PORTS-1:0] out_inc_valid_nxt;
-  out_inc_t [PORTS-1:0] out_inc_nxt;
-  logic     [PORTS-1:0] in_inc_valid_nxt;
-  in_inc_t  [PORTS-1:0] in_inc_nxt;
-
-  always_comb begin
-    for (int port = 0; port < PORTS; port++) begin
-      out_inc_valid_nxt[port] = out_side_last_r[port].valid;
-      out_inc_nxt[port].lane  = out_side_last_r[port].lane;
-      out_inc_nxt[port].cw    = out_cw_t'(out_side_last_r[port].target);
-      out_inc_nxt[port].inc   = out_power[port];
-      in_inc_valid_nxt[port]  = in_side_last_r[port].valid;
-      in_inc_nxt[port].lane   = in_side_last_r[port].lane;
-      in_inc_nxt[port].cw     = in_cw_t'(in_side_last_r[port].target);
-      in_inc_nxt[port].inc    = in_power[port];
-      for (int other = 0; other < PORTS; other++) begin
-        if (other < port) begin
-          if (same_target(out_side_last_r[other], out_side_last_r[port])) begin
-            out_inc_valid_nxt[port] = 1'b0;
-          end
-          if (same_target(in_side_last_r[other], in_side_last_r[port])) begin
-            in_inc_valid_nxt[port] = 1'b0;
-          end
-        end else if (other > port) begin
-          if (same_target(out_side_last_r[other], out_side_last_r[port])) begin
-            out_inc_nxt[port].inc = out_inc_nxt[port].inc ^ out_power[other];
-          end
-          if (same_target(in_side_last_r[other], in_side_last_r[port])) begin
-            in_inc_nxt[port].inc = in_inc_nxt[port].inc ^ in_power[other];
-          end
-        end
-      end
-    end
-  end
-
-  function automatic logic same_target(inc_side_t first, inc_side_t second);
-    return first.valid && second.valid && (first.lane == second.lane) &&
-        (first.target == second.target);
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_inc_valid_r <= '0;
-      in_inc_valid_r  <= '0;
-    end else begin
-      out_inc_valid_r <= out_inc_valid_nxt;
-      in_inc_valid_r  <= in_inc_valid_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    out_inc_r <= out_inc_nxt;
-    in_inc_r  <= in_inc_nxt;
-  end
-
-  assign o_out_inc_valid = out_inc_valid_r;
-  assign o_out_inc       = out_inc_r;
-  assign o_in_inc_valid  = in_inc_valid_r;
-  assign o_in_inc        = in_inc_r;
 
   // ==========================================================================
   // Counter events
@@ -472,50 +397,21 @@ module zf_xupd
   // Lane activity
   // ==========================================================================
 
+  // Busy covers clears and increments only. Flips trail on their own path.
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      o_busy[lane] = in_front_busy[lane] || out_front_busy[lane] ||
-          ((flip_valid_r & ~(flip_lane_r ^ {PORTS{lane_t'(lane)}})) != '0) ||
-          side_lane(out_side_r, lane_t'(lane)) || side_lane(in_side_r, lane_t'(lane)) ||
-          side_lane(out_side_last_r, lane_t'(lane)) || side_lane(in_side_last_r, lane_t'(lane)) ||
-          out_port_lane(out_inc_valid_r, out_inc_r, lane_t'(lane)) ||
-          in_port_lane(in_inc_valid_r, in_inc_r, lane_t'(lane));
+      o_busy[lane] = in_front_busy[lane] || out_front_busy[lane];
+      for (int g = 0; g < UPD_GROUPS; g++) begin
+        if (out_group_busy[g][lane] || in_group_busy[g][lane]) o_busy[lane] = 1'b1;
+      end
     end
   end
-
-  function automatic logic side_lane(inc_side_t [PORTS-1:0] sides, lane_t lane);
-    for (int port = 0; port < PORTS; port++) begin
-      if (sides[port].valid && (sides[port].lane == lane)) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  function automatic logic out_port_lane(logic [PORTS-1:0] valid, out_inc_t [PORTS-1:0] inc,
-                                         lane_t lane);
-    for (int port = 0; port < PORTS; port++) begin
-      if (valid[port] && (inc[port].lane == lane)) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  function automatic logic in_port_lane(logic [PORTS-1:0] valid, in_inc_t [PORTS-1:0] inc,
-                                        lane_t lane);
-    for (int port = 0; port < PORTS; port++) begin
-      if (valid[port] && (inc[port].lane == lane)) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  initial begin
-    assert (UPDATE_PORTS == FLIP_PORTS)
-    else $fatal(1, "zf_xupd: update and flip ports are drawn from one selection");
-  end
-
   // The last group of an inner half closes that lane's inner results until
   // its next half begins.
   logic [1:0] inner_closed_q;
@@ -542,52 +438,51 @@ module zf_xupd
   // Every increment term is the previous one times the square of the first.
   a_odd_powers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) powers_chained(
-      out_side_last_r, out_power, in_side_last_r, in_power
+      o_out_inc_valid, o_out_inc, o_in_inc_valid, o_in_inc
   ))
   else $error("zf_xupd: increment terms are not consecutive odd powers");
 
   function automatic logic powers_chained(
-      inc_side_t [PORTS-1:0] outer_side, out_syn_t [PORTS-1:0] out_inc,
-      inc_side_t [PORTS-1:0] inner_side, in_syn_t [PORTS-1:0] in_inc);
-    for (int port = 0; port < PORTS; port++) begin
-      for (int s = 1; s < OUT_T; s++) begin
-        if (outer_side[port].valid && (out_inc[port][s] != gf12_mul(
-                out_inc[port][s-1], gf12_mul(out_inc[port][0], out_inc[port][0])
-            ))) begin
-          return 1'b0;
+      logic [UPD_GROUPS-1:0][GROUP_RATE-1:0] out_valid,
+      out_syn_t [UPD_GROUPS-1:0][GROUP_RATE-1:0] out_inc,
+      logic [UPD_GROUPS-1:0][GROUP_RATE-1:0] in_valid,
+      in_syn_t [UPD_GROUPS-1:0][GROUP_RATE-1:0] in_inc);
+    for (int g = 0; g < UPD_GROUPS; g++) begin
+      for (int k = 0; k < GROUP_RATE; k++) begin
+        for (int s = 1; s < OUT_T; s++) begin
+          if (out_valid[g][k] && (out_inc[g][k][s] != gf12_mul(
+                  out_inc[g][k][s-1], gf12_mul(out_inc[g][k][0], out_inc[g][k][0])
+              ))) begin
+            return 1'b0;
+          end
         end
-      end
-      for (int s = 1; s < IN_T; s++) begin
-        if (inner_side[port].valid && (in_inc[port][s] != gf10_mul(
-                in_inc[port][s-1], gf10_mul(in_inc[port][0], in_inc[port][0])
-            ))) begin
-          return 1'b0;
+        for (int s = 1; s < IN_T; s++) begin
+          if (in_valid[g][k] && (in_inc[g][k][s] != gf10_mul(
+                  in_inc[g][k][s-1], gf10_mul(in_inc[g][k][0], in_inc[g][k][0])
+              ))) begin
+            return 1'b0;
+          end
         end
       end
     end
     return 1'b1;
   endfunction
 
-  a_queue_fill :
+  a_flip_store_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (in_fill <= IN_FILL_W'(BANKS * IN_QUEUE_ROWS)) && (out_fill <= OUT_FILL_W'(BANKS * OUT_QUEUE_ROWS)))
-  else $error("zf_xupd: an item queue holds more than its size");
+  else $error("zf_xupd: a flip store holds more than its size");
 
   a_flip_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flips_distinct(o_flip_valid, o_flip))
   else $error("zf_xupd: two flips to one macro in one cycle");
 
-  a_out_inc_distinct :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_targets_distinct(
-      o_out_inc_valid, o_out_inc
-  ))
-  else $error("zf_xupd: two outer increments to one codeword in one cycle");
-
-  a_in_inc_distinct :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_targets_distinct(
-      o_in_inc_valid, o_in_inc
-  ))
-  else $error("zf_xupd: two inner increments to one codeword in one cycle");
+  for (genvar port = 0; port < PORTS; port++) begin : g_flip_hold
+    a_flip_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_flip_valid[port] && !i_flip_ready[port]) |=> (o_flip_valid[port] && $stable(o_flip[port])))
+    else $error("zf_xupd: flip port %0d changed before it was taken", port);
+  end
 
   a_inner_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_in_valid |-> inner_counts_legal(
@@ -609,28 +504,6 @@ module zf_xupd
     for (int p = 0; p < PORTS; p++) begin
       for (int q = p + 1; q < PORTS; q++) begin
         if (valid[p] && valid[q] && (req[p].macro == req[q].macro)) return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  function automatic logic out_targets_distinct(logic [PORTS-1:0] valid, out_inc_t [PORTS-1:0] inc);
-    for (int p = 0; p < PORTS; p++) begin
-      for (int q = p + 1; q < PORTS; q++) begin
-        if (valid[p] && valid[q] && (inc[p].lane == inc[q].lane) && (inc[p].cw == inc[q].cw)) begin
-          return 1'b0;
-        end
-      end
-    end
-    return 1'b1;
-  endfunction
-
-  function automatic logic in_targets_distinct(logic [PORTS-1:0] valid, in_inc_t [PORTS-1:0] inc);
-    for (int p = 0; p < PORTS; p++) begin
-      for (int q = p + 1; q < PORTS; q++) begin
-        if (valid[p] && valid[q] && (inc[p].lane == inc[q].lane) && (inc[p].cw == inc[q].cw)) begin
-          return 1'b0;
-        end
       end
     end
     return 1'b1;

@@ -1,6 +1,6 @@
 // ============================================================================
 // zf_xupd_budget.sv
-// Per-class flip budget of one decode group
+// In-order acceptance of the decodes of one result
 // ============================================================================
 
 module zf_xupd_budget
@@ -11,21 +11,18 @@ module zf_xupd_budget
     parameter  int POSITIONS = IN_POS,
     localparam int ITEMS     = DECODES * POSITIONS,
     localparam int PATTERNS  = 1 << (DECODES - 1),
-    localparam int ROOM_W    = BUDGET_W + 1,
     localparam int TAKEN_W   = (DECODES > 1) ? DECODES - 1 : 1
 ) (
-    input  logic        [  ITEMS-1:0]                           i_item_valid,
-    input  logic        [DECODES-1:0]                           i_dec_valid,
-    input  logic        [  ITEMS-1:0][BUDGET_W-1:0]             i_item_count,
-    input  logic signed [  ITEMS-1:0][PATTERNS-1:0][ROOM_W-1:0] i_item_room,
-    input  logic        [DECODES-1:0][PATTERNS-1:0]             i_cap_fits,
-    output logic        [DECODES-1:0]                           o_accept
+    input  logic [DECODES-1:0]               i_dec_valid,
+    input  logic [  ITEMS-1:0][PATTERNS-1:0] i_item_fits,
+    input  logic [DECODES-1:0][PATTERNS-1:0] i_cap_fits,
+    output logic [DECODES-1:0]               o_accept
 );
 
   // Decode e is checked against every pattern of acceptance of the decodes
-  // before it, and the actual pattern then picks one result. The room of an
-  // item for each pattern is formed a stage earlier, so this stage only
-  // compares and chains one mux per decode.
+  // before it, and the actual pattern then picks one result. The fit of an
+  // item for each pattern is formed ahead of this chain, so the chain is one
+  // multiplexer per decode.
 
   always_comb begin
     logic [DECODES-1:0] accepted;
@@ -37,11 +34,7 @@ module zf_xupd_budget
       for (int pattern = 0; pattern < (1 << e); pattern++) begin
         fits[pattern] = i_cap_fits[e][pattern];
         for (int k = 0; k < POSITIONS; k++) begin
-          if (i_item_valid[e*POSITIONS+k] && ($signed(
-                  {1'b0, i_item_count[e*POSITIONS+k]}
-              ) > i_item_room[e*POSITIONS+k][pattern])) begin
-            fits[pattern] = 1'b0;
-          end
+          if (!i_item_fits[e*POSITIONS+k][pattern]) fits[pattern] = 1'b0;
         end
       end
       taken = '0;

@@ -1,6 +1,6 @@
 // ============================================================================
 // zf_xupd_front.sv
-// Position map, flip budget, correction cap and item queue
+// Position map, count rules and flip store
 // ============================================================================
 
 module zf_xupd_front
@@ -15,7 +15,6 @@ module zf_xupd_front
     localparam int COUNT_W    = 4,
     localparam int ITEM_CNT_W = $clog2(ITEMS + 1),
     localparam int ROWS       = OUTER ? OUT_QUEUE_ROWS : IN_QUEUE_ROWS,
-    localparam int INC_ROWS   = OUTER ? OUT_INC_ROWS : IN_INC_ROWS,
     localparam int SIZE       = BANKS * ROWS,
     localparam int PTR_W      = $clog2(SIZE) + 1
 ) (
@@ -34,14 +33,15 @@ module zf_xupd_front
     input  macro_row_t [           1:0]                           i_base_row,
     // Halves of this kind, for results from the next cycle on
     input  logic       [           1:0]                           i_half_start,
-    // Increment window and flip heads of the item queue, one per bank
-    output logic       [     BANKS-1:0]                           o_inc_valid,
-    output inc_item_t  [     BANKS-1:0]                           o_inc_item,
+    // Accepted crossings, one slot per position
+    output logic       [     ITEMS-1:0]                           o_cross_valid,
+    output cross_item_t [    ITEMS-1:0]                           o_cross_item,
+    // Flip heads of the flip store, one per bank
     output logic       [     BANKS-1:0]                           o_head_valid,
-    output flip_item_t [     BANKS-1:0]                           o_head_item,
+    output flip_req_t  [     BANKS-1:0]                           o_head_item,
     input  logic       [     BANKS-1:0]                           i_head_taken,
     output logic       [     PTR_W-1:0]                           o_fill,
-    // Results of the budget
+    // Results of the count rules
     output logic       [   DECODES-1:0]                           o_clear_valid,
     output lane_t                                                 o_clear_lane,
     output logic       [   DECODES-1:0][ TARGET_W-1:0]            o_clear_cw,
@@ -59,6 +59,8 @@ module zf_xupd_front
   localparam int CAP_W = $clog2(INNER_CAP + 1);
   localparam int NEED_W = $clog2(ITEMS + 1);
   localparam logic [BUDGET_W-1:0] LIMIT = BUDGET_W'(OUTER ? FLIP_BUDGET_OUT : FLIP_BUDGET_IN);
+  localparam logic [GROUP_W-1:0] GROUP_LIMIT = GROUP_W'(OUTER ? GROUP_BUDGET_OUT : GROUP_BUDGET_IN);
+  localparam int GROUP_ROOM_W = GROUP_W + 1;
 
   typedef struct packed {
     logic                valid;
@@ -69,6 +71,10 @@ module zf_xupd_front
     logic [DECODES-1:0]  dec_valid;
     logic [ITEMS-1:0]    item_valid;
   } context_t;
+
+  // Group of the crossing codeword: inner codewords 32g to 32g+31, outer
+  // codewords with cw mod 8 = g
+  localparam int GROUP_LSB = OUTER ? 5 : 0;
 
   // ==========================================================================
   // Half epochs
@@ -145,11 +151,11 @@ module zf_xupd_front
   end
 
   // ==========================================================================
-  // Placement and class matches
+  // Placement, class and group matches
   // ==========================================================================
 
-  // Same-class counts are taken here, a stage ahead of the budget, so that
-  // the decodes of one group chain through muxes only.
+  // Same-class and same-group counts are taken here, a stage ahead of the
+  // budget, so that the decodes of one result chain through muxes only.
 
   drain_item_t [ITEMS-1:0]                            place_item;
   logic        [ITEMS-1:0][ MATCH_W-1:0]              own_match;
@@ -212,6 +218,46 @@ module zf_xupd_front
     end
   end
 
+  // Same-group crossings and the room left in the group, as for the classes
+  logic        [ITEMS-1:0][ MATCH_W-1:0]                    own_group_match;
+  logic        [ITEMS-1:0][ DECODES-1:0][      MATCH_W-1:0] prior_group_match;
+  logic signed [ITEMS-1:0][PATTERNS-1:0][GROUP_ROOM_W-1:0] group_room;
+  logic signed [ITEMS-1:0][PATTERNS-1:0][GROUP_ROOM_W-1:0] group_room_r;
+  logic        [ITEMS-1:0][         2:0]                    group_r;
+  logic        [ITEMS-1:0]                                  cross_r;
+
+  always_comb begin
+    for (int x = 0; x < ITEMS; x++) begin
+      own_group_match[x]   = '0;
+      prior_group_match[x] = '0;
+      for (int y = 0; y < ITEMS; y++) begin
+        if (ctx2_r.item_valid[y] && map_item[y].crosses &&
+            (map_item[y].target[GROUP_LSB+:3] == map_item[x].target[GROUP_LSB+:3])) begin
+          if (y / POSITIONS == x / POSITIONS) begin
+            own_group_match[x] = own_group_match[x] + 1'b1;
+          end else if (y / POSITIONS < x / POSITIONS) begin
+            prior_group_match[x][y/POSITIONS] = prior_group_match[x][y/POSITIONS] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int x = 0; x < ITEMS; x++) begin
+      for (int pattern = 0; pattern < PATTERNS; pattern++) begin
+        group_room[x][pattern] = $signed(GROUP_ROOM_W'(GROUP_LIMIT)) -
+            $signed(GROUP_ROOM_W'(own_group_match[x]));
+        for (int prior = 0; prior < DECODES - 1; prior++) begin
+          if (pattern[prior] && (prior < x / POSITIONS)) begin
+            group_room[x][pattern] = group_room[x][pattern] -
+                $signed(GROUP_ROOM_W'(prior_group_match[x][prior]));
+          end
+        end
+      end
+    end
+  end
+
   // Positions that the half holds after decode e for each pattern of the
   // decodes before it, for the correction cap
   logic [DECODES-1:0][PATTERNS-1:0][NEED_W-1:0] cap_need;
@@ -238,15 +284,18 @@ module zf_xupd_front
     end
   end
 
-  // Class matches between each item entering the budget stage and each item
-  // of the group leaving it, which is pending in the next cycle
+  // Class and group matches between each item entering the budget stage and
+  // each item of the result leaving it, which is pending in the next cycle
   logic [ITEMS-1:0][ITEMS-1:0] pend_match;
   logic [ITEMS-1:0][ITEMS-1:0] pend_match_r;
+  logic [ITEMS-1:0][ITEMS-1:0] pend_group_match;
+  logic [ITEMS-1:0][ITEMS-1:0] pend_group_match_r;
 
   always_comb begin
     for (int x = 0; x < ITEMS; x++) begin
       for (int y = 0; y < ITEMS; y++) begin
-        pend_match[x][y] = (map_item[x].class_index == class_r[y]);
+        pend_match[x][y]       = (map_item[x].class_index == class_r[y]);
+        pend_group_match[x][y] = (map_item[x].target[GROUP_LSB+:3] == group_r[y]);
       end
     end
   end
@@ -257,52 +306,60 @@ module zf_xupd_front
     cap_need_r   <= cap_need;
     dec_items_r  <= dec_items;
     pend_match_r <= pend_match;
+    pend_group_match_r <= pend_group_match;
+    group_room_r <= group_room;
     for (int x = 0; x < ITEMS; x++) begin
       class_r[x] <= map_item[x].class_index;
+      group_r[x] <= map_item[x].target[GROUP_LSB+:3];
+      cross_r[x] <= map_item[x].crosses;
     end
   end
 
   // ==========================================================================
-  // Flip budget and correction cap
+  // Count rules
   // ==========================================================================
 
-  logic [DECODES-1:0]               accept;
-  logic [  ITEMS-1:0]               accept_item;
-  logic [  ITEMS-1:0][BUDGET_W-1:0] item_count;
-  logic [DECODES-1:0][PATTERNS-1:0] cap_fits;
+  logic [DECODES-1:0]                             accept;
+  logic [  ITEMS-1:0]                             accept_item;
+  logic [  ITEMS-1:0][BUDGET_W-1:0]               item_count;
+  logic [  ITEMS-1:0][ GROUP_W-1:0]               item_group_count;
+  logic [  ITEMS-1:0][PATTERNS-1:0]               item_fits;
+  logic [DECODES-1:0][PATTERNS-1:0]               cap_fits;
 
   zf_xupd_budget #(
       .DECODES  (DECODES),
       .POSITIONS(POSITIONS)
   ) u_budget (
-      .i_item_valid(ctx3_r.item_valid),
-      .i_dec_valid (ctx3_r.dec_valid),
-      .i_item_count(item_count),
-      .i_item_room (item_room_r),
-      .i_cap_fits  (cap_fits),
-      .o_accept    (accept)
+      .i_dec_valid(ctx3_r.dec_valid),
+      .i_item_fits(item_fits),
+      .i_cap_fits (cap_fits),
+      .o_accept   (accept)
   );
 
-  // The counters take a group's positions one cycle after its check, which
-  // keeps the per-class sums off the budget path. The next group sees them
-  // through a forward. A lane's counters move to a new epoch with the first
-  // group that carries it.
+  // The counters take a result's positions one cycle after its check, which
+  // keeps the per-class and per-group sums off the budget path. The next
+  // result sees them through a forward. A lane's counters move to a new
+  // epoch with the first result that carries it.
 
-  logic                                                pend_valid_r;
-  lane_t                                               pend_lane_r;
-  logic                                                pend_epoch_r;
-  logic  [    ITEMS-1:0]                               pend_item_r;
-  logic  [    ITEMS-1:0][   CLASS_W-1:0]               pend_class_r;
-  logic  [RX_MACROS-1:0][ITEM_CNT_W-1:0]               pend_add;
-  logic  [    CAP_W-1:0]                               pend_total;
-  logic                                                forward;
-  logic  [          1:0]                               count_epoch_r;
-  logic  [          1:0][ RX_MACROS-1:0][BUDGET_W-1:0] count_r;
-  logic  [          1:0][     CAP_W-1:0]               cap_room_r;
-  logic  [    CAP_W-1:0]                               cap_room;
-  logic  [    CAP_W-1:0]                               cap_forward;
-  logic  [  DECODES-1:0]                               pend_accept_r;
-  logic  [  DECODES-1:0][   MATCH_W-1:0]               pend_items_r;
+  logic                                                 pend_valid_r;
+  lane_t                                                pend_lane_r;
+  logic                                                 pend_epoch_r;
+  logic  [     ITEMS-1:0]                               pend_item_r;
+  logic  [     ITEMS-1:0][   CLASS_W-1:0]               pend_class_r;
+  logic  [     ITEMS-1:0][           2:0]               pend_group_r;
+  logic  [     ITEMS-1:0]                               pend_cross_r;
+  logic  [ RX_MACROS-1:0][ITEM_CNT_W-1:0]               pend_add;
+  logic  [UPD_GROUPS-1:0][ITEM_CNT_W-1:0]               pend_group_add;
+  logic  [     CAP_W-1:0]                               pend_total;
+  logic                                                 forward;
+  logic  [           1:0]                               count_epoch_r;
+  logic  [           1:0][ RX_MACROS-1:0][BUDGET_W-1:0] count_r;
+  logic  [           1:0][UPD_GROUPS-1:0][ GROUP_W-1:0] group_count_r;
+  logic  [           1:0][     CAP_W-1:0]               cap_room_r;
+  logic  [     CAP_W-1:0]                               cap_room;
+  logic  [     CAP_W-1:0]                               cap_forward;
+  logic  [   DECODES-1:0]                               pend_accept_r;
+  logic  [   DECODES-1:0][   MATCH_W-1:0]               pend_items_r;
 
   always_comb begin
     for (int c = 0; c < RX_MACROS; c++) begin
@@ -313,49 +370,90 @@ module zf_xupd_front
         end
       end
     end
+    for (int g = 0; g < UPD_GROUPS; g++) begin
+      pend_group_add[g] = '0;
+      for (int x = 0; x < ITEMS; x++) begin
+        if (pend_item_r[x] && pend_cross_r[x] && (pend_group_r[x] == 3'(g))) begin
+          pend_group_add[g] = pend_group_add[g] + 1'b1;
+        end
+      end
+    end
     pend_total = '0;
     for (int e = 0; e < DECODES; e++) begin
       if (pend_accept_r[e]) pend_total = pend_total + CAP_W'(pend_items_r[e]);
     end
   end
 
+  // A half start marks the lane's counters as belonging to the half that
+  // ends. Without it, a half that brings no result would leave counts that
+  // the epoch bit takes for those of the half after next.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r       <= '0;
+      group_count_r <= '0;
       cap_room_r    <= {2{CAP_W'(INNER_CAP)}};
       count_epoch_r <= '0;
-    end else if (pend_valid_r) begin
-      if (pend_epoch_r != count_epoch_r[pend_lane_r]) begin
-        count_epoch_r[pend_lane_r] <= pend_epoch_r;
-        cap_room_r[pend_lane_r]    <= CAP_W'(INNER_CAP) - pend_total;
-        for (int c = 0; c < RX_MACROS; c++) begin
-          count_r[pend_lane_r][c] <= BUDGET_W'(pend_add[c]);
-        end
-      end else begin
-        cap_room_r[pend_lane_r] <= cap_room_r[pend_lane_r] - pend_total;
-        for (int c = 0; c < RX_MACROS; c++) begin
-          count_r[pend_lane_r][c] <= count_r[pend_lane_r][c] + BUDGET_W'(pend_add[c]);
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (pend_valid_r && (pend_lane_r == lane_t'(lane))) begin
+          if (pend_epoch_r != count_epoch_r[lane]) begin
+            count_epoch_r[lane] <= pend_epoch_r;
+            cap_room_r[lane]    <= CAP_W'(INNER_CAP) - pend_total;
+            for (int c = 0; c < RX_MACROS; c++) begin
+              count_r[lane][c] <= BUDGET_W'(pend_add[c]);
+            end
+            for (int g = 0; g < UPD_GROUPS; g++) begin
+              group_count_r[lane][g] <= GROUP_W'(pend_group_add[g]);
+            end
+          end else begin
+            cap_room_r[lane] <= cap_room_r[lane] - pend_total;
+            for (int c = 0; c < RX_MACROS; c++) begin
+              count_r[lane][c] <= count_r[lane][c] + BUDGET_W'(pend_add[c]);
+            end
+            for (int g = 0; g < UPD_GROUPS; g++) begin
+              group_count_r[lane][g] <= group_count_r[lane][g] + GROUP_W'(pend_group_add[g]);
+            end
+          end
+        end else if (i_half_start[lane]) begin
+          count_epoch_r[lane] <= lane_epoch_r[lane];
         end
       end
     end
   end
 
   // Counters are read by class decode, which keeps the unused codes 52..63
-  // out of the arrays. The pending group is added item by item through the
-  // class matches taken a stage earlier.
+  // out of the arrays. The pending result is added item by item through the
+  // matches taken a stage earlier.
   always_comb begin
     forward = pend_valid_r && (pend_lane_r == ctx3_r.lane) && (pend_epoch_r == ctx3_r.epoch);
     for (int x = 0; x < ITEMS; x++) begin
-      item_count[x] = '0;
+      item_count[x]       = '0;
+      item_group_count[x] = '0;
       if (ctx3_r.epoch == count_epoch_r[ctx3_r.lane]) begin
         for (int c = 0; c < RX_MACROS; c++) begin
           if (class_r[x] == CLASS_W'(c)) item_count[x] = count_r[ctx3_r.lane][c];
         end
+        item_group_count[x] = group_count_r[ctx3_r.lane][group_r[x]];
       end
       if (forward) begin
         for (int y = 0; y < ITEMS; y++) begin
           item_count[x] = item_count[x] + BUDGET_W'(pend_match_r[x][y] && pend_item_r[y]);
+          item_group_count[x] = item_group_count[x] +
+              GROUP_W'(pend_group_match_r[x][y] && pend_item_r[y] && pend_cross_r[y]);
         end
+      end
+    end
+  end
+
+  // Item x fits for a pattern of the decodes before it when its class, and
+  // its group if it crosses, stay within their limits.
+  always_comb begin
+    for (int x = 0; x < ITEMS; x++) begin
+      for (int pattern = 0; pattern < PATTERNS; pattern++) begin
+        item_fits[x][pattern] = !ctx3_r.item_valid[x] ||
+            (($signed({1'b0, item_count[x]}) <= item_room_r[x][pattern]) &&
+             (!cross_r[x] ||
+              ($signed({1'b0, item_group_count[x]}) <= group_room_r[x][pattern])));
       end
     end
   end
@@ -380,7 +478,7 @@ module zf_xupd_front
   end
 
   // ==========================================================================
-  // Accepted group
+  // Accepted result
   // ==========================================================================
 
   drain_item_t [  ITEMS-1:0]               pend_data_r;
@@ -408,6 +506,8 @@ module zf_xupd_front
     pend_epoch_r <= ctx3_r.epoch;
     pend_iter_r  <= ctx3_r.iter;
     pend_class_r <= class_r;
+    pend_group_r <= group_r;
+    pend_cross_r <= cross_r;
     pend_data_r  <= place_item_r;
     pend_defer_r <= ctx3_r.dec_valid & ~accept;
     pend_items_r <= dec_items_r;
@@ -421,40 +521,41 @@ module zf_xupd_front
   assign o_clear_cw    = clear_cw_r;
 
   // ==========================================================================
-  // Item queue
+  // Accepted crossings
   // ==========================================================================
 
-  // Position i of the queue lives in bank i mod BANKS at row i / BANKS, so
-  // any BANKS consecutive positions sit in distinct banks. The increment
-  // side reads such a window every cycle. The flip side reads each bank on
-  // its own, because a flip may wait for its macro. The two sides keep
-  // separate stores, and the increment store is shorter because its side
-  // never waits.
+  always_comb begin
+    for (int x = 0; x < ITEMS; x++) begin
+      o_cross_valid[x]       = pend_item_r[x] && pend_cross_r[x];
+      o_cross_item[x].lane   = pend_lane_r;
+      o_cross_item[x].target = pend_data_r[x].target;
+      o_cross_item[x].degree = pend_data_r[x].degree;
+    end
+  end
+
+  // ==========================================================================
+  // Flip store
+  // ==========================================================================
+
+  // Position i of the store lives in bank i mod BANKS at row i / BANKS, so
+  // the accepted positions of a result, packed behind the write pointer,
+  // sit in distinct banks. Each bank is read on its own, because a flip may
+  // wait for its port or its macro.
 
   localparam int BANK_W = $clog2(BANKS);
-  localparam int FLIP_ROW_BITS = $clog2(ROWS);
-  localparam int INC_ROW_BITS = $clog2(INC_ROWS);
+  localparam int STORE_ROW_W = $clog2(ROWS);
   localparam int RPTR_W = PTR_W - BANK_W;
   localparam int SLOT_W = $clog2(BANKS + ITEMS);
-  localparam int SPAN = (BANKS + ITEMS - 2) / BANKS + 1;  // rows that one group can touch
+  localparam int SPAN = (BANKS + ITEMS - 2) / BANKS + 1;  // rows that one result can touch
   localparam int IN_W = $clog2(ITEMS + 1);
-  localparam int TAKE_W = $clog2(BANKS + 1);
 
-  logic        [ PTR_W-1:0]               write_r;
-  logic        [ PTR_W-1:0]               inc_read_r;
-  logic        [RPTR_W-1:0]               flip_row_r   [BANKS];
-  logic        [ PTR_W-1:0]               write_nxt;
-  logic        [ PTR_W-1:0]               inc_read_nxt;
-  logic        [  IN_W-1:0]               in_count;
-  logic        [TAKE_W-1:0]               inc_take;
-  logic        [ PTR_W-1:0]               inc_waiting;
-  logic        [ ITEMS-1:0][  SLOT_W-1:0] slot;
-  logic        [  SPAN-1:0][   BANKS-1:0] fill_valid;
-  drain_item_t [  SPAN-1:0][   BANKS-1:0] fill_item;
-  inc_item_t   [ BANKS-1:0][INC_ROWS-1:0] inc_store_r;
-  flip_item_t  [ BANKS-1:0][    ROWS-1:0] flip_store_r;
-  inc_item_t   [ BANKS-1:0]               inc_item;
-  flip_item_t  [ BANKS-1:0]               head_item;
+  logic      [ PTR_W-1:0]             write_r;
+  logic      [RPTR_W-1:0]             flip_row_r   [BANKS];
+  logic      [ PTR_W-1:0]             write_nxt;
+  logic      [ ITEMS-1:0][SLOT_W-1:0] slot;
+  logic      [  SPAN-1:0][ BANKS-1:0] fill_valid;
+  flip_req_t [  SPAN-1:0][ BANKS-1:0] fill_item;
+  flip_req_t [ BANKS-1:0][  ROWS-1:0] flip_store_r;
 
   // Write. The positions of a decode are contiguous from its first, so the
   // slot of a position is its decode's offset plus its index, with offsets
@@ -469,7 +570,6 @@ module zf_xupd_front
       end
       if (pend_accept_r[e]) decode_start = decode_start + IN_W'(pend_items_r[e]);
     end
-    in_count   = IN_W'(pend_total);
 
     fill_valid = '0;
     fill_item  = '0;
@@ -478,7 +578,7 @@ module zf_xupd_front
         for (int x = 0; x < ITEMS; x++) begin
           if (pend_item_r[x] && (slot[x] == SLOT_W'(offset * BANKS + bank))) begin
             fill_valid[offset][bank] = 1'b1;
-            fill_item[offset][bank]  = fill_item[offset][bank] | pend_data_r[x];
+            fill_item[offset][bank]  = fill_item[offset][bank] | pend_data_r[x].flip;
           end
         end
       end
@@ -489,54 +589,14 @@ module zf_xupd_front
     for (int offset = 0; offset < SPAN; offset++) begin
       for (int bank = 0; bank < BANKS; bank++) begin
         if (fill_valid[offset][bank]) begin
-          inc_store_r[bank][INC_ROW_BITS'(write_r[PTR_W-2:BANK_W]+RPTR_W'(offset))] <= '{
-              lane: fill_item[offset][bank].lane,
-              crosses: fill_item[offset][bank].crosses,
-              target: fill_item[offset][bank].target,
-              degree: fill_item[offset][bank].degree
-          };
-          flip_store_r[bank][FLIP_ROW_BITS'(write_r[PTR_W-2:BANK_W]+RPTR_W'(offset))] <= '{
-              lane: fill_item[offset][bank].lane,
-              flip: fill_item[offset][bank].flip
-          };
+          flip_store_r[bank][STORE_ROW_W'(write_r[PTR_W-2:BANK_W]+RPTR_W'(offset))] <=
+              fill_item[offset][bank];
         end
       end
     end
   end
 
-  // Increment window. Bank b holds window place (b - read) mod BANKS. A
-  // place that is not yet stored takes the incoming position of the same
-  // bank, so an empty queue adds no cycle.
-  assign inc_waiting = write_r - inc_read_r;
-
-  always_comb begin
-    logic [      BANK_W-1:0] place;
-    logic [INC_ROW_BITS-1:0] row;
-    logic [       PTR_W-1:0] reach;
-    logic                    incoming;
-    reach = inc_waiting + PTR_W'(in_count);
-    for (int bank = 0; bank < BANKS; bank++) begin
-      place = BANK_W'(bank) - inc_read_r[BANK_W-1:0];
-      row = INC_ROW_BITS'(inc_read_r[PTR_W-2:BANK_W] +
-                          RPTR_W'(BANK_W'(bank) < inc_read_r[BANK_W-1:0]));
-      incoming = (BANK_W'(bank) < write_r[BANK_W-1:0]);
-      o_inc_valid[bank] = (reach > PTR_W'(place));
-      if (inc_waiting > PTR_W'(place)) begin
-        inc_item[bank] = inc_store_r[bank][row];
-      end else begin
-        inc_item[bank] = '{
-            lane: pend_lane_r,
-            crosses: fill_item[incoming][bank].crosses,
-            target: fill_item[incoming][bank].target,
-            degree: fill_item[incoming][bank].degree
-        };
-      end
-    end
-    inc_take = (reach > PTR_W'(BANKS)) ? TAKE_W'(BANKS) : TAKE_W'(reach);
-  end
-
-  assign write_nxt    = write_r + PTR_W'(in_count);
-  assign inc_read_nxt = inc_read_r + PTR_W'(inc_take);
+  assign write_nxt = write_r + PTR_W'(pend_total);
 
   // Flip heads
   always_comb begin
@@ -544,73 +604,25 @@ module zf_xupd_front
       logic [PTR_W-1:0] ahead;
       ahead = write_r - {flip_row_r[bank], BANK_W'(bank)};
       o_head_valid[bank] = (ahead != '0) && (ahead <= PTR_W'(SIZE));
-      head_item[bank]    = flip_store_r[bank][flip_row_r[bank][FLIP_ROW_BITS-1:0]];
+      o_head_item[bank]  = flip_store_r[bank][flip_row_r[bank][STORE_ROW_W-1:0]];
     end
   end
 
-  assign o_inc_item  = inc_item;
-  assign o_head_item = head_item;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      write_r    <= '0;
-      inc_read_r <= '0;
+      write_r <= '0;
       for (int bank = 0; bank < BANKS; bank++) flip_row_r[bank] <= '0;
     end else begin
-      write_r    <= write_nxt;
-      inc_read_r <= inc_read_nxt;
+      write_r <= write_nxt;
       for (int bank = 0; bank < BANKS; bank++) begin
         flip_row_r[bank] <= flip_row_r[bank] + RPTR_W'(i_head_taken[bank]);
       end
     end
   end
 
-  // Positions of each lane still owed to the increment side or the flip
-  // side. Reads are taken off one cycle late to keep the flip choice out of
-  // the counters, which only holds busy a cycle longer.
-  logic [1:0]             queue_busy;
-  logic [1:0][ PTR_W-1:0] inc_owed_r;
-  logic [1:0][ PTR_W-1:0] flip_owed_r;
-  logic [1:0][TAKE_W-1:0] inc_done_r;
-  logic [1:0][TAKE_W-1:0] flip_done_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inc_owed_r  <= '0;
-      flip_owed_r <= '0;
-      inc_done_r  <= '0;
-      flip_done_r <= '0;
-    end else begin
-      for (int lane = 0; lane < 2; lane++) begin
-        logic [ PTR_W-1:0] added;
-        logic [TAKE_W-1:0] inc_done;
-        logic [TAKE_W-1:0] flip_done;
-        added     = '0;
-        inc_done  = '0;
-        flip_done = '0;
-        if (pend_lane_r == lane_t'(lane)) added = PTR_W'(pend_total);
-        for (int bank = 0; bank < BANKS; bank++) begin
-          inc_done = inc_done + TAKE_W'(o_inc_valid[bank] && (inc_item[bank].lane == lane_t'(lane)));
-          flip_done = flip_done + TAKE_W'(i_head_taken[bank] &&
-                                          (head_item[bank].lane == lane_t'(lane)));
-        end
-        inc_done_r[lane]  <= inc_done;
-        flip_done_r[lane] <= flip_done;
-        inc_owed_r[lane]  <= inc_owed_r[lane] + added - PTR_W'(inc_done_r[lane]);
-        flip_owed_r[lane] <= flip_owed_r[lane] + added - PTR_W'(flip_done_r[lane]);
-      end
-    end
-  end
-
+  // Positions still held, for the fill measurement
   always_comb begin
-    for (int lane = 0; lane < 2; lane++) begin
-      queue_busy[lane] = (inc_owed_r[lane] != '0) || (flip_owed_r[lane] != '0);
-    end
-  end
-
-  // Positions still held by either side, for the fill measurement
-  always_comb begin
-    o_fill = write_r - inc_read_r;
+    o_fill = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
       if (o_head_valid[bank] && (write_r - {flip_row_r[bank], BANK_W'(bank)} > o_fill)) begin
         o_fill = write_r - {flip_row_r[bank], BANK_W'(bank)};
@@ -663,7 +675,7 @@ module zf_xupd_front
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      o_busy[lane] = queue_busy[lane] || (ctx1_r.valid && (ctx1_r.lane == lane_t'(lane))) ||
+      o_busy[lane] = (ctx1_r.valid && (ctx1_r.lane == lane_t'(lane))) ||
           (ctx2_r.valid && (ctx2_r.lane == lane_t'(lane))) ||
           (ctx3_r.valid && (ctx3_r.lane == lane_t'(lane))) ||
           (pend_valid_r && (pend_lane_r == lane_t'(lane)));
@@ -676,21 +688,19 @@ module zf_xupd_front
 
 `ifndef SYNTHESIS
   initial begin
-    assert (ROWS == (1 << FLIP_ROW_BITS) && INC_ROWS == (1 << INC_ROW_BITS) && INC_ROWS >= SPAN &&
-            INC_ROWS <= ROWS)
-    else $fatal(1, "zf_xupd_front: queue rows must be powers of two of at least %0d", SPAN);
+    assert (ROWS == (1 << STORE_ROW_W) && ROWS >= SPAN)
+    else $fatal(1, "zf_xupd_front: store rows must be a power of two of at least %0d", SPAN);
   end
 
   a_no_overwrite :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) no_overwrite(
-      write_nxt, inc_read_nxt, flip_row_r, i_head_taken
+      write_nxt, flip_row_r, i_head_taken
   ))
-  else $error("zf_xupd_front: a queue write reached a position still owed");
+  else $error("zf_xupd_front: a flip store write reached a flip still owed");
 
-  function automatic logic no_overwrite(logic [PTR_W-1:0] write_next, logic [PTR_W-1:0] inc_next,
+  function automatic logic no_overwrite(logic [PTR_W-1:0] write_next,
                                         logic [RPTR_W-1:0] flip_row[BANKS],
                                         logic [BANKS-1:0] taken);
-    if (PTR_W'(write_next - inc_next) > PTR_W'(BANKS * INC_ROWS)) return 1'b0;
     for (int bank = 0; bank < BANKS; bank++) begin
       logic [RPTR_W-1:0] written;
       written = RPTR_W'((write_next + PTR_W'(BANKS - 1 - bank)) >> BANK_W);
@@ -707,12 +717,6 @@ module zf_xupd_front
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_head_taken & ~o_head_valid) == '0)
   else $error("zf_xupd_front: a flip was taken from an empty bank");
 
-  a_owed_consistent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (inc_owed_r[0] + inc_owed_r[1]) == (write_r - inc_read_r + PTR_W'(inc_done_r[0]) +
-                                        PTR_W'(inc_done_r[1])))
-  else $error("zf_xupd_front: lane counts disagree with the increment pointers");
-
   a_budget_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) counts_held(count_r))
   else $error("zf_xupd_front: a class count passed its flip budget");
@@ -721,6 +725,19 @@ module zf_xupd_front
     for (int lane = 0; lane < 2; lane++) begin
       for (int c = 0; c < RX_MACROS; c++) begin
         if (count[lane][c] > LIMIT) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_group_budget_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) groups_held(group_count_r))
+  else $error("zf_xupd_front: a group count passed its update budget");
+
+  function automatic logic groups_held(logic [1:0][UPD_GROUPS-1:0][GROUP_W-1:0] count);
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int g = 0; g < UPD_GROUPS; g++) begin
+        if (count[lane][g] > GROUP_LIMIT) return 1'b0;
       end
     end
     return 1'b1;

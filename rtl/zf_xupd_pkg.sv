@@ -19,11 +19,12 @@ package zf_xupd_pkg;
   localparam int TARGET_W = 8;  // crossing codeword, inner or outer
   localparam int DEGREE_W = 12;  // crossing degree, inner or outer
   localparam int BUDGET_W = 6;  // per-class flip count, 0..32
-  localparam int BANKS = FLIP_PORTS;  // item queue banks, one per port
+  localparam int GROUP_W = 6;  // per-group crossing count, 0..GROUP_BUDGET_*
+  localparam int BANKS = FLIP_PORTS;  // flip store banks, one per port
   localparam int IN_QUEUE_ROWS = 64;  // flips, 512 positions, the correction cap
   localparam int OUT_QUEUE_ROWS = 16;  // flips, 128 positions
-  localparam int IN_INC_ROWS = 32;  // increments, 256 positions
-  localparam int OUT_INC_ROWS = 2;  // increments, never more than one decode
+  localparam int OUT_INDEX_W = $clog2(OUT_GROUP_CW);  // outer codeword within its group
+  localparam int IN_INDEX_W = $clog2(IN_GROUP_CW);  // inner codeword within its group
 
   // ==========================================================================
   // Map constants
@@ -62,17 +63,18 @@ package zf_xupd_pkg;
     logic [DEGREE_W-1:0] degree;
   } drain_item_t;
 
-  // Fields of a queued position that each side of the queue reads
+  // Accepted crossing on its way to a group port
   typedef struct packed {
     lane_t               lane;
-    logic                crosses;
     logic [TARGET_W-1:0] target;
     logic [DEGREE_W-1:0] degree;
-  } inc_item_t;
+  } cross_item_t;
 
+  // Entry of a group FIFO, the codeword given by its index within the group
   typedef struct packed {
-    lane_t     lane;
-    flip_req_t flip;
-  } flip_item_t;
+    lane_t               lane;
+    logic [IN_INDEX_W-1:0] index;
+    logic [DEGREE_W-1:0] degree;
+  } group_entry_t;
 
 endpackage

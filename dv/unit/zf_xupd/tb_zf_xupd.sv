@@ -5,6 +5,7 @@
 
 module tb_zf_xupd;
   import zf_pkg::*;
+  import zf_xupd_pkg::*;
 
   `include "zf_model_dpi.svh"
 
@@ -35,13 +36,19 @@ module tb_zf_xupd;
   logic                               out_clear_valid;
   lane_t                              out_clear_lane;
   out_cw_t                            out_clear_cw;
-  logic      [ UPDATE_PORTS-1:0]      out_inc_valid;
-  out_inc_t  [ UPDATE_PORTS-1:0]      out_inc;
-  logic      [ UPDATE_PORTS-1:0]      in_inc_valid;
-  in_inc_t   [ UPDATE_PORTS-1:0]      in_inc;
+  logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc_valid;
+  lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc_lane;
+  logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][OUT_INDEX_W-1:0] out_inc_index;
+  out_syn_t  [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc;
+  logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc_valid;
+  lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc_lane;
+  logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][ IN_INDEX_W-1:0] in_inc_index;
+  in_syn_t   [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc;
   logic      [              1:0]      busy;
   logic      [   FLIP_PORTS-1:0]      flip_valid;
   flip_req_t [   FLIP_PORTS-1:0]      flip;
+  logic      [   FLIP_PORTS-1:0]      flip_ready;
+  int                                 ready_pct;
   logic      [     MAX_ITER-1:0][5:0] corr_iter;
   logic      [              5:0]      flip_defer;
 
@@ -70,12 +77,17 @@ module tb_zf_xupd;
       .o_out_clear_lane (out_clear_lane),
       .o_out_clear_cw   (out_clear_cw),
       .o_out_inc_valid  (out_inc_valid),
+      .o_out_inc_lane   (out_inc_lane),
+      .o_out_inc_index  (out_inc_index),
       .o_out_inc        (out_inc),
       .o_in_inc_valid   (in_inc_valid),
+      .o_in_inc_lane    (in_inc_lane),
+      .o_in_inc_index   (in_inc_index),
       .o_in_inc         (in_inc),
       .o_busy           (busy),
       .o_flip_valid     (flip_valid),
       .o_flip           (flip),
+      .i_flip_ready     (flip_ready),
       .o_corr_iter      (corr_iter),
       .o_flip_defer     (flip_defer)
   );
@@ -101,6 +113,9 @@ module tb_zf_xupd;
 
   int            budget_count    [       2]          [RX_MACROS];
   int            budget_limit    [       2];
+  int            group_count     [       2]          [UPD_GROUPS];
+  int            group_limit     [       2];
+  int            group_defers;
   int            half_bits       [       2];
   int            cycle_count;
   int            last_inc_cycle;
@@ -143,10 +158,12 @@ module tb_zf_xupd;
   task automatic reference_decode(bit outer, int lane, int iter, int cw, int count,
                                   int degrees[OUT_T]);
     int class_need[RX_MACROS];
+    int group_need[UPD_GROUPS];
     int row[OUT_T], p[OUT_T], cross_cw[OUT_T], cross_deg[OUT_T], crosses[OUT_T];
     int word[OUT_T], piece[OUT_T], piece_bit[OUT_T], class_index[OUT_T];
     bit accept;
     foreach (class_need[c]) class_need[c] = 0;
+    foreach (group_need[g]) group_need[g] = 0;
     for (int k = 0; k < count; k++) begin
       if (outer) begin
         crosses[k] = zfm_map_outer(cw, degrees[k], row[k], p[k], cross_cw[k], cross_deg[k]);
@@ -155,6 +172,7 @@ module tb_zf_xupd;
       end
       class_index[k] = zfm_macro_class(row[k], p[k], word[k], piece[k], piece_bit[k]);
       class_need[class_index[k]]++;
+      if (crosses[k] != 0) group_need[outer ? cross_cw[k] / IN_GROUP_CW : cross_cw[k] % UPD_GROUPS]++;
     end
     if (!outer && half_bits[lane] + count > INNER_CAP) begin
       exp_defer++;
@@ -169,9 +187,20 @@ module tb_zf_xupd;
       exp_defer++;
       return;
     end
+    foreach (group_need[g]) begin
+      if (group_need[g] != 0 && group_count[lane][g] + group_need[g] > group_limit[lane]) begin
+        accept = 1'b0;
+      end
+    end
+    if (!accept) begin
+      exp_defer++;
+      group_defers++;
+      return;
+    end
     decodes_taken++;
     positions_taken += count;
     foreach (class_need[c]) budget_count[lane][c] += class_need[c];
+    foreach (group_need[g]) group_count[lane][g] += group_need[g];
     if (!outer) half_bits[lane] += count;
     exp_clears[{outer, lane[0], cw[7:0]}]++;
     exp_corr[iter-1] += longint'(count);
@@ -199,12 +228,12 @@ module tb_zf_xupd;
 
   always @(posedge clk) begin
     cycle_count++;
-    if (flip_valid != '0) last_flip_cycle = cycle_count;
+    if ((flip_valid & flip_ready) != '0) last_flip_cycle = cycle_count;
     if (out_inc_valid != '0 || in_inc_valid != '0) last_inc_cycle = cycle_count;
     if (rst_n) begin
       for (int port = 0; port < FLIP_PORTS; port++) begin
         if (flip_valid[port]) begin
-          dut_flips[flip_key(flip[port])]++;
+          if (flip_ready[port]) dut_flips[flip_key(flip[port])]++;
           for (int other = port + 1; other < FLIP_PORTS; other++) begin
             if (flip_valid[other] && flip[other].macro == flip[port].macro) begin
               $fatal(1, "flip ports %0d and %0d name macro %0d", port, other, flip[port].macro);
@@ -212,23 +241,13 @@ module tb_zf_xupd;
           end
         end
       end
-      for (int port = 0; port < UPDATE_PORTS; port++) begin
-        if (out_inc_valid[port]) begin
-          dut_out_inc[{out_inc[port].lane, out_inc[port].cw}] ^= out_inc[port].inc;
-          for (int other = port + 1; other < UPDATE_PORTS; other++) begin
-            if (out_inc_valid[other] && out_inc[other].lane == out_inc[port].lane &&
-                out_inc[other].cw == out_inc[port].cw) begin
-              $fatal(1, "outer increments to one codeword in one cycle");
-            end
+      for (int g = 0; g < UPD_GROUPS; g++) begin
+        for (int k = 0; k < GROUP_RATE; k++) begin
+          if (out_inc_valid[g][k]) begin
+            dut_out_inc[{out_inc_lane[g][k], out_inc_index[g][k], 3'(g)}] ^= out_inc[g][k];
           end
-        end
-        if (in_inc_valid[port]) begin
-          dut_in_inc[{in_inc[port].lane, in_inc[port].cw}] ^= in_inc[port].inc;
-          for (int other = port + 1; other < UPDATE_PORTS; other++) begin
-            if (in_inc_valid[other] && in_inc[other].lane == in_inc[port].lane &&
-                in_inc[other].cw == in_inc[port].cw) begin
-              $fatal(1, "inner increments to one codeword in one cycle");
-            end
+          if (in_inc_valid[g][k]) begin
+            dut_in_inc[{in_inc_lane[g][k], 3'(g), in_inc_index[g][k]}] ^= in_inc[g][k];
           end
         end
       end
@@ -243,14 +262,23 @@ module tb_zf_xupd;
     end
   end
 
+  // Flip ports are ready at random, at ready_pct percent
+  always @(negedge clk) begin
+    for (int port = 0; port < FLIP_PORTS; port++) begin
+      flip_ready[port] <= ($urandom_range(99) < ready_pct);
+    end
+  end
+
   // ==========================================================================
   // Stimulus
   // ==========================================================================
 
-  // Degrees are drawn at random, or from a few macro classes to load the
-  // flip budget.
+  // Degrees are drawn at random, from a few macro classes to load the flip
+  // budget, or from the inner parity (classes < 0), which no group budget
+  // limits, to reach the correction cap.
   function automatic int draw_inner_degree(int cw, int classes);
     int degree;
+    if (classes < 0) return $urandom_range(IN_PAR - 1);
     for (int tries = 0; tries < 400; tries++) begin
       degree = $urandom_range(IN_N - 1);
       if (classes == 0 || class_of_inner(cw, degree) < classes) break;
@@ -364,22 +392,36 @@ module tb_zf_xupd;
     half_inner[1] <= !lane0_inner;
     for (int lane = 0; lane < 2; lane++) begin
       foreach (budget_count[lane][c]) budget_count[lane][c] = 0;
+      foreach (group_count[lane][g]) group_count[lane][g] = 0;
       half_bits[lane]    = 0;
       budget_limit[lane] = ((lane == 0) == lane0_inner) ? FLIP_BUDGET_IN : FLIP_BUDGET_OUT;
+      group_limit[lane]  = ((lane == 0) == lane0_inner) ? GROUP_BUDGET_IN : GROUP_BUDGET_OUT;
     end
     @(negedge clk);
     half_start <= 2'b00;
   endtask
 
+  // Busy covers the syndrome side only, so the flips are awaited on their
+  // own: cycles counts to the end of busy, flip_cycles to the last flip.
   task automatic wait_idle(output int cycles);
     int quiet;
-    cycles = 0;
-    quiet  = 0;
+    int flip_cycles;
+    cycles      = 0;
+    flip_cycles = 0;
+    quiet       = 0;
     while (quiet < 4) begin
       @(posedge clk);
       cycles++;
       quiet = (busy == 2'b00) ? quiet + 1 : 0;
       if (cycles > IDLE_LIMIT) $fatal(1, "lanes still busy after %0d cycles", IDLE_LIMIT);
+    end
+    cycles = cycles - 4;
+    quiet  = 0;
+    while (quiet < 4) begin
+      @(posedge clk);
+      flip_cycles++;
+      quiet = (flip_valid == '0 && u_dut.in_fill == '0 && u_dut.out_fill == '0) ? quiet + 1 : 0;
+      if (flip_cycles > IDLE_LIMIT) $fatal(1, "flips still pending after %0d cycles", IDLE_LIMIT);
     end
   endtask
 
@@ -436,8 +478,8 @@ module tb_zf_xupd;
     if (dut_defer != exp_defer) begin
       $fatal(1, "%s: flip deferrals %0d, expected %0d", name, dut_defer, exp_defer);
     end
-    $display("%s: %0d decodes, %0d positions, %0d deferred (%0d by the cap)", name, decodes_taken,
-             positions_taken, exp_defer, cap_defers);
+    $display("%s: %0d decodes, %0d positions, %0d deferred (%0d by the cap, %0d by a group)", name,
+             decodes_taken, positions_taken, exp_defer, cap_defers, group_defers);
     clear_reference();
   endtask
 
@@ -459,6 +501,7 @@ module tb_zf_xupd;
     decodes_taken   = 0;
     positions_taken = 0;
     cap_defers      = 0;
+    group_defers    = 0;
   endtask
 
   // One decode with a single crossing position into idle lanes. The cycles
@@ -544,6 +587,9 @@ module tb_zf_xupd;
     decodes_taken   = 0;
     positions_taken = 0;
     cap_defers      = 0;
+    group_defers    = 0;
+    ready_pct       = 100;
+    flip_ready      = '1;
     half_bits       = '{0, 0};
     cycle_count     = 0;
     last_inc_cycle  = 0;
@@ -565,7 +611,9 @@ module tb_zf_xupd;
     measure_latency(1'b1);
     compare("latency");
 
-    // Map, increments and flips: random halves on both lanes at once
+    // Map, increments and flips: random halves on both lanes at once, flip
+    // ports ready at random
+    ready_pct = 70;
     for (int round = 0; round < 6; round++) begin
       @(negedge clk);
       lane_base[0] <= rx_addr_t'($urandom_range(RX_DELAY - 1));
@@ -581,6 +629,7 @@ module tb_zf_xupd;
     end
 
     // Budgets: positions drawn from four classes only
+    ready_pct = 50;
     for (int round = 0; round < 4; round++) begin
       start_halves(round[0], 3, 4);
       fork
@@ -592,7 +641,9 @@ module tb_zf_xupd;
     end
 
     // Halves that begin right after the last group of a full inner half,
-    // while its positions still drain
+    // while its positions still drain. The next inner half gives its first
+    // result once the old one has drained, as the lane bound provides.
+    ready_pct = 100;
     start_halves(1'b1, 3, 3);
     fork
       inner_half(0, 3, 64, 0, 1, 0);
@@ -601,7 +652,10 @@ module tb_zf_xupd;
     overlap = busy;
     start_halves(1'b0, 4, 4);
     fork
-      inner_half(1, 4, 64, 0, 0, 4);
+      begin
+        repeat (GROUP_BUDGET_IN + XUPD_INC_LATENCY) @(negedge clk);
+        inner_half(1, 4, 64, 0, 0, 4);
+      end
       outer_half(0, 30, 0, 4);
     join
     wait_idle(cycles);
@@ -620,9 +674,10 @@ module tb_zf_xupd;
 
     // Cap crossed inside a group: every decode accepted, one to four
     // positions each
+    ready_pct = 80;
     for (int round = 0; round < 3; round++) begin
       start_halves(round[0], 3, 5);
-      inner_half(round[0] ? 0 : 1, 5, 64, 0, 2, 0);
+      inner_half(round[0] ? 0 : 1, 5, 64, 0, 2, -1);
       wait_idle(cycles);
       if (cap_defers == 0) $fatal(1, "capped inner half: the cap was not reached");
       compare($sformatf("capped inner half %0d", round));
@@ -648,14 +703,16 @@ module tb_zf_xupd;
     clear_reference();
     for (int lane = 0; lane < 2; lane++) begin
       foreach (budget_count[lane][c]) budget_count[lane][c] = 0;
+      foreach (group_count[lane][g]) group_count[lane][g] = 0;
       half_bits[lane]    = 0;
       budget_limit[lane] = FLIP_BUDGET_IN;
+      group_limit[lane]  = GROUP_BUDGET_IN;
     end
     inner_half(0, 5, 64, 0, 0, 0);
     wait_idle(cycles);
     compare("after reset");
 
-    $display("item queue peaks: %0d inner and %0d outer positions", peak_in_fill, peak_out_fill);
+    $display("flip store peaks: %0d inner and %0d outer positions", peak_in_fill, peak_out_fill);
     $display("PASS tb_zf_xupd");
     $finish;
   end
