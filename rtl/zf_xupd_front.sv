@@ -203,11 +203,13 @@ module zf_xupd_front
     end
   end
 
-  // Room left for item x in its class when the earlier decodes of the group
-  // are taken as in pattern, before the counter value is known
+  // Room left for item x in its class when the earlier decodes of the
+  // result are taken as in pattern, before the counter value is known. Only
+  // the patterns of the decodes before the item's own are formed.
   always_comb begin
+    item_room = '0;
     for (int x = 0; x < ITEMS; x++) begin
-      for (int pattern = 0; pattern < PATTERNS; pattern++) begin
+      for (int pattern = 0; pattern < (1 << (x / POSITIONS)); pattern++) begin
         item_room[x][pattern] = $signed(ROOM_W'(LIMIT)) - $signed(ROOM_W'(own_match[x]));
         for (int prior = 0; prior < DECODES - 1; prior++) begin
           if (pattern[prior] && (prior < x / POSITIONS)) begin
@@ -244,8 +246,9 @@ module zf_xupd_front
   end
 
   always_comb begin
+    group_room = '0;
     for (int x = 0; x < ITEMS; x++) begin
-      for (int pattern = 0; pattern < PATTERNS; pattern++) begin
+      for (int pattern = 0; pattern < (1 << (x / POSITIONS)); pattern++) begin
         group_room[x][pattern] = $signed(GROUP_ROOM_W'(GROUP_LIMIT)) -
             $signed(GROUP_ROOM_W'(own_group_match[x]));
         for (int prior = 0; prior < DECODES - 1; prior++) begin
@@ -272,8 +275,9 @@ module zf_xupd_front
         dec_items[e] = dec_items[e] + MATCH_W'(ctx2_r.item_valid[e*POSITIONS+k]);
       end
     end
+    cap_need = '0;
     for (int e = 0; e < DECODES; e++) begin
-      for (int pattern = 0; pattern < PATTERNS; pattern++) begin
+      for (int pattern = 0; pattern < (1 << e); pattern++) begin
         cap_need[e][pattern] = NEED_W'(dec_items[e]);
         for (int prior = 0; prior < DECODES - 1; prior++) begin
           if (pattern[prior] && (prior < e)) begin
@@ -448,8 +452,9 @@ module zf_xupd_front
   // Item x fits for a pattern of the decodes before it when its class, and
   // its group if it crosses, stay within their limits.
   always_comb begin
+    item_fits = '1;
     for (int x = 0; x < ITEMS; x++) begin
-      for (int pattern = 0; pattern < PATTERNS; pattern++) begin
+      for (int pattern = 0; pattern < (1 << (x / POSITIONS)); pattern++) begin
         item_fits[x][pattern] = !ctx3_r.item_valid[x] ||
             (($signed({1'b0, item_count[x]}) <= item_room_r[x][pattern]) &&
              (!cross_r[x] ||
@@ -464,8 +469,9 @@ module zf_xupd_front
     cap_room    = (ctx3_r.epoch == count_epoch_r[ctx3_r.lane]) ? cap_room_r[ctx3_r.lane] :
         CAP_W'(INNER_CAP);
     cap_forward = forward ? pend_total : '0;
+    cap_fits = '1;
     for (int e = 0; e < DECODES; e++) begin
-      for (int pattern = 0; pattern < PATTERNS; pattern++) begin
+      for (int pattern = 0; pattern < (1 << e); pattern++) begin
         cap_fits[e][pattern] = OUTER || (CAP_W'(cap_need_r[e][pattern]) + cap_forward <= cap_room);
       end
     end

@@ -59,16 +59,23 @@ module zf_xupd_group
   // FIFO
   // ==========================================================================
 
-  // Entry 0 is the head. The head leaves every cycle in which it is valid,
-  // the others move down behind it, and the crossings of the cycle are
-  // appended in slot order. The group budget bounds the crossings of a half,
-  // and a half drains before the next half of its kind begins, so the FIFO
-  // holds the budget.
+  // A ring of DEPTH entries. The head leaves in every cycle in which it is
+  // valid, and the crossings of the cycle are written behind the tail in
+  // slot order, each entry by at most one of them. The group budget bounds
+  // the crossings of a half, and a half drains before the next half of its
+  // kind begins, so the ring holds the budget.
 
+  localparam int PTR_W = $clog2(DEPTH);
+  localparam int SUM_W = PTR_W + 1;
+
+  logic  [  PTR_W-1:0]              read_r;
+  logic  [  PTR_W-1:0]              write_r;
   logic  [LEVEL_W-1:0]              level_r;
-  logic  [LEVEL_W-1:0]              kept;
-  logic  [LEVEL_W:0]                level_nxt;
+  logic  [  DEPTH-1:0]              valid_r;
+  logic  [  LEVEL_W:0]              level_nxt;
   logic                             pop;
+  logic  [  ITEMS-1:0][PTR_W-1:0]   slot;
+  logic  [  DEPTH-1:0]              written;
   lane_t [  DEPTH-1:0]              lane_r;
   logic  [  DEPTH-1:0][INDEX_W-1:0] index_r;
   logic  [  DEPTH-1:0][  DEG_W-1:0] degree_r;
@@ -76,35 +83,34 @@ module zf_xupd_group
   logic  [  DEPTH-1:0][INDEX_W-1:0] index_nxt;
   logic  [  DEPTH-1:0][  DEG_W-1:0] degree_nxt;
 
+  function automatic logic [PTR_W-1:0] ring_add(logic [PTR_W-1:0] base, logic [RANK_W-1:0] step);
+    logic [SUM_W+RANK_W-1:0] sum;
+    sum = (SUM_W + RANK_W)'(base) + (SUM_W + RANK_W)'(step);
+    if (sum >= (SUM_W + RANK_W)'(DEPTH)) sum = sum - (SUM_W + RANK_W)'(DEPTH);
+    return PTR_W'(sum);
+  endfunction
+
   assign pop       = (level_r != '0);
-  assign kept      = level_r - LEVEL_W'(pop);
-  assign level_nxt = (LEVEL_W + 1)'(kept) + (LEVEL_W + 1)'(arrivals);
+  assign level_nxt = (LEVEL_W + 1)'(level_r) - (LEVEL_W + 1)'(pop) + (LEVEL_W + 1)'(arrivals);
 
   always_comb begin
+    for (int x = 0; x < ITEMS; x++) begin
+      slot[x] = ring_add(write_r, rank[x]);
+    end
+    written    = '0;
+    lane_nxt   = '0;
+    index_nxt  = '0;
+    degree_nxt = '0;
     for (int e = 0; e < DEPTH; e++) begin
-      if (LEVEL_W'(e) < kept) begin
-        if (pop) begin
-          lane_nxt[e]   = lane_r[(e+1)%DEPTH];
-          index_nxt[e]  = index_r[(e+1)%DEPTH];
-          degree_nxt[e] = degree_r[(e+1)%DEPTH];
-        end else begin
-          lane_nxt[e]   = lane_r[e];
-          index_nxt[e]  = index_r[e];
-          degree_nxt[e] = degree_r[e];
-        end
-      end else begin
-        lane_nxt[e]   = '0;
-        index_nxt[e]  = '0;
-        degree_nxt[e] = '0;
-        for (int x = 0; x < ITEMS; x++) begin
-          if (match[x] && ((LEVEL_W + 1)'(rank[x]) + (LEVEL_W + 1)'(kept) == (LEVEL_W + 1)'(e))) begin
-            lane_nxt[e]  = lane_nxt[e] | i_cross_item[x].lane;
-            degree_nxt[e] = degree_nxt[e] | DEG_W'(i_cross_item[x].degree);
-            if (OUTER_BANK) begin
-              index_nxt[e] = index_nxt[e] | INDEX_W'(i_cross_item[x].target[5:3]);
-            end else begin
-              index_nxt[e] = index_nxt[e] | INDEX_W'(i_cross_item[x].target[4:0]);
-            end
+      for (int x = 0; x < ITEMS; x++) begin
+        if (match[x] && (slot[x] == PTR_W'(e))) begin
+          written[e]    = 1'b1;
+          lane_nxt[e]   = lane_nxt[e] | i_cross_item[x].lane;
+          degree_nxt[e] = degree_nxt[e] | DEG_W'(i_cross_item[x].degree);
+          if (OUTER_BANK) begin
+            index_nxt[e] = index_nxt[e] | INDEX_W'(i_cross_item[x].target[5:3]);
+          end else begin
+            index_nxt[e] = index_nxt[e] | INDEX_W'(i_cross_item[x].target[4:0]);
           end
         end
       end
@@ -113,16 +119,43 @@ module zf_xupd_group
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      read_r  <= '0;
+      write_r <= '0;
       level_r <= '0;
+      valid_r <= '0;
     end else begin
+      read_r  <= pop ? ring_add(read_r, RANK_W'(1)) : read_r;
+      write_r <= ring_add(write_r, arrivals);
       level_r <= LEVEL_W'(level_nxt);
+      for (int e = 0; e < DEPTH; e++) begin
+        if (written[e]) begin
+          valid_r[e] <= 1'b1;
+        end else if (pop && (read_r == PTR_W'(e))) begin
+          valid_r[e] <= 1'b0;
+        end
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    lane_r   <= lane_nxt;
-    index_r  <= index_nxt;
-    degree_r <= degree_nxt;
+    for (int e = 0; e < DEPTH; e++) begin
+      if (written[e]) begin
+        lane_r[e]   <= lane_nxt[e];
+        index_r[e]  <= index_nxt[e];
+        degree_r[e] <= degree_nxt[e];
+      end
+    end
+  end
+
+  // Head
+  lane_t              head_lane;
+  logic [INDEX_W-1:0] head_index;
+  logic [  DEG_W-1:0] head_degree;
+
+  always_comb begin
+    head_lane   = lane_r[read_r];
+    head_index  = index_r[read_r];
+    head_degree = degree_r[read_r];
   end
 
   // ==========================================================================
@@ -141,13 +174,13 @@ module zf_xupd_group
   if (OUTER_BANK) begin : g_power12
     zf_xupd_power12 u_power (
         .i_clk   (i_clk),
-        .i_degree(out_deg_t'(degree_r[0])),
+        .i_degree(out_deg_t'(head_degree)),
         .o_inc   (power)
     );
   end else begin : g_power10
     zf_xupd_power10 u_power (
         .i_clk   (i_clk),
-        .i_degree(in_deg_t'(degree_r[0])),
+        .i_degree(in_deg_t'(head_degree)),
         .o_inc   (power)
     );
   end
@@ -163,8 +196,8 @@ module zf_xupd_group
   end
 
   always_ff @(posedge i_clk) begin
-    power_lane_r  <= lane_r[0];
-    power_index_r <= index_r[0];
+    power_lane_r  <= head_lane;
+    power_index_r <= head_index;
     inc_lane_r    <= power_lane_r;
     inc_index_r   <= power_index_r;
     inc_r         <= power;
@@ -184,7 +217,7 @@ module zf_xupd_group
       o_busy[lane] = (power_valid_r && (power_lane_r == lane_t'(lane))) ||
           (inc_valid_r && (inc_lane_r == lane_t'(lane)));
       for (int e = 0; e < DEPTH; e++) begin
-        if ((LEVEL_W'(e) < level_r) && (lane_r[e] == lane_t'(lane))) o_busy[lane] = 1'b1;
+        if (valid_r[e] && (lane_r[e] == lane_t'(lane))) o_busy[lane] = 1'b1;
       end
     end
   end
@@ -198,6 +231,10 @@ module zf_xupd_group
     assert (GROUP_RATE == 1)
     else $fatal(1, "zf_xupd_group: the group port takes one crossing a cycle");
   end
+
+  a_valid_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(valid_r) == level_r)
+  else $error("zf_xupd_group: entry valid bits disagree with the level");
 
   a_fifo_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) level_nxt <= (LEVEL_W + 1)'(DEPTH))

@@ -5,6 +5,7 @@
 
 module tb_zf_xupd_model;
   import zf_pkg::*;
+  import zf_xupd_pkg::*;
 
   `include "zf_model_dpi.svh"
 
@@ -63,13 +64,18 @@ module tb_zf_xupd_model;
   logic                                     out_clear_valid;
   lane_t                                    out_clear_lane;
   out_cw_t                                  out_clear_cw;
-  logic      [ UPDATE_PORTS-1:0]            out_inc_valid;
-  out_inc_t  [ UPDATE_PORTS-1:0]            out_inc;
-  logic      [ UPDATE_PORTS-1:0]            in_inc_valid;
-  in_inc_t   [ UPDATE_PORTS-1:0]            in_inc;
+  logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc_valid;
+  lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc_lane;
+  logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][OUT_INDEX_W-1:0] out_inc_index;
+  out_syn_t  [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc;
+  logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc_valid;
+  lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc_lane;
+  logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][ IN_INDEX_W-1:0] in_inc_index;
+  in_syn_t   [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc;
   logic      [              1:0]            busy;
   logic      [   FLIP_PORTS-1:0]            flip_valid;
   flip_req_t [   FLIP_PORTS-1:0]            flip;
+  logic      [   FLIP_PORTS-1:0]            flip_ready;
   logic      [     MAX_ITER-1:0][5:0]       corr_iter;
   logic      [              5:0]            flip_defer;
 
@@ -97,12 +103,17 @@ module tb_zf_xupd_model;
     .o_out_clear_lane (out_clear_lane),
     .o_out_clear_cw   (out_clear_cw),
     .o_out_inc_valid  (out_inc_valid),
+    .o_out_inc_lane   (out_inc_lane),
+    .o_out_inc_index  (out_inc_index),
     .o_out_inc        (out_inc),
     .o_in_inc_valid   (in_inc_valid),
+    .o_in_inc_lane    (in_inc_lane),
+    .o_in_inc_index   (in_inc_index),
     .o_in_inc         (in_inc),
     .o_busy           (busy),
     .o_flip_valid     (flip_valid),
     .o_flip           (flip),
+    .i_flip_ready     (flip_ready),
     .o_corr_iter      (corr_iter),
     .o_flip_defer     (flip_defer)
   );
@@ -121,6 +132,7 @@ module tb_zf_xupd_model;
   int        base          [2];
   int        iteration     [2];
   int        class_count   [2][RX_MACROS];
+  int        group_count   [2][UPD_GROUPS];
   int        half_bits     [2];                         // corrected bits of the inner half
 
   // Pending effects, added when a result is driven and removed when seen
@@ -161,12 +173,12 @@ module tb_zf_xupd_model;
   int        out_incs_seen;
   int        in_incs_seen;
   int        clears_seen;
-  int        merged_cycles;
   int        inner_decodes;
   int        outer_decodes;
   int        deferred_inner;
   int        deferred_outer;
   int        cap_defers;
+  int        group_defers;
 
   // ==========================================================================
   // Reference effects of one accepted decode
@@ -198,16 +210,21 @@ module tb_zf_xupd_model;
     int        keys    [8];
     int        classes [8];
     int        need    [RX_MACROS];
+    int        group_need[UPD_GROUPS];
     int        limit;
+    int        group_limit;
     bit [95:0] out_syn;
     bit [39:0] in_syn;
-    limit = inner ? FLIP_BUDGET_IN : FLIP_BUDGET_OUT;
+    limit       = inner ? FLIP_BUDGET_IN : FLIP_BUDGET_OUT;
+    group_limit = inner ? GROUP_BUDGET_IN : GROUP_BUDGET_OUT;
     foreach (need[c]) need[c] = 0;
+    foreach (group_need[g]) group_need[g] = 0;
     for (int k = 0; k < count; k++) begin
       if (inner) crosses[k] = zfm_map_inner(cw, degrees[k], rows[k], ps[k], targets[k], target_degrees[k]);
       else crosses[k] = zfm_map_outer(cw, degrees[k], rows[k], ps[k], targets[k], target_degrees[k]);
       keys[k] = flip_key(lane, rows[k], ps[k], classes[k]);
       need[classes[k]]++;
+      if (crosses[k] != 0) group_need[inner ? targets[k] % UPD_GROUPS : targets[k] / IN_GROUP_CW]++;
     end
 
     // Correction cap, inner halves only
@@ -225,7 +242,17 @@ module tb_zf_xupd_model;
       end
     end
 
+    // Group budget
+    for (int g = 0; g < UPD_GROUPS; g++) begin
+      if (group_need[g] != 0 && group_count[lane][g] + group_need[g] > group_limit) begin
+        expect_defer++;
+        group_defers++;
+        return 1'b0;
+      end
+    end
+
     for (int c = 0; c < RX_MACROS; c++) class_count[lane][c] += need[c];
+    for (int g = 0; g < UPD_GROUPS; g++) group_count[lane][g] += group_need[g];
     if (inner) begin
       half_bits[lane] += count;
       pending_in_clear[(lane << 8) | cw]++;
@@ -278,9 +305,10 @@ module tb_zf_xupd_model;
     end
   endfunction
 
+  // Busy covers the syndrome side only: clears and increments
   function automatic int pending_of(int lane);
     int total;
-    total = lane_flips[lane] + lane_clears[lane];
+    total = lane_clears[lane];
     for (int cw = 0; cw < OUT_CW; cw++) if (out_residue[lane][cw] != '0) total++;
     for (int cw = 0; cw < IN_CW; cw++) if (in_residue[lane][cw] != '0) total++;
     return total;
@@ -294,7 +322,6 @@ module tb_zf_xupd_model;
     int key;
     int lane;
     bit macro_used[RX_MACROS];
-    bit merged;
 
     // Flips, distinct macros
     foreach (macro_used[m]) macro_used[m] = 1'b0;
@@ -302,6 +329,7 @@ module tb_zf_xupd_model;
       if (flip_valid[k] !== 1'b1) continue;
       if (macro_used[flip[k].macro]) $fatal(1, "cycle %0d: two flips to macro %0d", cycle, flip[k].macro);
       macro_used[flip[k].macro] = 1'b1;
+      if (flip_ready[k] !== 1'b1) continue;
       key = (int'(flip[k].macro) << 14) | (int'(flip[k].row) << 6) | int'(flip[k].bit_index);
       if (!pending_flip.exists(key) || pending_flip[key] == 0) begin
         $fatal(1, "cycle %0d: flip port %0d macro %0d row %0d bit %0d not expected (lost map or duplicate)",
@@ -333,38 +361,31 @@ module tb_zf_xupd_model;
       clears_seen++;
     end
 
-    // Increments, distinct targets within a cycle
-    merged = 1'b0;
-    for (int k = 0; k < UPDATE_PORTS; k++) begin
-      if (out_inc_valid[k] === 1'b1) begin
-        for (int i = 0; i < k; i++) begin
-          if (out_inc_valid[i] && out_inc[i].lane == out_inc[k].lane && out_inc[i].cw == out_inc[k].cw) begin
-            $fatal(1, "cycle %0d: outer increment ports %0d and %0d name lane %0d cw %0d", cycle, i, k,
-                   out_inc[k].lane, out_inc[k].cw);
+    // Increments, one port per group
+    for (int g = 0; g < UPD_GROUPS; g++) begin
+      for (int k = 0; k < GROUP_RATE; k++) begin
+        if (out_inc_valid[g][k] === 1'b1) begin
+          int cw;
+          cw   = int'({out_inc_index[g][k], 3'(g)});
+          lane = out_inc_lane[g][k];
+          if (out_residue[lane][cw] == '0) begin
+            $fatal(1, "cycle %0d: outer increment lane %0d cw %0d %h with none pending", cycle, lane, cw,
+                   out_inc[g][k]);
           end
+          out_residue[lane][cw] ^= out_inc[g][k];
+          out_incs_seen++;
         end
-        lane = out_inc[k].lane;
-        if (out_residue[lane][out_inc[k].cw] == '0) begin
-          $fatal(1, "cycle %0d: outer increment lane %0d cw %0d %h with none pending", cycle, lane, out_inc[k].cw,
-                 out_inc[k].inc);
-        end
-        out_residue[lane][out_inc[k].cw] ^= out_inc[k].inc;
-        out_incs_seen++;
-      end
-      if (in_inc_valid[k] === 1'b1) begin
-        for (int i = 0; i < k; i++) begin
-          if (in_inc_valid[i] && in_inc[i].lane == in_inc[k].lane && in_inc[i].cw == in_inc[k].cw) begin
-            $fatal(1, "cycle %0d: inner increment ports %0d and %0d name lane %0d cw %0d", cycle, i, k,
-                   in_inc[k].lane, in_inc[k].cw);
+        if (in_inc_valid[g][k] === 1'b1) begin
+          int cw;
+          cw   = int'({3'(g), in_inc_index[g][k]});
+          lane = in_inc_lane[g][k];
+          if (in_residue[lane][cw] == '0) begin
+            $fatal(1, "cycle %0d: inner increment lane %0d cw %0d %h with none pending", cycle, lane, cw,
+                   in_inc[g][k]);
           end
+          in_residue[lane][cw] ^= in_inc[g][k];
+          in_incs_seen++;
         end
-        lane = in_inc[k].lane;
-        if (in_residue[lane][in_inc[k].cw] == '0) begin
-          $fatal(1, "cycle %0d: inner increment lane %0d cw %0d %h with none pending", cycle, lane, in_inc[k].cw,
-                 in_inc[k].inc);
-        end
-        in_residue[lane][in_inc[k].cw] ^= in_inc[k].inc;
-        in_incs_seen++;
       end
     end
 
@@ -378,6 +399,7 @@ module tb_zf_xupd_model;
   // ==========================================================================
 
   task automatic idle_inputs();
+    for (int k = 0; k < FLIP_PORTS; k++) flip_ready[k] = ($urandom_range(99) < 75);
     in_valid       = 1'b0;
     in_cw_valid    = INNER_ENGINES'($urandom());
     out_dec_valid  = 1'b0;
@@ -417,9 +439,8 @@ module tb_zf_xupd_model;
         busy_violations++;
         if (busy_violations == 1) begin
           first_violation = $sformatf(
-              "cycle %0d: busy[%0d] low with %0d flips, %0d clears and %0d increments of the lane pending",
-              cycle, lane, lane_flips[lane], lane_clears[lane],
-              pending_of(lane) - lane_flips[lane] - lane_clears[lane]);
+              "cycle %0d: busy[%0d] low with %0d clears and %0d increments of the lane pending",
+              cycle, lane, lane_clears[lane], pending_of(lane) - lane_clears[lane]);
           $display("%s", first_violation);
         end
       end
@@ -523,7 +544,8 @@ module tb_zf_xupd_model;
     decodes = {closed, searched};
   endfunction
 
-  // Directed inner half around the correction cap. Decodes of the most
+  // Directed inner half around the correction cap, on inner parity
+  // positions, which no group budget limits. Decodes of the most
   // positions allowed fill it to a target, and the rest of that group is not
   // decoded. A split half then crosses the cap inside one group and ends that
   // group exactly at INNER_CAP. An exact half reaches INNER_CAP at a group end
@@ -582,7 +604,7 @@ module tb_zf_xupd_model;
         entry.dec[e].ok    = 1'b1;
         entry.dec[e].count = 3'(counts[cw]);
         for (int k = 0; k < counts[cw]; k++) begin
-          do degree = $urandom_range(IN_N - 1); while (taken(degrees, k, degree));
+          do degree = $urandom_range(IN_PAR - 1); while (taken(degrees, k, degree));
           degrees[k]           = degree;
           entry.dec[e].pos[k] = in_deg_t'(degree);
         end
@@ -650,6 +672,7 @@ module tb_zf_xupd_model;
         iteration[lane] = iteration[lane] + 1;
       end
       for (int c = 0; c < RX_MACROS; c++) class_count[lane][c] = 0;
+      for (int g = 0; g < UPD_GROUPS; g++) group_count[lane][g] = 0;
       half_bits[lane]  = 0;
       lane_base[lane]  = rx_addr_t'(base[lane]);
       lane_iter[lane]  = iter_t'(iteration[lane]);
@@ -706,7 +729,8 @@ module tb_zf_xupd_model;
 
     // Both lanes idle before the next half starts
     waited = 0;
-    while (busy !== 2'b00 || pending_of(0) != 0 || pending_of(1) != 0 || !settled()) begin
+    while (busy !== 2'b00 || pending_of(0) != 0 || pending_of(1) != 0 || lane_flips[0] != 0 ||
+           lane_flips[1] != 0 || !settled()) begin
       if (waited == DRAIN_LIMIT) begin
         $fatal(1, "slot %0d: lanes not idle %0d cycles after their last result (busy %b, pending %0d %0d)", slot,
                DRAIN_LIMIT, busy, pending_of(0), pending_of(1));
@@ -753,6 +777,7 @@ module tb_zf_xupd_model;
     if (!$value$plusargs("busy_lag=%d", busy_lag)) busy_lag = 1;
     expect_defer  = 0;
     cap_defers    = 0;
+    group_defers  = 0;
     half_bits     = '{0, 0};
     seen_defer    = 0;
     drove_group   = 1'b0;
@@ -801,8 +826,8 @@ module tb_zf_xupd_model;
       $fatal(1, "stimulus missed a budget case: inner deferrals %0d (%0d by the cap), outer deferrals %0d",
              deferred_inner, cap_defers, deferred_outer);
     end
-    $display("accepted decodes: inner %0d (%0d deferred, %0d by the cap), outer %0d (%0d deferred)", inner_decodes,
-             deferred_inner, cap_defers, outer_decodes, deferred_outer);
+    $display("accepted decodes: inner %0d (%0d deferred, %0d by the cap), outer %0d (%0d deferred), %0d by a group",
+             inner_decodes, deferred_inner, cap_defers, outer_decodes, deferred_outer, group_defers);
     $display("flips %0d, clears %0d, outer increments %0d, inner increments %0d", flips_seen, clears_seen,
              out_incs_seen, in_incs_seen);
     $display("longest half start to both lanes idle: %0d cycles", max_drain);
