@@ -6,67 +6,150 @@
 module zf_bufctl
   import zf_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    // Write stream
-    input  logic                       i_wr_valid,
-    input  word_t                      i_wr_data,
-    output rx_addr_t                   o_wr_addr,
-    // Read stream
-    output logic                       o_rd_valid,
-    output word_t                      o_rd_data,
-    // Flips
-    input  logic      [FLIP_PORTS-1:0] i_flip_valid,
-    input  flip_req_t [FLIP_PORTS-1:0] i_flip,
-    output logic      [           5:0] o_corr_ones,
-    output logic      [           5:0] o_corr_zeros
+  input  logic                       i_clk,
+  input  logic                       i_rst_n,
+  // Write stream
+  input  logic                       i_wr_valid,
+  input  word_t                      i_wr_data,
+  output rx_addr_t                   o_wr_addr,
+  // Read stream
+  output logic                       o_rd_valid,
+  output word_t                      o_rd_data,
+  // Flips
+  input  logic      [FLIP_PORTS-1:0] i_flip_valid,
+  input  flip_req_t [FLIP_PORTS-1:0] i_flip,
+  output logic      [FLIP_PORTS-1:0] o_flip_ready,
+  output logic      [           5:0] o_corr_ones,
+  output logic      [           5:0] o_corr_zeros
 );
 
   typedef logic [RX_MACROS-1:0] macro_mask_t;
   typedef logic [PIECE_W-1:0] piece_t;
 
   localparam int CORR_W = 6;
-  localparam int MACRO_SUM_W = $bits(macro_t) + 1;
+
+  // Macros are taken four at a time. A word's five pieces then always lie in
+  // two neighbouring quads, at slots 0 to 7 of the pair.
+  localparam int QUAD_MACROS = 4;
+  localparam int QUADS = RX_MACROS / QUAD_MACROS;
+  localparam int PAIR_SLOTS = 2 * QUAD_MACROS;
+  localparam int QUAD_W = $clog2(QUADS);
+  localparam int POS_W = $clog2(QUAD_MACROS);
+  localparam int QUAD_STEP = PIECES / QUAD_MACROS;
+  localparam int POS_STEP = PIECES % QUAD_MACROS;
+
+  typedef logic [QUAD_W-1:0] quad_t;
+  typedef logic [POS_W-1:0] pos_t;
+  typedef logic [QUADS-1:0] quad_mask_t;
+  typedef logic [QUAD_MACROS-1:0] pos_mask_t;
+
+  // ==========================================================================
+  // Flip storage depth
+  // ==========================================================================
+
+  // Bound of specification section 9.2. A class queue that is never empty
+  // lands at least SERVICE_ROUND flips in every RX_MACROS cycles at full rate,
+  // less one. Inner flips are offered up to slot cycle INNER_FLIP_LAST and
+  // outer flips up to the last slot cycle, one per class and cycle.
+  localparam int SERVICE_ROUND = 20;
+  localparam int INNER_FLIP_LAST = 94;
+
+  function automatic int service(int cycles);
+    int landed;
+    landed = (SERVICE_ROUND * cycles) / RX_MACROS - 1;
+    return (landed > 0) ? landed : 0;
+  endfunction
+
+  function automatic int min2(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic int max2(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Flips of one slot pushed after push cycle `start`, placed as late as the
+  // offer rules allow. A flip offered in slot cycle c is pushed in c + 1.
+  function automatic int slot_tail(int start, int budget_in, int budget_out);
+    int left;
+    left = SLOT_WORDS - start;
+    return min2(
+      left, min2(budget_out, left) + min2(budget_in, max2(0, INNER_FLIP_LAST + 1 - start))
+    );
+  endfunction
+
+  function automatic int flip_depth(int budget_in, int budget_out);
+    int worst;
+    worst = 0;
+    for (int last = 0; last <= SLOT_WORDS; last++) begin
+      worst = max2(worst, min2(last, budget_in + budget_out) - service(last));
+    end
+    for (int start = 0; start <= SLOT_WORDS; start++) begin
+      for (int last = 0; last <= SLOT_WORDS; last++) begin
+        worst = max2(
+          worst,
+          slot_tail(
+            start, budget_in, budget_out
+          ) + min2(
+            last, budget_in + budget_out
+          ) - service(
+            SLOT_WORDS - start + last)
+        );
+      end
+    end
+    return worst + 1;
+  endfunction
+
+  localparam int FLIP_DEPTH = flip_depth(FLIP_BUDGET_IN, FLIP_BUDGET_OUT);
 
   // ==========================================================================
   // Write pointer
   // ==========================================================================
 
-  // The pointer also tracks 5a as (row, macro) so that piece 0 of the word
-  // lands on macro 5a mod 52 without a modulo.
+  // Piece 0 of word a lies in macro 5a mod 52, kept as quad, position in the
+  // quad and macro row, so no modulo is needed.
 
-  rx_addr_t                     ptr_r;
-  rx_addr_t                     ptr_nxt;
-  macro_t                       base_macro_r;
-  macro_t                       base_macro_nxt;
-  macro_row_t                   base_row_r;
-  macro_row_t                   base_row_nxt;
-  logic                         filled_r;
-  logic                         filled_nxt;
-  logic                         ptr_last;
-  logic       [MACRO_SUM_W-1:0] macro_sum;
+  rx_addr_t              ptr_r;
+  rx_addr_t              ptr_nxt;
+  quad_t                 quad_r;
+  quad_t                 quad_nxt;
+  pos_t                  pos_r;
+  pos_t                  pos_nxt;
+  macro_row_t            base_row_r;
+  macro_row_t            base_row_nxt;
+  logic                  filled_r;
+  logic                  filled_nxt;
+  logic                  ptr_last;
+  logic       [ POS_W:0] pos_sum;
+  logic       [QUAD_W:0] quad_sum;
+  logic                  pos_carry;
 
   assign ptr_last  = (ptr_r == RX_ADDR_W'(RX_DELAY - 1));
-  assign macro_sum = MACRO_SUM_W'(base_macro_r) + MACRO_SUM_W'(PIECES);
+  assign pos_sum   = (POS_W + 1)'(pos_r) + (POS_W + 1)'(POS_STEP);
+  assign pos_carry = (pos_sum >= (POS_W + 1)'(QUAD_MACROS));
+  assign quad_sum  = (QUAD_W + 1)'(quad_r) + (QUAD_W + 1)'(QUAD_STEP) + (QUAD_W + 1)'(pos_carry);
 
   always_comb begin
-    ptr_nxt        = ptr_r;
-    base_macro_nxt = base_macro_r;
-    base_row_nxt   = base_row_r;
-    filled_nxt     = filled_r;
+    ptr_nxt      = ptr_r;
+    quad_nxt     = quad_r;
+    pos_nxt      = pos_r;
+    base_row_nxt = base_row_r;
+    filled_nxt   = filled_r;
     if (i_wr_valid) begin
       if (ptr_last) begin
-        ptr_nxt        = '0;
-        base_macro_nxt = '0;
-        base_row_nxt   = '0;
-        filled_nxt     = 1'b1;
+        ptr_nxt      = '0;
+        quad_nxt     = '0;
+        pos_nxt      = '0;
+        base_row_nxt = '0;
+        filled_nxt   = 1'b1;
       end else begin
         ptr_nxt = ptr_r + 1'b1;
-        if (macro_sum >= MACRO_SUM_W'(RX_MACROS)) begin
-          base_macro_nxt = macro_t'(macro_sum - MACRO_SUM_W'(RX_MACROS));
-          base_row_nxt   = base_row_r + 1'b1;
+        pos_nxt = pos_carry ? pos_t'(pos_sum - (POS_W + 1)'(QUAD_MACROS)) : pos_t'(pos_sum);
+        if (quad_sum >= (QUAD_W + 1)'(QUADS)) begin
+          quad_nxt     = quad_t'(quad_sum - (QUAD_W + 1)'(QUADS));
+          base_row_nxt = base_row_r + 1'b1;
         end else begin
-          base_macro_nxt = macro_t'(macro_sum);
+          quad_nxt = quad_t'(quad_sum);
         end
       end
     end
@@ -74,15 +157,17 @@ module zf_bufctl
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ptr_r        <= '0;
-      base_macro_r <= '0;
-      base_row_r   <= '0;
-      filled_r     <= 1'b0;
+      ptr_r      <= '0;
+      quad_r     <= '0;
+      pos_r      <= '0;
+      base_row_r <= '0;
+      filled_r   <= 1'b0;
     end else begin
-      ptr_r        <= ptr_nxt;
-      base_macro_r <= base_macro_nxt;
-      base_row_r   <= base_row_nxt;
-      filled_r     <= filled_nxt;
+      ptr_r      <= ptr_nxt;
+      quad_r     <= quad_nxt;
+      pos_r      <= pos_nxt;
+      base_row_r <= base_row_nxt;
+      filled_r   <= filled_nxt;
     end
   end
 
@@ -94,102 +179,127 @@ module zf_bufctl
 
   // Stage 1 registers the word, stage 2 reads the old word at its address and
   // stage 3 writes the new one. Registering first lets every flip engine see
-  // the stream accesses of this cycle and the next one from flops.
+  // the stream accesses of this cycle and the next one from flops. Data
+  // registers carry no enable, since their content only counts with a valid.
 
-  logic                     s1_valid_r;
-  logic                     s1_read_r;
-  word_t                    s1_data_r;
-  macro_t                   s1_macro_r;
-  macro_row_t               s1_row_r;
+  logic       s1_valid_r;
+  logic       s1_read_r;
+  word_t      s1_data_r;
+  quad_t      s1_quad_r;
+  pos_t       s1_pos_r;
+  macro_row_t s1_row_r;
 
-  logic                     s2_valid_r;
-  logic                     s2_read_r;
-  word_t                    s2_data_r;
-  macro_mask_t [PIECES-1:0] s2_sel_r;
-  logic        [PIECES-2:0] s2_wrap_r;
-  macro_row_t               s2_row_r;
-  macro_row_t               s2_row_inc_r;
+  logic       s2_read_r;
+  word_t      s2_data_r;
+  quad_mask_t s2_quad_r;
+  pos_mask_t  s2_pos_r;
+  macro_row_t s2_row_r;
+  macro_row_t s2_row_inc_r;
 
-  logic                     s3_read_r;
-  word_t                    s3_data_r;
-  macro_mask_t [PIECES-1:0] s3_sel_r;
-  logic        [PIECES-2:0] s3_wrap_r;
-  macro_row_t               s3_row_r;
-  macro_row_t               s3_row_inc_r;
+  logic       s3_read_r;
+  word_t      s3_data_r;
+  quad_mask_t s3_quad_r;
+  pos_mask_t  s3_pos_r;
+  macro_row_t s3_row_r;
+  macro_row_t s3_row_inc_r;
 
-  macro_mask_t              s1_base_onehot;
-  macro_mask_t [PIECES-1:0] s1_sel;
-  logic        [PIECES-2:0] s1_wrap;
-  macro_mask_t              s1_win;
-  macro_mask_t              s2_win;
-  macro_mask_t              s3_win;
+  quad_mask_t s1_quad_onehot;
+  pos_mask_t  s1_pos_onehot;
+
+  always_comb begin
+    s1_quad_onehot            = '0;
+    s1_quad_onehot[s1_quad_r] = s1_valid_r;
+    s1_pos_onehot             = '0;
+    s1_pos_onehot[s1_pos_r]   = 1'b1;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
       s1_read_r  <= 1'b0;
-      s2_valid_r <= 1'b0;
       s2_read_r  <= 1'b0;
-      s2_sel_r   <= '0;
+      s2_quad_r  <= '0;
       s3_read_r  <= 1'b0;
-      s3_sel_r   <= '0;
+      s3_quad_r  <= '0;
     end else begin
       s1_valid_r <= i_wr_valid;
       s1_read_r  <= i_wr_valid && filled_r;
-      s2_valid_r <= s1_valid_r;
       s2_read_r  <= s1_read_r;
-      s2_sel_r   <= s1_valid_r ? s1_sel : '0;
+      s2_quad_r  <= s1_quad_onehot;
       s3_read_r  <= s2_read_r;
-      s3_sel_r   <= s2_sel_r;
+      s3_quad_r  <= s2_quad_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_wr_valid) begin
-      s1_data_r  <= i_wr_data;
-      s1_macro_r <= base_macro_r;
-      s1_row_r   <= base_row_r;
-    end
-    if (s1_valid_r) begin
-      s2_data_r    <= s1_data_r;
-      s2_wrap_r    <= s1_wrap;
-      s2_row_r     <= s1_row_r;
-      s2_row_inc_r <= s1_row_r + 1'b1;
-    end
-    if (s2_valid_r) begin
-      s3_data_r    <= s2_data_r;
-      s3_wrap_r    <= s2_wrap_r;
-      s3_row_r     <= s2_row_r;
-      s3_row_inc_r <= s2_row_inc_r;
-    end
+    s1_data_r    <= i_wr_data;
+    s1_quad_r    <= quad_r;
+    s1_pos_r     <= pos_r;
+    s1_row_r     <= base_row_r;
+    s2_data_r    <= s1_data_r;
+    s2_pos_r     <= s1_pos_onehot;
+    s2_row_r     <= s1_row_r;
+    s2_row_inc_r <= s1_row_r + 1'b1;
+    s3_data_r    <= s2_data_r;
+    s3_pos_r     <= s2_pos_r;
+    s3_row_r     <= s2_row_r;
+    s3_row_inc_r <= s2_row_inc_r;
   end
 
-  // Piece windows
-  always_comb begin
-    s1_base_onehot             = '0;
-    s1_base_onehot[s1_macro_r] = 1'b1;
-    for (int j = 0; j < PIECES; j++) begin
-      s1_sel[j] = (s1_base_onehot << j) | (s1_base_onehot >> (RX_MACROS - j));
-    end
-    s1_win = '0;
-    for (int j = 0; j < PIECES; j++) begin
-      s1_win |= s1_sel[j];
-    end
-    // Pieces past macro 51 wrap to macros 0..3 on the next macro row
-    for (int m = 0; m < PIECES - 1; m++) begin
-      s1_wrap[m] = 1'b0;
-      for (int j = m + 1; j < PIECES; j++) begin
-        s1_wrap[m] |= s1_sel[j][m];
+  // Window of a word: macro k of the lower quad for k at or above the
+  // position, macro k of the upper quad for k at or below it. The upper quad
+  // of quad 12 is quad 0, one macro row further on.
+  function automatic macro_mask_t window_lower(quad_mask_t quad, pos_mask_t pos);
+    macro_mask_t window;
+    for (int q = 0; q < QUADS; q++) begin
+      for (int k = 0; k < QUAD_MACROS; k++) begin
+        window[QUAD_MACROS*q+k] = quad[q] && ((pos & pos_mask_t'((2 << k) - 1)) != '0);
       end
     end
-  end
+    return window;
+  endfunction
+
+  function automatic macro_mask_t window_upper(quad_mask_t quad, pos_mask_t pos);
+    macro_mask_t window;
+    for (int q = 0; q < QUADS; q++) begin
+      for (int k = 0; k < QUAD_MACROS; k++) begin
+        window[QUAD_MACROS*q+k] = quad[(q+QUADS-1)%QUADS] && ((pos >> k) != '0);
+      end
+    end
+    return window;
+  endfunction
+
+  macro_mask_t s1_win;
+  macro_mask_t s2_lower;
+  macro_mask_t s2_upper;
+  macro_mask_t s3_lower;
+  macro_mask_t s3_upper;
+  macro_mask_t s2_win;
+  macro_mask_t s3_win;
+
+  assign s1_win = window_lower(
+    s1_quad_onehot, s1_pos_onehot
+  ) | window_upper(
+    s1_quad_onehot, s1_pos_onehot
+  );
+  assign s2_lower = window_lower(s2_quad_r, s2_pos_r);
+  assign s2_upper = window_upper(s2_quad_r, s2_pos_r);
+  assign s3_lower = window_lower(s3_quad_r, s3_pos_r);
+  assign s3_upper = window_upper(s3_quad_r, s3_pos_r);
+  assign s2_win = s2_lower | s2_upper;
+  assign s3_win = s3_lower | s3_upper;
+
+  // Write slots: piece j of the word goes to slot position + j of the pair
+  piece_t [PAIR_SLOTS-1:0] write_slot;
 
   always_comb begin
-    s2_win = '0;
-    s3_win = '0;
-    for (int j = 0; j < PIECES; j++) begin
-      s2_win |= s2_sel_r[j];
-      s3_win |= s3_sel_r[j];
+    for (int s = 0; s < PAIR_SLOTS; s++) begin
+      write_slot[s] = '0;
+      for (int p = 0; p < QUAD_MACROS; p++) begin
+        if ((s >= p) && (s - p < PIECES) && s3_pos_r[p]) begin
+          write_slot[s] |= s3_data_r[WORD_W-1-PIECE_W*(s-p)-:PIECE_W];
+        end
+      end
     end
   end
 
@@ -197,14 +307,31 @@ module zf_bufctl
   // Flip requests
   // ==========================================================================
 
+  // A class takes one flip a cycle, so a request waits while a lower port
+  // names the same macro.
+
+  logic      [FLIP_PORTS-1:0] flip_ready;
   logic      [FLIP_PORTS-1:0] flip_valid_r;
   flip_req_t [FLIP_PORTS-1:0] flip_r;
+
+  always_comb begin
+    for (int p = 0; p < FLIP_PORTS; p++) begin
+      flip_ready[p] = i_rst_n;
+      for (int q = 0; q < p; q++) begin
+        if (i_flip_valid[q] && (i_flip[q].macro == i_flip[p].macro)) begin
+          flip_ready[p] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign o_flip_ready = flip_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flip_valid_r <= '0;
     end else begin
-      flip_valid_r <= i_flip_valid;
+      flip_valid_r <= i_flip_valid & flip_ready;
     end
   end
 
@@ -222,6 +349,8 @@ module zf_bufctl
   macro_mask_t                 busy_next;
   macro_mask_t                 land;
   macro_mask_t                 land_one;
+  macro_mask_t                 flip_merge;
+  macro_mask_t                 flip_write;
   piece_t      [RX_MACROS-1:0] ram_rdata;
   macro_mask_t                 push;
   macro_row_t  [RX_MACROS-1:0] push_row;
@@ -236,13 +365,15 @@ module zf_bufctl
 
   for (genvar m = 0; m < RX_MACROS; m++) begin : g_macro
 
+    localparam int QUAD = m / QUAD_MACROS;
+    localparam int SLOT = m % QUAD_MACROS;
+
     logic   flip_en;
     logic   flip_we;
     piece_t flip_wdata;
     logic   ram_en;
     logic   ram_we;
     piece_t ram_wdata;
-    piece_t stream_wdata;
     logic   rd_wrap;
     logic   wr_wrap;
 
@@ -260,64 +391,68 @@ module zf_bufctl
       end
     end
 
-    zf_flip_queue u_queue (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_push     (push[m]),
-        .i_push_row (push_row[m]),
-        .i_push_bit (push_bit[m]),
-        .i_busy     (busy[m]),
-        .i_busy_next(busy_next[m]),
-        .i_rdata    (ram_rdata[m]),
-        .o_ram_en   (flip_en),
-        .o_ram_we   (flip_we),
-        .o_ram_row  (flip_row[m]),
-        .o_ram_wdata(flip_wdata),
-        .o_land     (land[m]),
-        .o_land_one (land_one[m])
+    zf_flip_queue #(
+      .DEPTH(FLIP_DEPTH)
+    ) u_queue (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (push[m]),
+      .i_push_row (push_row[m]),
+      .i_push_bit (push_bit[m]),
+      .i_busy     (busy[m]),
+      .i_busy_next(busy_next[m]),
+      .i_rdata    (ram_rdata[m]),
+      .o_ram_en   (flip_en),
+      .o_ram_we   (flip_we),
+      .o_ram_row  (flip_row[m]),
+      .o_ram_wdata(flip_wdata),
+      .o_merge    (flip_merge[m]),
+      .o_land     (land[m]),
+      .o_land_one (land_one[m])
     );
 
-    // Stream address and data
-    if (m < PIECES - 1) begin : g_wrap
-      assign rd_wrap = s2_wrap_r[m];
-      assign wr_wrap = s3_wrap_r[m];
+    assign flip_write[m] = flip_we;
+
+    // Only the upper quad of quad 12 lies one macro row further on
+    if (QUAD == 0) begin : g_wrap
+      assign rd_wrap = s2_upper[m];
+      assign wr_wrap = s3_upper[m];
     end else begin : g_no_wrap
       assign rd_wrap = 1'b0;
       assign wr_wrap = 1'b0;
     end
 
     always_comb begin
-      stream_wdata = '0;
-      for (int j = 0; j < PIECES; j++) begin
-        if (s3_sel_r[j][m]) begin
-          stream_wdata |= s3_data_r[WORD_W-1-PIECE_W*j-:PIECE_W];
-        end
-      end
-    end
-
-    always_comb begin
-      ram_en    = busy[m] || flip_en;
-      ram_we    = stream_wr[m] || flip_we;
-      ram_row[m]   = flip_row[m];
-      ram_wdata = flip_wdata;
+      ram_en     = busy[m] || flip_en;
+      ram_we     = stream_wr[m] || flip_we;
+      ram_row[m] = flip_row[m];
       if (stream_rd[m]) begin
         ram_row[m] = rd_wrap ? s2_row_inc_r : s2_row_r;
       end else if (stream_wr[m]) begin
         ram_row[m] = wr_wrap ? s3_row_inc_r : s3_row_r;
-        ram_wdata  = stream_wdata;
+      end
+    end
+
+    always_comb begin
+      if (s3_lower[m]) begin
+        ram_wdata = write_slot[SLOT];
+      end else if (s3_upper[m]) begin
+        ram_wdata = write_slot[QUAD_MACROS+SLOT];
+      end else begin
+        ram_wdata = flip_wdata;
       end
     end
 
     zf_ram_sp #(
-        .DEPTH(MACRO_DEPTH),
-        .WIDTH(PIECE_W)
+      .DEPTH(MACRO_DEPTH),
+      .WIDTH(PIECE_W)
     ) u_ram (
-        .i_clk  (i_clk),
-        .i_en   (ram_en),
-        .i_we   (ram_we),
-        .i_addr (ram_row[m]),
-        .i_wdata(ram_wdata),
-        .o_rdata(ram_rdata[m])
+      .i_clk  (i_clk),
+      .i_en   (ram_en),
+      .i_we   (ram_we),
+      .i_addr (ram_row[m]),
+      .i_wdata(ram_wdata),
+      .o_rdata(ram_rdata[m])
     );
 
   end
@@ -326,16 +461,31 @@ module zf_bufctl
   // Output word
   // ==========================================================================
 
-  logic  rd_valid_r;
-  word_t rd_data_r;
-  word_t rd_data_nxt;
+  // The word read in stage 2 is on the macro outputs in stage 3. Its quad
+  // pair is selected first, then the five pieces by position.
+
+  piece_t [PAIR_SLOTS-1:0] read_slot;
+  logic                    rd_valid_r;
+  word_t                   rd_data_r;
+  word_t                   rd_data_nxt;
+
+  always_comb begin
+    for (int s = 0; s < PAIR_SLOTS; s++) begin
+      read_slot[s] = '0;
+      for (int q = 0; q < QUADS; q++) begin
+        if (s3_quad_r[q]) begin
+          read_slot[s] |= ram_rdata[QUAD_MACROS*((q+s/QUAD_MACROS)%QUADS)+s%QUAD_MACROS];
+        end
+      end
+    end
+  end
 
   always_comb begin
     rd_data_nxt = '0;
     for (int j = 0; j < PIECES; j++) begin
-      for (int m = 0; m < RX_MACROS; m++) begin
-        if (s3_sel_r[j][m]) begin
-          rd_data_nxt[WORD_W-1-PIECE_W*j-:PIECE_W] |= ram_rdata[m];
+      for (int p = 0; p < QUAD_MACROS; p++) begin
+        if (s3_pos_r[p]) begin
+          rd_data_nxt[WORD_W-1-PIECE_W*j-:PIECE_W] |= read_slot[p+j];
         end
       end
     end
@@ -350,9 +500,7 @@ module zf_bufctl
   end
 
   always_ff @(posedge i_clk) begin
-    if (s3_read_r) begin
-      rd_data_r <= rd_data_nxt;
-    end
+    rd_data_r <= rd_data_nxt;
   end
 
   assign o_rd_valid = rd_valid_r;
@@ -400,30 +548,41 @@ module zf_bufctl
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  initial begin
+    a_quads :
+    assert ((RX_MACROS % QUAD_MACROS == 0) && (PIECES <= QUAD_MACROS + 1))
+    else $fatal(1, "zf_bufctl: a word must fit in two neighbouring quads");
+  end
+
   a_stream_disjoint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (stream_rd & stream_wr) == '0)
   else $error("zf_bufctl: stream read and write on one macro");
 
   a_window_size :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r |-> ($countones(
-      s2_win
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s2_quad_r != '0) |-> ($countones(
+    s2_win
   ) == PIECES))
   else $error("zf_bufctl: piece window is not five macros");
-
-  a_flip_distinct :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-      i_flip_valid
-  ) <= 1 || flip_macros_distinct(
-      i_flip_valid, i_flip
-  ))
-  else $error("zf_bufctl: two flips to one macro in one cycle");
 
   a_flip_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flip_in_range(i_flip_valid, i_flip))
   else $error("zf_bufctl: flip beyond the store");
 
-  function automatic logic flip_macros_distinct(logic [FLIP_PORTS-1:0] valid,
-                                                flip_req_t [FLIP_PORTS-1:0] req);
+  a_push_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) takes_distinct(flip_valid_r, flip_r))
+  else $error("zf_bufctl: two flips taken into one class in one cycle");
+
+  for (genvar p = 0; p < FLIP_PORTS; p++) begin : g_hold_check
+    a_flip_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip_valid[p] && !o_flip_ready[p]
+      |=> i_flip_valid[p] && $stable(
+      i_flip[p]
+    ))
+    else $error("zf_bufctl: flip withdrawn on port %0d before it was taken", p);
+  end
+
+  function automatic logic takes_distinct(logic [FLIP_PORTS-1:0] valid,
+                                          flip_req_t [FLIP_PORTS-1:0] req);
     for (int p = 0; p < FLIP_PORTS; p++) begin
       for (int q = p + 1; q < FLIP_PORTS; q++) begin
         if (valid[p] && valid[q] && (req[p].macro == req[q].macro)) return 1'b0;
@@ -451,8 +610,8 @@ module zf_bufctl
   initial begin
     for (int m = 0; m < RX_MACROS; m++) begin
       for (int r = 0; r < MACRO_DEPTH; r++) begin
-        live_q[m][r]    = 1'b0;
-        pending_q[m][r] = 0;
+        live_q[m][r] = 1'b0;
+        pending_q[m][r] <= 0;
       end
     end
   end
@@ -477,10 +636,10 @@ module zf_bufctl
           assert (pending_q[m][ram_row[m]] == 0)
           else
             $error(
-                "zf_bufctl: macro %0d row %0d read with %0d flips pending",
-                m,
-                ram_row[m],
-                pending_q[m][ram_row[m]]
+              "zf_bufctl: macro %0d row %0d read with %0d flips pending",
+              m,
+              ram_row[m],
+              pending_q[m][ram_row[m]]
             );
         end
       end
@@ -488,12 +647,17 @@ module zf_bufctl
         if (stream_rd[m]) live_q[m][ram_row[m]] <= 1'b0;
         if (stream_wr[m]) live_q[m][ram_row[m]] <= 1'b1;
       end
+      // A merged pair lands with its write
       for (int m = 0; m < RX_MACROS; m++) begin
-        if (push[m] && !(land[m] && (flip_row[m] == push_row[m]))) begin
-          pending_q[m][push_row[m]] <= pending_q[m][push_row[m]] + 1;
-        end
-        if (land[m] && !(push[m] && (flip_row[m] == push_row[m]))) begin
-          pending_q[m][flip_row[m]] <= pending_q[m][flip_row[m]] - 1;
+        if (push[m] && flip_write[m] && (push_row[m] == flip_row[m])) begin
+          pending_q[m][push_row[m]] <= pending_q[m][push_row[m]] - int'(flip_merge[m]);
+        end else begin
+          if (push[m]) begin
+            pending_q[m][push_row[m]] <= pending_q[m][push_row[m]] + 1;
+          end
+          if (flip_write[m]) begin
+            pending_q[m][flip_row[m]] <= pending_q[m][flip_row[m]] - 1 - int'(flip_merge[m]);
+          end
         end
       end
     end

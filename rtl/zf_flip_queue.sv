@@ -1,69 +1,75 @@
 // ============================================================================
 // zf_flip_queue.sv
-// Flip queue and read-modify-write of one macro
+// Flip storage and read-modify-write of one macro
 // ============================================================================
 
 module zf_flip_queue
   import zf_pkg::*;
-(
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    // Enqueue
-    input  logic                     i_push,
-    input  macro_row_t               i_push_row,
-    input  piece_bit_t               i_push_bit,
-    // Stream occupancy of the macro
-    input  logic                     i_busy,
-    input  logic                     i_busy_next,
-    // Macro access
-    input  logic       [PIECE_W-1:0] i_rdata,
-    output logic                     o_ram_en,
-    output logic                     o_ram_we,
-    output macro_row_t               o_ram_row,
-    output logic       [PIECE_W-1:0] o_ram_wdata,
-    // Landing
-    output logic                     o_land,
-    output logic                     o_land_one
+#(
+  parameter int DEPTH = FLIP_BUDGET_IN + FLIP_BUDGET_OUT
+) (
+  input  logic                     i_clk,
+  input  logic                     i_rst_n,
+  // Enqueue
+  input  logic                     i_push,
+  input  macro_row_t               i_push_row,
+  input  piece_bit_t               i_push_bit,
+  // Stream occupancy of the macro
+  input  logic                     i_busy,
+  input  logic                     i_busy_next,
+  // Macro access
+  input  logic       [PIECE_W-1:0] i_rdata,
+  output logic                     o_ram_en,
+  output logic                     o_ram_we,
+  output macro_row_t               o_ram_row,
+  output logic       [PIECE_W-1:0] o_ram_wdata,
+  output logic                     o_merge,
+  // Landing
+  output logic                     o_land,
+  output logic                     o_land_one
 );
 
-  localparam int QCOUNT_W = $clog2(FLIP_QUEUE + 1);
+  localparam int COUNT_W = $clog2(DEPTH + 1);
 
   typedef struct packed {
     macro_row_t row;
     piece_bit_t bit_index;
   } entry_t;
 
-  typedef enum logic {
+  typedef enum logic [1:0] {
     ST_IDLE,
-    ST_WRITE
+    ST_WRITE,
+    ST_MERGED
   } state_e;
 
   // ==========================================================================
-  // Queue storage
+  // Storage
   // ==========================================================================
 
-  // The queue shifts toward entry 0 on every pop, so the head needs no read
-  // multiplexer. This is the cheaper form for 44 shallow entries.
+  // Entries shift toward entry 0 on every pop, so the head and the entry
+  // behind it need no read multiplexer. At most one entry leaves per cycle.
 
-  entry_t [FLIP_QUEUE-1:0] entries_r;
-  entry_t [FLIP_QUEUE-1:0] entries_nxt;
-  logic   [  QCOUNT_W-1:0] count_r;
-  logic   [  QCOUNT_W-1:0] count_nxt;
-  logic   [  QCOUNT_W-1:0] write_index;
-  entry_t                  push_entry;
-  entry_t                  head_entry;
-  logic                    pop;
+  entry_t [  DEPTH-1:0] entries_r;
+  entry_t [  DEPTH-1:0] entries_nxt;
+  logic   [COUNT_W-1:0] count_r;
+  logic   [COUNT_W-1:0] count_nxt;
+  logic   [COUNT_W-1:0] write_index;
+  entry_t               push_entry;
+  entry_t               head;
+  entry_t               second;
+  logic                 pop;
 
   assign push_entry  = '{row: i_push_row, bit_index: i_push_bit};
-  assign head_entry  = entries_r[0];
+  assign head        = entries_r[0];
+  assign second      = entries_r[1];
   assign write_index = pop ? count_r - 1'b1 : count_r;
 
   always_comb begin
-    for (int i = 0; i < FLIP_QUEUE; i++) begin
-      if (i_push && (write_index == QCOUNT_W'(i))) begin
+    for (int i = 0; i < DEPTH; i++) begin
+      if (i_push && (write_index == COUNT_W'(i))) begin
         entries_nxt[i] = push_entry;
-      end else if (pop && (i < FLIP_QUEUE - 1)) begin
-        entries_nxt[i] = entries_r[(i+1)%FLIP_QUEUE];
+      end else if (pop && (i < DEPTH - 1)) begin
+        entries_nxt[i] = entries_r[(i+1)%DEPTH];
       end else begin
         entries_nxt[i] = entries_r[i];
       end
@@ -85,23 +91,29 @@ module zf_flip_queue
   // Read-modify-write
   // ==========================================================================
 
-  // A flip is only started when the macro is free in this cycle and the next,
-  // so the write never meets a stream access and read data never has to be
-  // held past one cycle. The head entry stays in place until the write.
+  // The read is issued only when the macro is free in this cycle and the
+  // next, so the write follows at once and takes the data straight from the
+  // macro output. A second entry on the same macro row with another bit is
+  // merged into the write mask and leaves in the cycle after the write.
 
   state_e state_r;
   state_e state_nxt;
   logic   issue;
+  logic   merge;
+  logic   merged_one_r;
 
   assign issue = (state_r == ST_IDLE) && (count_r != '0) && !i_busy && !i_busy_next;
-  assign pop   = (state_r == ST_WRITE);
+  assign merge = (state_r == ST_WRITE) && (count_r >= COUNT_W'(2)) &&
+      (second.row == head.row) && (second.bit_index != head.bit_index);
+  assign pop = (state_r == ST_WRITE) || (state_r == ST_MERGED);
 
   always_comb begin
     state_nxt = state_r;
     case (state_r)
-      ST_IDLE:  if (issue) state_nxt = ST_WRITE;
-      ST_WRITE: state_nxt = ST_IDLE;
-      default:  state_nxt = ST_IDLE;
+      ST_IDLE:   if (issue) state_nxt = ST_WRITE;
+      ST_WRITE:  state_nxt = merge ? ST_MERGED : ST_IDLE;
+      ST_MERGED: state_nxt = ST_IDLE;
+      default:   state_nxt = ST_IDLE;
     endcase
   end
 
@@ -115,6 +127,12 @@ module zf_flip_queue
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (merge) begin
+      merged_one_r <= i_rdata[second.bit_index];
+    end
+  end
+
   // ==========================================================================
   // Macro port
   // ==========================================================================
@@ -122,39 +140,54 @@ module zf_flip_queue
   logic [PIECE_W-1:0] flip_mask;
 
   always_comb begin
-    flip_mask                       = '0;
-    flip_mask[head_entry.bit_index] = 1'b1;
+    flip_mask                 = '0;
+    flip_mask[head.bit_index] = 1'b1;
+    if (merge) begin
+      flip_mask[second.bit_index] = 1'b1;
+    end
   end
 
   assign o_ram_en    = issue || (state_r == ST_WRITE);
   assign o_ram_we    = (state_r == ST_WRITE);
-  assign o_ram_row   = head_entry.row;
+  assign o_ram_row   = head.row;
   assign o_ram_wdata = i_rdata ^ flip_mask;
 
-  assign o_land      = (state_r == ST_WRITE);
-  assign o_land_one  = i_rdata[head_entry.bit_index];
+  assign o_merge     = merge;
+  assign o_land      = pop;
+  assign o_land_one  = (state_r == ST_MERGED) ? merged_one_r : i_rdata[head.bit_index];
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  initial begin
+    a_depth :
+    assert (DEPTH >= 2)
+    else $fatal(1, "zf_flip_queue: merging needs a depth of at least 2");
+  end
+
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_push |-> (count_r < QCOUNT_W'(FLIP_QUEUE)) || pop)
+    i_push |-> (count_r < COUNT_W'(DEPTH)) || pop)
   else $error("zf_flip_queue: push into a full queue");
 
   a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= QCOUNT_W'(FLIP_QUEUE))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH))
   else $error("zf_flip_queue: count %0d beyond depth", count_r);
 
   a_write_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == ST_WRITE) |-> !i_busy)
   else $error("zf_flip_queue: flip write meets a stream access");
 
+  a_merged_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_MERGED) |-> (count_r != '0))
+  else $error("zf_flip_queue: merged entry missing");
+
   a_push_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !$isunknown(
-      {i_push_row, i_push_bit}
+    {i_push_row, i_push_bit}
   ))
   else $error("zf_flip_queue: unknown flip address");
 `endif

@@ -131,6 +131,7 @@ module zf_top
   word_t                      store_rd_data;
   logic      [FLIP_PORTS-1:0] flip_valid;
   flip_req_t [FLIP_PORTS-1:0] flip;
+  logic      [FLIP_PORTS-1:0] flip_ready;
   logic      [           5:0] corr_ones;
   logic      [           5:0] corr_zeros;
 
@@ -144,6 +145,7 @@ module zf_top
     .o_rd_data   (store_rd_data),
     .i_flip_valid(flip_valid),
     .i_flip      (flip),
+    .o_flip_ready(flip_ready),
     .o_corr_ones (corr_ones),
     .o_corr_zeros(corr_zeros)
   );
