@@ -6,18 +6,24 @@
 module tb_zf_bufctl;
   import zf_pkg::*;
 
-  localparam int MAX_CYCLES = 60000;
+  localparam int MAX_CYCLES = 90000;
   localparam int FLIP_MARGIN = 300;  // words between a flip and its readout
   localparam int HIST_SIZE = 65536;
   localparam int BURST_MACRO = 17;
+  localparam int CONFLICT_PCT = 40;
 
-  // Least flips that one macro completes in any window of 69 and of 48 cycles
-  // at full rate, when its queue has held flips since 12 cycles before the
-  // window, by an enumeration of the stream over all 52 phases (two free
-  // cycles in a row per flip).
-  localparam int SERVICE_69 = 26;
-  localparam int SERVICE_48 = 18;
+  // Least flips that one class lands in any window of L cycles at full rate
+  // while its queue holds flips, 20 * L / 52 - 1 (specification section
+  // 9.2), and the windows that the burst measures
   localparam int SERVICE_LEAD = 12;
+  localparam int SERVICE_ROUND = 20;
+
+  // Slot timing of the flip deadline (specification section 9.2). Inner
+  // flips are offered up to slot cycle 94 and outer flips up to 135, and the
+  // first word of a block is read 71 cycles after the last slot cycle.
+  localparam int SLOT_CYCLES = SLOT_WORDS;
+  localparam int INNER_LAST = 94;
+  localparam int READ_AFTER_SLOT = 71;
 
   // ==========================================================================
   // Clock, reset and design
@@ -32,6 +38,7 @@ module tb_zf_bufctl;
   word_t                      rd_data;
   logic      [FLIP_PORTS-1:0] flip_valid;
   flip_req_t [FLIP_PORTS-1:0] flip;
+  logic      [FLIP_PORTS-1:0] flip_ready;
   logic      [           5:0] corr_ones;
   logic      [           5:0] corr_zeros;
 
@@ -39,37 +46,44 @@ module tb_zf_bufctl;
   always #1 clk = ~clk;
 
   zf_bufctl u_dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_wr_valid  (wr_valid),
-      .i_wr_data   (wr_data),
-      .o_wr_addr   (wr_addr),
-      .o_rd_valid  (rd_valid),
-      .o_rd_data   (rd_data),
-      .i_flip_valid(flip_valid),
-      .i_flip      (flip),
-      .o_corr_ones (corr_ones),
-      .o_corr_zeros(corr_zeros)
+    .i_clk       (clk),
+    .i_rst_n     (rst_n),
+    .i_wr_valid  (wr_valid),
+    .i_wr_data   (wr_data),
+    .o_wr_addr   (wr_addr),
+    .o_rd_valid  (rd_valid),
+    .o_rd_data   (rd_data),
+    .i_flip_valid(flip_valid),
+    .i_flip      (flip),
+    .o_flip_ready(flip_ready),
+    .o_corr_ones (corr_ones),
+    .o_corr_zeros(corr_zeros)
   );
+
 
   // ==========================================================================
   // Reference
   // ==========================================================================
 
   // Words are kept by input index since the last reset. A flip inverts one
-  // bit of the held copy, and the expected output of word k is that copy.
-  word_t  hist        [HIST_SIZE];
+  // bit of the held copy when it is taken, and the expected output of word k
+  // is that copy.
+  word_t  hist           [HIST_SIZE];
   int     words_in;
   int     cycle;
-  int     expect_cycle[        $];
-  int     expect_index[        $];
+  int     expect_cycle   [        $];
+  int     expect_index   [        $];
   longint model_ones;
   longint model_zeros;
   longint dut_ones;
   longint dut_zeros;
   int     words_out;
   int     flips_sent;
-  int     errors;
+  int     flips_held;
+  int     depth;
+  int     deadline_macro;
+  int     deadline_row;
+  int     deadline_land;
 
   function automatic word_t random_word();
     word_t value;
@@ -95,14 +109,102 @@ module tb_zf_bufctl;
     return WORD_W - PIECE_W * (piece + 1) + bit_index;
   endfunction
 
+  // Piece of word `index` that lies in `macro`, or -1
+  function automatic int piece_in(int index, int macro);
+    for (int piece = 0; piece < PIECES; piece++) begin
+      if ((5 * (index % RX_DELAY) + piece) % RX_MACROS == macro) return piece;
+    end
+    return -1;
+  endfunction
+
+  // ==========================================================================
+  // Requester
+  // ==========================================================================
+
+  // Each port presents the head of its own offer queue from its cycle on and
+  // holds it until it is taken.
+  typedef struct {
+    int index;
+    int piece;
+    int bit_index;
+    int not_before;
+  } offer_t;
+
+  offer_t port_q[FLIP_PORTS][$];
+
+  function automatic void offer(int port, int index, int piece, int bit_index, int not_before);
+    offer_t item;
+    item.index      = index;
+    item.piece      = piece;
+    item.bit_index  = bit_index;
+    item.not_before = not_before;
+    port_q[port].push_back(item);
+    flips_sent++;
+  endfunction
+
+  function automatic int offers_left();
+    int total;
+    total = 0;
+    for (int p = 0; p < FLIP_PORTS; p++) total += port_q[p].size();
+    return total;
+  endfunction
+
+  always @(negedge clk) begin
+    logic      [FLIP_PORTS-1:0] valid_vec;
+    flip_req_t [FLIP_PORTS-1:0] req_vec;
+    valid_vec = '0;
+    req_vec   = '0;
+    if (rst_n) begin
+      for (int p = 0; p < FLIP_PORTS; p++) begin
+        if (port_q[p].size() != 0 && port_q[p][0].not_before <= cycle) begin
+          valid_vec[p] = 1'b1;
+          req_vec[p]   = place(port_q[p][0].index, port_q[p][0].piece, port_q[p][0].bit_index);
+        end
+      end
+    end
+    flip_valid <= valid_vec;
+    flip       <= req_vec;
+  end
+
+  // A take applies the flip to the reference and checks the ready rule: a
+  // port is ready unless a lower port offers a flip to the same macro.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < FLIP_PORTS; p++) begin
+        bit expect_ready;
+        expect_ready = 1'b1;
+        for (int q = 0; q < p; q++) begin
+          if (flip_valid[q] && flip_valid[p] && flip[q].macro == flip[p].macro) begin
+            expect_ready = 1'b0;
+          end
+        end
+        if (flip_valid[p] && flip_ready[p] !== expect_ready) begin
+          $fatal(1, "port %0d ready %b, expected %b at cycle %0d", p, flip_ready[p], expect_ready,
+                 cycle);
+        end
+        if (flip_valid[p] && flip_ready[p]) begin
+          offer_t item;
+          int     bus_index;
+          item      = port_q[p].pop_front();
+          bus_index = bus_bit(item.piece, item.bit_index);
+          if (hist[item.index%HIST_SIZE][bus_index]) model_ones++;
+          else model_zeros++;
+          hist[item.index%HIST_SIZE][bus_index] ^= 1'b1;
+        end else if (flip_valid[p]) begin
+          flips_held++;
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // Checks
   // ==========================================================================
 
   always @(posedge clk) begin
     if (rst_n) begin
-      cycle <= cycle + 1;
-      dut_ones <= dut_ones + longint'(corr_ones);
+      cycle     <= cycle + 1;
+      dut_ones  <= dut_ones + longint'(corr_ones);
       dut_zeros <= dut_zeros + longint'(corr_zeros);
       if (rd_valid) begin
         if (expect_cycle.size() == 0) begin
@@ -125,78 +227,6 @@ module tb_zf_bufctl;
     end
   end
 
-  // ==========================================================================
-  // Stimulus
-  // ==========================================================================
-
-  task automatic clear_model();
-    words_in = 0;
-    expect_cycle.delete();
-    expect_index.delete();
-  endtask
-
-  // One cycle of input. gap_pct sets the share of idle cycles, flip_count the
-  // number of random flips requested in the cycle.
-  task automatic drive(int gap_pct, int flip_count, int burst_macro);
-    bit        [ RX_MACROS-1:0] used;
-    int                         lowest;
-    int                         highest;
-    int                         index;
-    int                         piece;
-    int                         bit_index;
-    int                         port;
-    flip_req_t                  req;
-    logic      [FLIP_PORTS-1:0] valid_vec;
-    flip_req_t [FLIP_PORTS-1:0] req_vec;
-
-    wr_valid <= 1'b0;
-    valid_vec = '0;
-    req_vec   = '0;
-
-    if ($urandom_range(99) >= gap_pct) begin
-      wr_valid <= 1'b1;
-      wr_data  <= random_word();
-    end
-
-    // Words presented at least two cycles ago and at least FLIP_MARGIN inputs
-    // from their readout
-    lowest  = (words_in > RX_DELAY) ? words_in - RX_DELAY + FLIP_MARGIN : 0;
-    highest = words_in - 3;
-    used    = '0;
-    port    = 0;
-    if (highest >= lowest && highest >= 0) begin
-      for (int n = 0; n < flip_count && port < FLIP_PORTS; n++) begin
-        index     = $urandom_range(highest, lowest);
-        piece     = $urandom_range(PIECES - 1);
-        bit_index = $urandom_range(PIECE_W - 1);
-        req       = place(index, piece, bit_index);
-        // A burst aims every flip at one macro, one flip per cycle
-        if (burst_macro >= 0) begin
-          if (port != 0) break;
-          for (int tries = 0; tries < 1000 && int'(req.macro) != burst_macro; tries++) begin
-            index = $urandom_range(highest, lowest);
-            for (piece = 0; piece < PIECES - 1; piece++) begin
-              if ((5 * (index % RX_DELAY) + piece) % RX_MACROS == burst_macro) break;
-            end
-            req = place(index, piece, bit_index);
-          end
-          if (int'(req.macro) != burst_macro) continue;
-        end
-        if (used[req.macro]) continue;
-        used[req.macro] = 1'b1;
-        valid_vec[port] = 1'b1;
-        req_vec[port]   = req;
-        port++;
-        if (hist[index%HIST_SIZE][bus_bit(piece, bit_index)]) model_ones++;
-        else model_zeros++;
-        hist[index%HIST_SIZE][bus_bit(piece, bit_index)] ^= 1'b1;
-        flips_sent++;
-      end
-    end
-    flip_valid <= valid_vec;
-    flip       <= req_vec;
-  endtask
-
   // The word sampled at this edge becomes input word words_in.
   always @(posedge clk) begin
     if (rst_n && wr_valid) begin
@@ -212,32 +242,259 @@ module tb_zf_bufctl;
     end
   end
 
-  // Flips that target one word's bits more than once, all in one macro
-  task automatic repeat_flips(int index);
-    flip_req_t                  req;
-    flip_req_t [FLIP_PORTS-1:0] req_vec;
-    for (int n = 0; n < 6; n++) begin
-      @(negedge clk);
+  // Occupancy, writes and merges of every class
+  int max_count[RX_MACROS];
+  int writes   [RX_MACROS];
+  int merges   [RX_MACROS];
+  int last_land[RX_MACROS];
+
+  for (genvar m = 0; m < RX_MACROS; m++) begin : g_class
+    always @(posedge clk) begin
+      if (rst_n) begin
+        if (int'(u_dut.g_macro[m].u_queue.count_r) > max_count[m]) begin
+          max_count[m] = int'(u_dut.g_macro[m].u_queue.count_r);
+        end
+        if (u_dut.flip_write[m]) writes[m]++;
+        if (u_dut.flip_write[m] && u_dut.flip_merge[m]) merges[m]++;
+        if (u_dut.land[m]) last_land[m] = cycle;
+      end
+    end
+  end
+
+  function automatic void clear_class_stats();
+    for (int m = 0; m < RX_MACROS; m++) begin
+      max_count[m] = 0;
+      writes[m]    = 0;
+      merges[m]    = 0;
+      last_land[m] = 0;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  task automatic clear_model();
+    words_in = 0;
+    expect_cycle.delete();
+    expect_index.delete();
+    for (int p = 0; p < FLIP_PORTS; p++) port_q[p].delete();
+  endtask
+
+  // Oldest and newest word that a random flip may name now
+  function automatic int lowest_target();
+    return (words_in > RX_DELAY) ? words_in - RX_DELAY + FLIP_MARGIN : 0;
+  endfunction
+
+  // One cycle of input. gap_pct sets the share of idle cycles, flip_count the
+  // number of random flips offered on idle ports. With conflict_pct, a port
+  // may name the macro of a lower port, which then holds it back.
+  task automatic drive(int gap_pct, int flip_count, int burst_macro, int conflict_pct = 0);
+    int lowest;
+    int highest;
+    int index;
+    int piece;
+    int bit_index;
+    int port;
+    int macro_of_port[FLIP_PORTS];
+
+    wr_valid <= 1'b0;
+    if ($urandom_range(99) >= gap_pct) begin
       wr_valid <= 1'b1;
       wr_data  <= random_word();
-      req = place(index, 2, (n < 4) ? 5 : 17);
-      flip_valid <= FLIP_PORTS'(1);
-      req_vec    = '0;
-      req_vec[0] = req;
-      flip <= req_vec;
-      if (hist[index%HIST_SIZE][bus_bit(2, int'(req.bit_index))]) model_ones++;
-      else model_zeros++;
-      hist[index%HIST_SIZE][bus_bit(2, int'(req.bit_index))] ^= 1'b1;
-      flips_sent++;
+    end
+
+    lowest  = lowest_target();
+    highest = words_in - 3;
+    port    = 0;
+    for (int p = 0; p < FLIP_PORTS; p++) begin
+      macro_of_port[p] = (port_q[p].size() != 0) ?
+          (5 * (port_q[p][0].index % RX_DELAY) + port_q[p][0].piece) % RX_MACROS : p;
+    end
+    if (highest >= lowest && highest >= 0) begin
+      for (int n = 0; n < flip_count && port < FLIP_PORTS; n++, port++) begin
+        if (port_q[port].size() != 0) continue;
+        index     = $urandom_range(highest, lowest);
+        piece     = $urandom_range(PIECES - 1);
+        bit_index = $urandom_range(PIECE_W - 1);
+        // A burst aims every flip at one macro
+        if (burst_macro >= 0) begin
+          for (int tries = 0; tries < 1000 && piece_in(index, burst_macro) < 0; tries++) begin
+            index = $urandom_range(highest, lowest);
+          end
+          piece = piece_in(index, burst_macro);
+          if (piece < 0) continue;
+        end else if (port > 0 && $urandom_range(99) < conflict_pct) begin
+          int other;
+          other = macro_of_port[$urandom_range(port-1)];
+          for (int tries = 0; tries < 1000 && piece_in(index, other) < 0; tries++) begin
+            index = $urandom_range(highest, lowest);
+          end
+          if (piece_in(index, other) >= 0) piece = piece_in(index, other);
+        end
+        macro_of_port[port] = (5 * (index % RX_DELAY) + piece) % RX_MACROS;
+        offer(port, index, piece, bit_index, cycle);
+      end
     end
   endtask
 
-  task automatic run(int cycles, int gap_pct, int flip_max, int burst_macro);
+  task automatic run(int cycles, int gap_pct, int flip_max, int burst_macro, int conflict_pct = 0);
     for (int n = 0; n < cycles; n++) begin
       @(negedge clk);
-      drive(gap_pct, $urandom_range(flip_max), burst_macro);
+      drive(gap_pct, (burst_macro >= 0) ? 1 : $urandom_range(flip_max), burst_macro, conflict_pct);
     end
   endtask
+
+  // Full-rate cycles with no new flips until every offer has been taken
+  task automatic settle(int extra);
+    int guard;
+    guard = 0;
+    while (offers_left() != 0) begin
+      @(negedge clk);
+      drive(0, 0, -1);
+      guard++;
+      if (guard > 5000) $fatal(1, "%0d offers never taken", offers_left());
+    end
+    run(extra, 0, 0, -1);
+  endtask
+
+  // Flips that target one word's bits more than once, all in one macro
+  task automatic repeat_flips(int index);
+    for (int n = 0; n < 6; n++) begin
+      offer(0, index, 2, (n < 4) ? 5 : 17, cycle + n);
+    end
+    settle(20);
+  endtask
+
+  // A word of `macro` at or after word `index`, so that every flip names a
+  // word of its own
+  function automatic int next_word_in(int macro, int index);
+    while (piece_in(index, macro) < 0) index++;
+    return index;
+  endfunction
+
+  // ==========================================================================
+  // Budget scenarios
+  // ==========================================================================
+
+  // Every class takes FLIP_BUDGET_IN + FLIP_BUDGET_OUT flips on distinct
+  // rows, eight classes at a time at one flip a cycle each.
+  task automatic fill_all_classes();
+    int base;
+    int start;
+    int deepest;
+    clear_class_stats();
+    base  = lowest_target() + 600;
+    start = cycle + 2;
+    for (int group = 0; group * FLIP_PORTS < RX_MACROS; group++) begin
+      for (int p = 0; p < FLIP_PORTS && group * FLIP_PORTS + p < RX_MACROS; p++) begin
+        int macro;
+        int index;
+        macro = group * FLIP_PORTS + p;
+        index = base;
+        for (int n = 0; n < FLIP_BUDGET_IN + FLIP_BUDGET_OUT; n++) begin
+          index = next_word_in(macro, index);
+          offer(p, index, piece_in(index, macro), $urandom_range(PIECE_W - 1), start + n);
+          index++;
+        end
+      end
+      start += FLIP_BUDGET_IN + FLIP_BUDGET_OUT;
+    end
+    settle(100);
+    deepest = 0;
+    for (int m = 0; m < RX_MACROS; m++) begin
+      if (max_count[m] > depth) $fatal(1, "class %0d held %0d flips", m, max_count[m]);
+      if (max_count[m] > deepest) deepest = max_count[m];
+    end
+    $display("all classes filled: %0d flips a class, deepest class %0d of %0d entries",
+             FLIP_BUDGET_IN + FLIP_BUDGET_OUT, deepest, depth);
+  endtask
+
+  // Flips of one piece: pairs on distinct bits are merged into one write,
+  // and a bit flipped twice in a row lands twice
+  task automatic merge_piece();
+    int macro;
+    int index;
+    clear_class_stats();
+    macro = 9;
+    index = next_word_in(macro, lowest_target() + 100);
+    for (int n = 0; n < 12; n++) offer(0, index, piece_in(index, macro), 3 * n, cycle + 2);
+    offer(0, index, piece_in(index, macro), 40, cycle + 2);
+    offer(0, index, piece_in(index, macro), 40, cycle + 2);
+    settle(20);
+    $display("merge on one piece: 14 flips, %0d writes, %0d merged", writes[macro], merges[macro]);
+    if (merges[macro] < 6 || writes[macro] + merges[macro] != 14) begin
+      $fatal(1, "merge on one piece: %0d writes and %0d merges for 14 flips", writes[macro],
+             merges[macro]);
+    end
+  endtask
+
+  // The worst slot for one class at full rate: inner flips as late as slot
+  // cycle 94, outer flips in the last cycles of the slot, the last of them on
+  // the word that is read 71 cycles after the slot. Then a slot whose flips
+  // all come at once, on top of what is left.
+  task automatic deadline_slot();
+    int slot_start;
+    int first_index;
+    int deadline_index;
+    int macro;
+    int index;
+    int offer_cycle;
+    int landed_after;
+    clear_class_stats();
+    settle(0);
+    slot_start     = cycle + 20;
+    // Word presented at slot_start + k has index words_in + 20 + k at full rate
+    deadline_index = words_in + 20 + SLOT_CYCLES - 1 + READ_AFTER_SLOT - 2 - RX_DELAY;
+    macro          = (5 * (deadline_index % RX_DELAY)) % RX_MACROS;
+    deadline_macro = macro;
+    deadline_row   = (5 * (deadline_index % RX_DELAY)) / RX_MACROS;
+    deadline_land  = 0;
+    first_index    = deadline_index + 1;
+    index          = first_index;
+    offer_cycle    = slot_start + INNER_LAST - FLIP_BUDGET_IN + 1;
+    for (int n = 0; n < FLIP_BUDGET_IN; n++) begin
+      index = next_word_in(macro, index);
+      offer(0, index, piece_in(index, macro), $urandom_range(PIECE_W - 1), offer_cycle + n);
+      index++;
+    end
+    offer_cycle = slot_start + SLOT_CYCLES - FLIP_BUDGET_OUT;
+    for (int n = 0; n < FLIP_BUDGET_OUT - 1; n++) begin
+      index = next_word_in(macro, index);
+      offer(0, index, piece_in(index, macro), $urandom_range(PIECE_W - 1), offer_cycle + n);
+      index++;
+    end
+    offer(0, deadline_index, 0, $urandom_range(PIECE_W - 1), slot_start + SLOT_CYCLES - 1);
+    // Next slot: every flip at once
+    for (int n = 0; n < FLIP_BUDGET_IN + FLIP_BUDGET_OUT; n++) begin
+      index = next_word_in(macro, index);
+      offer(0, index, piece_in(index, macro), $urandom_range(PIECE_W - 1),
+            slot_start + SLOT_CYCLES + n);
+      index++;
+    end
+    while (cycle < slot_start + SLOT_CYCLES + READ_AFTER_SLOT) begin
+      @(negedge clk);
+      drive(0, 0, -1);
+    end
+    landed_after   = deadline_land - (slot_start + SLOT_CYCLES - 1);
+    deadline_macro = -1;
+    settle(20);
+    $display(
+      "deadline: class %0d, last flip of the slot landed %0d cycles after the slot, read at %0d; deepest %0d of %0d entries",
+      macro, landed_after, READ_AFTER_SLOT, max_count[macro], depth);
+    if (landed_after >= READ_AFTER_SLOT) $fatal(1, "deadline missed");
+    if (max_count[macro] > depth) $fatal(1, "class %0d held %0d flips", macro, max_count[macro]);
+  endtask
+
+  // Cycle in which the flip of the deadline word was written
+  always @(posedge clk) begin
+    if (rst_n && deadline_macro >= 0) begin
+      if (u_dut.flip_write[deadline_macro] && int'(u_dut.flip_row[deadline_macro]) == deadline_row)
+      begin
+        deadline_land = cycle;
+      end
+    end
+  end
 
   // ==========================================================================
   // Queue service
@@ -256,9 +513,11 @@ module tb_zf_bufctl;
     end
   end
 
-  task automatic check_service(int length, int least);
+  task automatic check_service(int length);
     int worst;
     int windows;
+    int least;
+    least   = SERVICE_ROUND * length / RX_MACROS - 1;
     worst   = length;
     windows = 0;
     for (int start = SERVICE_LEAD; start + length <= service_busy.size(); start++) begin
@@ -291,56 +550,72 @@ module tb_zf_bufctl;
   // ==========================================================================
 
   initial begin
-    int watchdog;
-    rst_n       = 1'b0;
-    wr_valid    = 1'b0;
-    wr_data     = '0;
-    flip_valid  = '0;
-    flip        = '0;
-    cycle       = 0;
-    model_ones  = 0;
-    model_zeros = 0;
-    dut_ones    = 0;
-    dut_zeros   = 0;
-    words_out   = 0;
-    flips_sent  = 0;
-    measuring   = 1'b0;
+    rst_n          = 1'b0;
+    wr_valid       = 1'b0;
+    wr_data        = '0;
+    flip_valid     = '0;
+    flip           = '0;
+    cycle          = 0;
+    model_ones     = 0;
+    model_zeros    = 0;
+    dut_ones       = 0;
+    dut_zeros      = 0;
+    words_out      = 0;
+    flips_sent     = 0;
+    flips_held     = 0;
+    measuring      = 1'b0;
+    deadline_macro = -1;
+    depth          = u_dut.FLIP_DEPTH;
     clear_model();
+    clear_class_stats();
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+    $display("flip storage depth %0d for budgets %0d and %0d", depth, FLIP_BUDGET_IN,
+             FLIP_BUDGET_OUT);
 
     // Fill at full rate, then random gaps with random flips
     run(RX_DELAY, 0, 0, -1);
     run(3000, 30, 8, -1);
 
+    // Back-pressure: ports that name one macro in one cycle
+    run(2000, 0, 8, -1, CONFLICT_PCT);
+    settle(0);
+    $display("back-pressure: %0d flip cycles held", flips_held);
+    if (flips_held == 0) $fatal(1, "back-pressure: no flip was held");
+
     // Full rate with dense flips, and a burst into one macro
-    run(2000, 0, 8, -1);
+    run(1000, 0, 8, -1);
+    settle(0);
     measuring = 1'b1;
-    run(70, 0, 8, BURST_MACRO);
+    run(70, 0, 1, BURST_MACRO);
     run(150, 0, 0, -1);
     measuring = 1'b0;
-    check_service(69, SERVICE_69);
-    check_service(48, SERVICE_48);
+    check_service(70);
+    check_service(48);
     repeat_flips(words_in - 1000);
 
-    // Reset under traffic once every queued flip has landed, then refill
+    // Budgets, merges and the deadline
+    fill_all_classes();
+    merge_piece();
+    deadline_slot();
+
+    // Reset under traffic once every offered flip has landed, then refill
     // with a word in the first cycle out of reset
     run(500, 10, 4, -1);
-    run(200, 10, 0, -1);
+    settle(200);
     @(negedge clk);
     rst_n = 1'b0;
-    wr_valid   <= 1'b0;
-    flip_valid <= '0;
+    wr_valid <= 1'b0;
     @(negedge clk);
     rst_n = 1'b1;
     clear_model();
     cycle = 0;
     drive(0, 0, -1);
-    run(RX_DELAY + 800, 20, 6, -1);
+    run(RX_DELAY + 800, 20, 6, -1, CONFLICT_PCT);
 
     // Drain every flipped word through the output
-    run(RX_DELAY + 50, 0, 0, -1);
+    settle(RX_DELAY + 50);
     repeat (BUFCTL_LATENCY + 4) @(negedge clk);
     wr_valid <= 1'b0;
     repeat (BUFCTL_LATENCY + 4) @(negedge clk);
