@@ -64,9 +64,11 @@ gives each case, its status and its cover.
    S1    High      One errored MFAS byte at lock loads a wrong multiframe count  The count is loaded only from two consistent received values    model test ``mfas_error_at_lock``,
                    and every later block straddles two real blocks               and reloaded after three consistent mismatches                  unit test ``zf_rx_align``
                                                                                  (specification 5.3)
-   S2    High      Flips of a block's last half, queued behind a full queue,     Budgets chosen so that a queue empties within the 69 words      ``worst_case_budget``,
-                   land after the word was read and corrupt a later word         left after the last half (specification 9.2), with an           ``flip_class_adversarial``
-                                                                                 assertion on every output read
+   S2    High      Flips of a block's last half, queued behind a full queue,     Flip storage depth and deadline derived from the count          unit test ``zf_bufctl``,
+                   land after the word was read and corrupt a later word         rules and the service rate of a class, with the earlier         ``worst_case_budget``,
+                                                                                 halves' and the other lane's flips counted ahead. A class       ``flip_class_adversarial``
+                                                                                 holds at most 17 flips at a slot end, and they land within 47
+                                                                                 of 71 cycles (specification 9.2). Assertion on every read
    S3    High      A retiring block's accepted Chien decode clears the outer     Outer syndrome writes are dropped in a block's final outer      unit test ``zf_sched``,
                    syndromes of the waiting block that shares its bank           half, with solved flags kept for the count                     ``nonconverge_full_rate``
    S4    Medium    Sixteen update ports per cycle cannot fit the cell limit      Eight update ports per bank, and a cap of 512 corrected bits    ``make synth``, unit test

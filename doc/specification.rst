@@ -334,8 +334,8 @@ Flip budget. Each half may flip at most ``FLIP_BUDGET_IN`` bits (inner half) or
 ``FLIP_BUDGET_OUT`` bits (outer half) of each macro class. A decode that is
 accepted under section 7.1 but would take a class past its budget is deferred
 and counted as a flip deferral. It makes no change, and later decodes of the
-half are still considered. The values are 32 and 12. Section 9.2 gives why they
-bound the flip queues.
+half are still considered. The values are 32 and 12. Section 9.2 derives the
+flip storage and the flip deadline from them.
 
 Correction cap. An inner half accepts at most ``INNER_CAP`` = 512 corrected
 bits in all. A decode that would take the half past the cap is deferred and
@@ -414,25 +414,67 @@ undecoded and is counted as cut. The grid restarts at the next admitted block.
 9.1 Flip path
 -------------
 
-Each macro has a flip queue. A flip is a read of the 64-bit macro word and a
-write of it with one bit inverted, on two cycles in which the macro has no
-stream access. The write of the input word and the read of the output word take
-10 of the 52 macros each cycle and always have priority. Queued flips to one
-macro word may be merged. No flip is ever pending for a word when the word is
-read for output.
+Each macro class has its own flip storage, in request order, and its own
+read-modify-write engine. A flip names a macro, a macro row and a macro bit
+(``i_flip``). The store takes at most one flip per class and cycle, so
+``o_flip_ready`` of a port is low while a lower-numbered port offers a flip to
+the same macro, and during reset. A flip that is not taken is held by the
+requester until it is. A flip is a read of the 64-bit macro word and a write of
+it with the flip mask, in two consecutive cycles in which the macro has no
+stream access. The write of the input word and the read of the output word
+take 10 of the 52 macros each cycle and always have priority. When the flip
+behind the one being written names the same macro row and another bit, both
+are applied by the same write. No flip is ever pending for a word when the word
+is read for output.
 
 9.2 Deadline
 ------------
 
-The last half of any block ends at most 1,768 words after the block's last
-word, and the block's first word is read 1,837 words after it. A flip queue
-therefore has at least 69 cycles to empty after its last slot, and in that time
-a macro has at least 53 cycles without stream access, enough for 26 flips.
-Inner flips of a slot are queued by its 88th cycle and at least 18 of any
-class drain before the slot ends. A queue thus holds at most
-``FLIP_BUDGET_OUT + max(0, FLIP_BUDGET_IN - 18)`` = 26 flips at the end of a
-slot, and empties in time. The queue depth is
-``FLIP_BUDGET_IN + FLIP_BUDGET_OUT`` = 44.
+The storage depth and the deadline follow from the count rules of section 7.3,
+the timing of the decode schedule and the service rate of a class. Full rate is
+the worst case, because gaps in the input only remove stream accesses.
+
+Offers. In every slot one lane runs an inner half and the other an outer half,
+so a class is offered at most ``FLIP_BUDGET_IN + FLIP_BUDGET_OUT`` flips per
+slot. Inner flips are offered up to slot cycle 94 and outer flips up to the
+last slot cycle (135), each one at most one cycle before it is taken. A flip
+offered in slot cycle ``c`` is stored in cycle ``c + 1``.
+
+Service. At full rate a macro has a stream read and a stream write in two
+consecutive cycles every 10 or 11 cycles. A class that holds flips through
+``L`` consecutive cycles lands at least
+
+``S(L) = floor(20 L / 52) - 1``
+
+of them, from any state of its engine. This was enumerated over all 52 phases
+of the stream for ``L`` up to 300.
+
+Occupancy. A class that was last empty in cycle ``s`` holds at most the flips
+stored after ``s`` less ``S(t - s)`` in cycle ``t``. The flips of one slot
+stored after cycle ``s`` of the slot are at most
+
+``T(s) = min(136 - s, min(OUT, 136 - s) + min(IN, max(0, 95 - s)))``
+
+with ``IN = FLIP_BUDGET_IN`` and ``OUT = FLIP_BUDGET_OUT``, which places them as
+late as the offers allow. The flips of the next slot are placed as early as
+possible, one per cycle. The storage of a class therefore needs
+
+``FLIP_DEPTH = 1 + max(T(s) + min(e, IN + OUT) - S(136 - s + e))``
+
+entries, over ``s`` and ``e`` from 0 to 136, where the extra entry is the flip
+being written. With the budgets of section 7.3 this is 45.
+
+Deadline. Each class applies its flips in the order in which they were stored.
+The flips of a block's earlier halves, and the flips of the other lane in the
+same slots, are therefore counted ahead of those of the block's last half. At
+the end of any slot a class holds at most ``B = max(T(s) - S(136 - s))`` flips,
+17 with the budgets of section 7.3. The last half of a block ends at most
+1,768 words after the block's last word, and the block's first word is read 71
+cycles after the end of that slot (word 1,837 after the last word is presented
+69 cycles after the slot ends, and the old word at its address is read two
+cycles later). ``B`` flips land within the least ``L`` with ``S(L) >= B``, 47
+cycles for ``B = 17``. Every flip of a block therefore lands before the block's
+first word is read, as long as ``B <= S(70) = 25``.
 
 10. Transmit path
 =================

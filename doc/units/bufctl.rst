@@ -19,10 +19,12 @@ cycles later, with every flip that was requested for it. The output valid
 pattern repeats the input valid pattern. ``o_rd_valid`` stays low until 2,652
 words have been written since reset.
 
-Every macro has its own flip queue of ``FLIP_QUEUE`` = 44 entries and its own
-read-modify-write engine. Stream accesses always win the macro, and a flip is
-carried out only in two consecutive cycles in which the macro has no stream
-access.
+Every macro class has its own flip storage of ``FLIP_DEPTH`` narrow entries
+(macro row and bit) and its own read-modify-write engine. ``FLIP_DEPTH`` is
+computed at elaboration from ``FLIP_BUDGET_IN`` and ``FLIP_BUDGET_OUT`` by the
+bound of the specification (section 9.2), 45 with the budgets 32 and 12. Stream
+accesses always win the macro, and a flip is carried out only in two
+consecutive cycles in which the macro has no stream access.
 
 The unit is split into three modules, listed in the next table.
 
@@ -31,9 +33,9 @@ The unit is split into three modules, listed in the next table.
    ==============  ==========================================================
    Module          Content
    ==============  ==========================================================
-   zf_bufctl       Pointer, stream pipeline, macro port multiplexers, output
-                   word, correction counters
-   zf_flip_queue   Flip queue and read-modify-write engine of one macro
+   zf_bufctl       Pointer, stream pipeline, macro port multiplexers, flip
+                   ports, output word, correction counters, storage depth
+   zf_flip_queue   Flip storage and read-modify-write engine of one class
    zf_ram_sp       Single-port RAM wrapper, behavioral in simulation and
                    ``fakeram_256x64`` in synthesis
    ==============  ==========================================================
@@ -57,6 +59,7 @@ table.
    o_rd_data       out    320    Output word with all flips applied
    i_flip_valid    in     8      Flip request valid, one per port
    i_flip          in     8x20   Macro, macro row and macro bit of each flip
+   o_flip_ready    out    8      Flip taken when valid and ready
    o_corr_ones     out    6      Flips landed on bits that were one
    o_corr_zeros    out    6      Flips landed on bits that were zero
    ==============  =====  =====  ================================================
@@ -70,9 +73,18 @@ bus bits ``319 - 64j`` down to ``256 - 64j`` and is stored in macro
 ``j`` carries bus bit ``256 - 64j + b``, so a flip of row bit ``p`` names macro
 bit ``63 - (p mod 64)``. Rows 0 to 254 of every macro are used.
 
-The pointer keeps ``5a`` as a pair of macro and macro row, advanced by five
-macros per word with a carry into the row, and restarted with the pointer
-after address 2,651. No division or modulo operator is used on signals.
+The macros are taken in 13 quads of four. The macro of piece 0 is kept as a
+quad and a position in the quad (``5a mod 52 = 4 quad + position``), advanced
+by one quad and one position per word with a carry into the macro row, and
+restarted with the pointer after address 2,651. The five pieces of a word then
+lie in slots ``position`` to ``position + 4`` of the pair formed by its quad and
+the next one. The upper quad of quad 12 is quad 0, one macro row further on.
+No division or modulo operator is used on signals.
+
+The pair structure sets the stream multiplexers. A macro takes its write data
+from slot ``k`` of the lower quad or slot ``4 + k`` of the upper quad, and the
+output word selects the pair's eight slots from the 13 quads and then its five
+pieces by position.
 
 4. Stream timing
 ================
@@ -90,7 +102,7 @@ the cycle ``t`` in which the word is presented.
    Cycle  Action
    =====  ==========================================================
    t      Word presented, ``o_wr_addr`` gives its address
-   t+1    Word, macro window and rows registered
+   t+1    Word, quad, position and row registered
    t+2    Old word read from its five macros
    t+3    New word written, old word taken from the macro outputs
    t+4    ``o_rd_valid`` and ``o_rd_data`` of the old word
@@ -98,7 +110,8 @@ the cycle ``t`` in which the word is presented.
 
 Because the stream accesses of cycles ``x`` and ``x + 1`` are both known from
 registers in cycle ``x``, no macro port depends on an input port in the same
-cycle.
+cycle. The data registers of the stream carry no enable, because their
+content only counts with its valid.
 
 5. Flips
 ========
@@ -106,71 +119,88 @@ cycle.
 5.1 Requests
 ------------
 
-Flip requests are registered, then each macro takes the request that names
-it. The valid requests of one cycle must name distinct macros, so every queue
-takes at most one flip per cycle. A flip may name a word from cycle ``t + 2``
-on, where ``t`` is the cycle in which the word was presented. A flip of a word
-must land no later than cycle ``t' + 1``, where ``t'`` is the cycle in which
-the word that overwrites it is presented. The requester must meet both rules,
-and the assertions of section 7 check them.
+A class takes one flip per cycle. ``o_flip_ready`` of a port is low while a
+lower-numbered port offers a flip to the same macro, and while reset is
+asserted. It does not depend on the fill of the storage, because the depth
+covers every sequence that the budgets and the offer timing allow. The
+requester holds an untaken flip unchanged. Taken flips are registered, then
+each class takes the one that names it.
 
-5.2 Read-modify-write
+A flip may name a word from cycle ``t + 2`` on, where ``t`` is the cycle in
+which the word was presented. A flip of a word must land no later than cycle
+``t' + 1``, where ``t'`` is the cycle in which the word that overwrites it is
+presented. The requester must meet both rules, and the assertions of section 7
+check them. Section 9.2 of the specification shows that the offer timing of
+the decode schedule meets the second rule.
+
+5.2 Storage
+-----------
+
+The entries of a class shift toward entry 0 on every removal, so the head and
+the entry behind it need no read multiplexer. A flip is stored in the cycle
+after it is taken and can start its read in the cycle after that.
+
+5.3 Read-modify-write
 ---------------------
 
-A queue starts a flip in cycle ``x`` when it holds an entry and the macro has
+A class starts a flip in cycle ``x`` when it holds an entry and the macro has
 no stream access in cycles ``x`` and ``x + 1``. It reads the macro row in
-cycle ``x`` and writes it back in cycle ``x + 1`` with the bit inverted, taken
-straight from the macro output. The entry is removed with the write, so one
-queue completes at most one flip every two cycles. A flip requested in cycle
-``y`` lands at the earliest in cycle ``y + 3``.
+cycle ``x`` and writes it back in cycle ``x + 1`` with the flip mask, taken
+straight from the macro output. The head entry is removed with the write. A
+flip offered in cycle ``y`` lands at the earliest in cycle ``y + 3``.
 
-Flips to one macro word are applied one after the other in request order and
-are not merged. Two flips of the same bit therefore both land and restore the
-bit.
+When the entry behind the head names the same macro row and another bit, its
+bit is added to the mask of the write, and the entry is removed in the next
+cycle, in which no read starts. Two flips of one piece then take three cycles
+instead of four. Two flips of the same bit are not merged, so both land and
+restore the bit.
 
-The queue shifts toward entry 0 on every removal, so the head needs no read
-multiplexer.
-
-5.3 Counters
+5.4 Counters
 ------------
 
-``o_corr_ones`` and ``o_corr_zeros`` count the flips whose write took place
-two cycles earlier, by the value of the bit before the flip. Up to 42 flips
-can land in one cycle, one in every macro without a stream access.
+``o_corr_ones`` and ``o_corr_zeros`` count the flips that landed two cycles
+earlier, by the value of the bit before the flip. A merged second flip is
+counted in the cycle after its write, from a register that holds its bit, so
+every class reports at most one flip a cycle and the sum stays below 64.
 
-6. Queue service and deadline
-=============================
+6. Service and deadline
+=======================
 
 At full rate the stream occupies each macro for two consecutive cycles (the
-read of a word, then the write of its successor at that address) about every
-10.4 cycles. Over 52 cycles every macro has five such pairs and free runs of 8,
-8, 8, 9 and 9 cycles. A busy queue starts a flip at the head of every free
-run, so a free run of ``n`` cycles carries ``n div 2`` flips and each queue
-completes 20 flips every 52 cycles. Gaps in the input only add free cycles.
+read of a word, then the write of its successor at that address) every 10 or
+11 cycles. Over 52 cycles every macro has five such pairs and free runs of 8,
+8, 9, 8 and 9 cycles, and a busy class starts a flip at the head of every free
+run. A free run of ``n`` cycles then carries ``n div 2`` flips, 20 in every 52
+cycles. A merge shifts the engine within a run, so the guaranteed service is
+that of an engine that starts from idle at any phase, ``floor(20 L / 52) - 1``
+flips in ``L`` cycles. Gaps in the input only add free cycles.
 
-The deadline bound of the specification (section 9.2) assumes 53 free cycles
-out of 69 and one flip per two free cycles. The service was enumerated over
-all 52 phases of the stream, for a queue that has held flips since at least
-12 cycles before the window (steady state) and for an engine that starts
-from idle at the window. The figures are given in the next table.
+The depth and the deadline of the specification (section 9.2) follow from this
+service. The next table gives the depth, the backlog at a slot end and the
+last landing of a slot's flips after the slot for some budget pairs, from the
+bound and from a cycle-exact enumeration of the engine over all 52 stream
+phases, with the flips of one slot as late and those of the next slot as early
+as the offer timing allows. The block's first word is read 71 cycles after
+its last slot.
 
-.. table:: Queue service at full rate, worst stream phase
+.. table:: Flip storage per budget pair
 
-   ==========================================  ============  =========  ===============
-   Case                                        Steady state  From idle  Specification
-   ==========================================  ============  =========  ===============
-   Flips landed within 69 cycles               26            25         26
-   Flips landed within 48 cycles               18            17         18
-   Cycles to land 26 queued flips              69            70         69
-   Cycles to land 27 queued flips              71            72         none
-   ==========================================  ============  =========  ===============
+   ==========  ===========  ==========  ===============  ===============  ================
+   Budgets     FLIP_DEPTH   Peak        Backlog at       Last landing     Storage bits
+   (in, out)   (bound)      (enum.)     slot end         (enum., cycles)  (52 classes)
+   ==========  ===========  ==========  ===============  ===============  ================
+   32, 12      45           44          17               44               32,760
+   28, 12      41           40          15               38               29,848
+   24, 12      36           35          12               32               26,208
+   20, 12      31           30          10               25               22,568
+   20, 8       25           24          6                16               18,200
+   16, 8       22           21          6                16               16,016
+   12, 6       17           16          5                14               12,376
+   8, 4        12           12          4                9                8,736
+   ==========  ===========  ==========  ===============  ===============  ================
 
-The bound holds in steady state, with no margin. A queue that holds 26 flips
-at the end of a slot, or 18 flips at cycle 88, has been busy for far longer
-than 12 cycles, because at most one flip enters a queue per cycle, so the
-steady-state column applies. Any cycle of offset between the slot grid and
-the stream of this unit counts against the bound directly. The unit test
-measures the steady-state figures on the RTL (section 9).
+The unit test drives the 32, 12 row on the RTL and measures a peak of 44 and a
+last landing 44 cycles after the slot (section 9).
 
 7. Assertions
 =============
@@ -182,14 +212,21 @@ The concurrent assertions are listed in the next table.
    ======================  =============  ========================================
    Assertion               Module         Check
    ======================  =============  ========================================
-   a_no_overflow           zf_flip_queue  No push into a full queue
-   a_count_range           zf_flip_queue  Count never above ``FLIP_QUEUE``
+   a_depth                 zf_flip_queue  Depth of at least 2, needed by the merge
+   a_no_overflow           zf_flip_queue  No flip stored into a full class
+   a_count_range           zf_flip_queue  Count never above ``FLIP_DEPTH``
    a_write_free            zf_flip_queue  A flip write never meets a stream access
-   a_push_known            zf_flip_queue  Pushed macro row and bit are known
+   a_merged_head           zf_flip_queue  A merged entry is still held when it
+                                          is removed
+   a_push_known            zf_flip_queue  Stored macro row and bit are known
+   a_quads                 zf_bufctl      A word fits in two neighbouring quads
    a_stream_disjoint       zf_bufctl      Stream read and write on distinct macros
    a_window_size           zf_bufctl      Five macros per stream word
-   a_flip_distinct         zf_bufctl      Requests of one cycle name distinct macros
+   a_flip_hold             zf_bufctl      An untaken flip stays offered and
+                                          unchanged
    a_flip_range            zf_bufctl      Macro below 52 and row below 255
+   a_push_one              zf_bufctl      At most one flip taken per class and
+                                          cycle
    a_flip_live             zf_bufctl      No flip to a word that is not held
                                           (not yet written, or already read out)
    a_no_pending_at_read    zf_bufctl      No flip pending for a word when it is read
@@ -199,7 +236,7 @@ The concurrent assertions are listed in the next table.
 
 The last two checks of zf_bufctl keep a shadow state of every macro word in
 simulation: held from its stream write until its stream read, and the number
-of its queued flips.
+of its stored flips. A merged pair leaves the count with its write.
 
 8. Area and timing
 ==================
@@ -212,26 +249,31 @@ table (macros excluded from the cell count).
    ===========================  ==========
    Figure                       Value
    ===========================  ==========
-   Cells                        145,412
-   Registers                    34,407
+   Cells                        142,755
+   Registers                    34,900
    Macros                       52
-   Worst slack                  +832 ps
+   Worst slack                  +599 ps
    Share of the unit            20,000
    ===========================  ==========
 
-The flip queues hold 52 x 44 entries of 14 bits, 32,032 register bits. One
-zf_flip_queue synthesizes to 2,219 cells, so the 52 queues take about 115,000
-cells and the share cannot be met with queues of the specified depth in
-registers. The stream multiplexers into and out of the 52 macros take most of
-the rest.
+The flip storage of 52 classes of 45 entries of 14 bits holds 32,760 register
+bits, and each costs three cells (the flip-flop, the inverter on its inverted
+output and one multiplexer cell), so it takes about 98,000 cells. The rest is
+about 44,000 cells, most of it the write data of the 52 macros (stream slot or
+read data with the flip mask, three cells a bit) and the output selection. The
+share cannot be met with per-class storage in registers at any of the budget
+pairs of section 6.
 
 9. Verification
 ===============
 
 The unit testbench ``dv/unit/zf_bufctl`` keeps its own copy of every input
-word and applies each requested flip to it, and computes the placement of
-pieces from the formulas of section 3. The cases it runs are listed in the
-next table.
+word and applies each flip to it when the flip is taken, and computes the
+placement of pieces from the formulas of section 3. Each port offers flips from
+its own queue and holds an offer until it is taken, and the testbench checks
+``o_flip_ready`` against the rule of section 5.1 in every cycle. It runs in both
+simulators (``make build/test/results/unit.zf_bufctl.sim.res`` and
+``unit.zf_bufctl.verilator.res``). The cases are listed in the next table.
 
 .. table:: Unit test cases
 
@@ -240,11 +282,20 @@ next table.
    ======================================  ==================================================
    Fill at full rate                       No output before 2,652 words, addresses in order
    Random gaps (30 %) with random flips    Every output word and its cycle, flips landed
-   Full rate with up to 8 flips a cycle    Same, with queues under load
-   70 flips into one macro                 Queue near full, no overflow, all flips landed,
-                                           at least 26 flips in every 69 busy cycles and
-                                           18 in every 48 (all 52 phases)
+   Ports that name one macro (40 % of      Ready rule, held offers taken later, every word
+   offers) at full rate                    and cycle
+   70 flips into one class                 At least ``floor(20 L / 52) - 1`` flips in every
+                                           window of 70 and of 48 busy cycles
    Repeated flips of two bits of a word    Both bits land as often as requested
+   All 52 classes given 44 flips, eight    No class beyond ``FLIP_DEPTH``, every flip landed
+   at a time at one flip a cycle
+   Twelve flips on distinct bits and two   Six merged writes, both flips of the one bit land
+   on one bit of one piece
+   Worst slot of one class: inner flips    Last landing before the first word of the block
+   up to slot cycle 94, outer flips up to  is read, 71 cycles after the slot (measured 44),
+   cycle 135, the last one on the word     and peak occupancy with the next slot's flips all
+   read first, then the next slot's flips  offered at once (measured 44 of 45), while the
+   all at once                             stream reads and writes the macro at full rate
    Reset under traffic, a word in the      Output restarts after 2,652 new words
    first cycle out of reset
    End of test                             Sum of ``o_corr_ones`` and ``o_corr_zeros``
