@@ -36,7 +36,7 @@ if {[info exists ::env(SYNTH_THREADS)]} {
 set_thread_count $threads
 
 read_liberty {*}$libraries
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*}
 
 # ============================================================================
 # Sources

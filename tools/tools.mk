@@ -29,7 +29,7 @@ sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 
 # $(call elab_run,TOP,FILELIST)
 elab_run = $(GATESYN) lint --top $(1) --rules chip --no-latches --portable \
-           --ours $(MACRO_HDL) --blackbox fakeram_256x64 -f $(2)
+           --ours $(MACRO_HDL) --blackbox fakeram_256x64 --blackbox zf_clock_gate -f $(2)
 
 # $(call synth_run,TOP,FILELIST,SDC,OUTDIR)
 synth_run = $(GATESYN) tools/synth.tcl $(1) $(2) $(3) $(4)
