@@ -131,6 +131,7 @@ module zf_top
   word_t                      store_rd_data;
   logic      [FLIP_PORTS-1:0] flip_valid;
   flip_req_t [FLIP_PORTS-1:0] flip;
+  logic      [FLIP_PORTS-1:0] flip_ready;
   logic      [           5:0] corr_ones;
   logic      [           5:0] corr_zeros;
 
@@ -144,6 +145,7 @@ module zf_top
     .o_rd_data   (store_rd_data),
     .i_flip_valid(flip_valid),
     .i_flip      (flip),
+    .o_flip_ready(flip_ready),
     .o_corr_ones (corr_ones),
     .o_corr_zeros(corr_zeros)
   );
@@ -412,5 +414,17 @@ module zf_top
     .o_locked     (tx_locked),
     .o_sof_err_evt(tx_sof_err_evt)
   );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // The crossing update unit offers flips to distinct macros, so the store
+  // takes every flip in the cycle in which it is offered.
+  a_flip_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (flip_valid & ~flip_ready) == '0)
+  else $error("zf_top: flip offered while the store is not ready");
+`endif
 
 endmodule
