@@ -451,7 +451,7 @@ decodes come from the reference model (``zfm_inner_decode``,
 (``zfm_map_inner``, ``zfm_map_outer``, ``zfm_inner_increment``,
 ``zfm_outer_increment``). The stand-in outer decoder delivers one decode a
 cycle in specification order, the first ``OUTER_FIRST_DEC`` cycles after the
-commit and Chien decodes in two rounds of 62 cycles on eight engines. The
+commit and the last Chien decode at the ``OUTER_DONE_LATENCY`` bound. The
 stand-in update unit uses ``XUPD_CLEAR_LATENCY`` and ``XUPD_INC_LATENCY``,
 one group port per group and sub-port with the static sub-port rule, and
 merging per codeword.
@@ -496,7 +496,7 @@ The measured results are listed in the next table (Verilator, seed 1).
    Result                                        Value
    ============================================  ======================
    R8 inner half, last solver pair               Slot cycle 119
-   R8 outer half, landed (18 % idle)             Slot cycle 149
+   R8 outer half, landed (18 % idle)             Slot cycle 140
    Smallest gap from last pair to commit         18 cycles
    ============================================  ======================
 

@@ -9,8 +9,11 @@ module tb_zf_sched;
   import zf_pkg::*;
 
   localparam int MAX_CYCLES = 400000;
-  localparam int CHIEN_CYCLES = 62;
-  localparam int CHIEN_LATENCY = 2;
+  // Chien rounds of the stand-in outer decoder, placed so that the last of
+  // CHIEN_BUDGET decodes leaves at the zf_outer bound
+  localparam int CHIEN_ROUNDS = CHIEN_BUDGET / CHIEN_ENGINES;
+  localparam int CHIEN_FIRST = OUTER_DONE_LATENCY - (CHIEN_ROUNDS - 1) * OUTER_ROUND_CYCLES
+      - CHIEN_ENGINES;
   localparam int NONE = -1;
   localparam int IN_INDEX_W = $clog2(IN_GROUP_CW);
   localparam int OUT_INDEX_W = $clog2(OUT_GROUP_CW);
@@ -430,7 +433,7 @@ module tb_zf_sched;
   endtask
 
   // Outer decoder: KES input kept per lane, decodes after the commit in
-  // specification order, Chien jobs 62 cycles on eight engines.
+  // specification order, Chien decodes in rounds of CHIEN_ENGINES jobs.
   task automatic outer_commit(int lane);
     int                length;
     int                count;
@@ -454,7 +457,7 @@ module tb_zf_sched;
       dec.pos   = pos96;
       if (length >= 4 && length <= OUT_T) begin
         if (chien >= CHIEN_BUDGET) continue;
-        dec.ready = cycle + CHIEN_CYCLES * (chien / CHIEN_ENGINES + 1) + CHIEN_LATENCY;
+        dec.ready = cycle + CHIEN_FIRST + OUTER_ROUND_CYCLES * (chien / CHIEN_ENGINES);
         chien++;
         if (accepted != 0 && !refuse) chien_list.push_back(dec);
       end else if (accepted != 0 && !refuse) begin
