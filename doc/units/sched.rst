@@ -502,8 +502,10 @@ The measured results are listed in the next table (Verilator, seed 1).
 
 The testbench ran in the event-driven simulator and in Verilator, and every
 case before the full-rate R8 case passes in both. At full rate the R8 outer
-half does not land within its slot. The last of the 16 Chien decodes leaves
-the stand-in outer decoder at slot cycle 133, after the stand-in's
-``OUTER_DONE_LATENCY`` bound of 135 cycles allows it, and its increments
-follow, past the end cycle at 135. The case fails and stands in the
-known-issues list until zf_outer bounds that tail.
+half does not land within its slot. The stand-in outer decoder places its
+Chien decodes in rounds of ``CHIEN_ENGINES`` jobs, ``OUTER_ROUND_CYCLES``
+apart, so that the last of 16 leaves at the ``OUTER_DONE_LATENCY`` bound of
+127 cycles. The increments of the last decodes then pass the update unit's
+latency and the group ports and land at about slot cycle 140, past the end
+cycle at 135. The case fails and stands in the known-issues list until the
+tail after the last outer decode fits the slot.
