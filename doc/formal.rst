@@ -216,7 +216,10 @@ of zf_xupd, as a sum per codeword.
 ``make formal`` runs the proofs of the next table in turn, each under a limit
 of 600 seconds, and closes with a line ``N passed, N failed``. A failure, an
 undecided result, an error or a time-out counts as failed. The times were
-measured on an 8-core machine with other jobs running.
+measured on an 8-core machine with other jobs running. The two scheduler
+window runs were last made with sby directly, without the time limit:
+sched_window_full took 870 s of wall time and 320 s of process time, so under
+such load it would exceed the limit of ``make formal``.
 
 .. table:: Proof runs
 
@@ -229,7 +232,7 @@ measured on an 8-core machine with other jobs running.
                                        words, both half bounds 10
                                        cycles, OUTER_SPAN 5,
                                        XUPD_TAIL 1
-   sched_window_full      abc bmc3     Full, OUTER_SPAN 120,           Bounded, 140      Pass        191 s
+   sched_window_full      abc bmc3     Full, OUTER_SPAN 120,           Bounded, 140      Pass        870 s
                                        XUPD_TAIL 12                    cycles
    sched_outer_contract   abc bmc3     As sched_window, OUTER_SPAN 9   Bounded, 40       Fail at     14 s
                                                                        cycles            cycle 22
