@@ -206,8 +206,8 @@ kept through the outer half.
 
 The slot counter counts ``i_word_valid``. The cycle of the 136th word of a
 slot is its end cycle, and the next cycle is the boundary cycle. In the
-boundary cycle the banks trade places, the lanes take their new blocks and
-state, and the half control outputs pulse. An admission while no block is in
+boundary cycle the lanes take their new blocks and state, and the half
+control outputs pulse. No bank moves at a boundary. An admission while no block is in
 a lane or waiting restarts the grid: the admission cycle is taken as a slot
 end and the next slot is even. Lane 0 has the inner unit in even slots.
 
