@@ -156,8 +156,10 @@ reads is consistent and covers the interval since the previous snapshot.
    =====  =======  ===================  ===================================================
    0      0x100    CORR_ONES            Flipped bits that were one before the flip
    1      0x104    CORR_ZEROS           Flipped bits that were zero before the flip
-   2      0x108    UNCORR_INNER         Inner codewords not clean when their block stopped
-   3      0x10C    UNCORR_OUTER         Outer codewords not clean when their block stopped
+   2      0x108    UNCORR_INNER         Inner codewords not clean when their block stopped,
+                                        as specification section 8.5 takes them
+   3      0x10C    UNCORR_OUTER         Outer codewords not clean when their block stopped,
+                                        as specification section 8.5 takes them
    4..9   0x110    CORR_ITER1..6        Accepted corrections in iterations 1 to 6
    10     0x128    CHIEN_DEFER          Outer decodes deferred by the Chien budget
    11     0x12C    FLIP_DEFER           Decodes deferred by the flip budget or the correction cap
