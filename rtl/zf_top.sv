@@ -5,6 +5,7 @@
 
 module zf_top
   import zf_pkg::*;
+  import zf_xupd_pkg::*;
 (
   input logic i_clk,
   input logic i_rst_n,
@@ -217,10 +218,14 @@ module zf_top
   logic                              out_clear_valid;
   lane_t                             out_clear_lane;
   out_cw_t                           out_clear_cw;
-  logic     [ UPDATE_PORTS-1:0]      out_inc_valid;
-  out_inc_t [ UPDATE_PORTS-1:0]      out_inc;
-  logic     [ UPDATE_PORTS-1:0]      in_inc_valid;
-  in_inc_t  [ UPDATE_PORTS-1:0]      in_inc;
+  logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc_valid;
+  lane_t    [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc_lane;
+  logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0][OUT_INDEX_W-1:0] out_inc_index;
+  out_syn_t [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc;
+  logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc_valid;
+  lane_t    [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc_lane;
+  logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0][ IN_INDEX_W-1:0] in_inc_index;
+  in_syn_t  [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc;
   logic     [              1:0]      xupd_busy;
   rx_addr_t [              1:0]      lane_base;
   iter_t    [              1:0]      lane_iter;
@@ -347,12 +352,17 @@ module zf_top
     .o_out_clear_lane (out_clear_lane),
     .o_out_clear_cw   (out_clear_cw),
     .o_out_inc_valid  (out_inc_valid),
+    .o_out_inc_lane   (out_inc_lane),
+    .o_out_inc_index  (out_inc_index),
     .o_out_inc        (out_inc),
     .o_in_inc_valid   (in_inc_valid),
+    .o_in_inc_lane    (in_inc_lane),
+    .o_in_inc_index   (in_inc_index),
     .o_in_inc         (in_inc),
     .o_busy           (xupd_busy),
     .o_flip_valid     (flip_valid),
     .o_flip           (flip),
+    .i_flip_ready     (flip_ready),
     .o_corr_iter      (corr_iter),
     .o_flip_defer     (flip_defer)
   );
