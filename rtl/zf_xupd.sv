@@ -295,7 +295,8 @@ module zf_xupd
 
   // Candidates are the outer bank heads, then the inner ones, and bank b
   // drives flip port b once the port register is free or taken in this
-  // cycle. A register that stays holds its macro against every candidate.
+  // cycle. A candidate waits while any port register names its macro, taken
+  // or not, which keeps the ready inputs off the macro compares.
   // An outer head goes unless an earlier outer head names its macro. An
   // inner head goes if the outer head of its bank does not, and no outer
   // head that goes or earlier inner head that may go names its macro. The
@@ -320,7 +321,7 @@ module zf_xupd
     for (int x = 0; x < CANDIDATES; x++) begin
       blocked[x] = 1'b0;
       for (int port = 0; port < PORTS; port++) begin
-        if (reg_held[port] && (flip_r[port].macro == cand_item[x].macro)) blocked[x] = 1'b1;
+        if (flip_valid_r[port] && (flip_r[port].macro == cand_item[x].macro)) blocked[x] = 1'b1;
       end
     end
 
