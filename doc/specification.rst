@@ -337,12 +337,25 @@ and counted as a flip deferral. It makes no change, and later decodes of the
 half are still considered. The values are 32 and 12. Section 9.2 derives the
 flip storage and the flip deadline from them.
 
+Group budget. The crossing corrections of a half are counted per update group
+of the codewords they cross (section 8.6). An inner half may make at most
+``GROUP_BUDGET_IN`` = 16 crossing corrections into each outer group, and an
+outer half at most ``GROUP_BUDGET_OUT`` = 12 into each inner group. A
+correction on a parity bit crosses no codeword and does not count. A decode
+that is accepted under section 7.1 but would take a group past its budget is
+deferred and counted as a flip deferral, like a decode deferred by the flip
+budget.
+
 Correction cap. An inner half accepts at most ``INNER_CAP`` = 512 corrected
 bits in all. A decode that would take the half past the cap is deferred and
-counted as a flip deferral in the same way. The cap bounds the crossing
-updates of an inner half to 64 cycles of eight update ports. It changed no
-residual error count in the model runs at 5.9 and 6.0 dB (``make ber-sweep``
-with 4,000 blocks).
+counted as a flip deferral in the same way. With the group budgets, the cap
+can only be reached with corrections on inner parity bits. It bounds the flips
+that an inner half can queue.
+
+A decode is accepted only when every one of these budgets holds after its own
+corrections and those of the accepted decodes before it in decode order. A
+deferred decode is counted once, whichever budget deferred it. No budget
+depends on a queue level, a cycle count or the traffic of the other lane.
 
 7.4 Early stop
 --------------
@@ -393,13 +406,49 @@ words) after its last word.
 8.3 Timing within a slot
 ------------------------
 
+What a half does is set only by the rules of section 7, taken in decode order.
+How long it takes is free: the corrections of a half may land at any time
+before the next half of the lane reads the syndromes that they change, and
+nothing in the decision of a decode depends on when it lands.
+
 The inner half of a lane reads that lane's inner syndromes once all of the
 previous outer half's updates have landed. The key-equation solver of the
 lane's next outer half reads its outer syndromes once all of the inner half's
-updates have landed, which happens before the end of the inner slot. The outer
-decodes of a half take effect only from the start of that half's own slot. The
-Chien searches of a slot start at the slot boundary. Every half's updates land
-before the end of its slot, at full rate and in the worst case of section 9.
+updates have landed. The outer decodes of a half take effect only from the
+start of that half's own slot. The Chien searches of a slot start at the slot
+boundary. Flips travel on their own path and are not waited for (section 9).
+
+The worst case of each kind of half at full rate follows from the count rules
+and the drain of the update groups (section 8.6). It is given in the next
+table in cycles from the boundary cycle ``B`` of the half.
+
+.. table:: Worst case of a half
+
+   ==========================================  ==================  ==================
+   Step                                        Inner half          Outer half
+   ==========================================  ==================  ==================
+   Last result at the crossing update unit     B+77                B+135
+   Drain of one group (section 8.6)            22                  18
+   Landing check                               1                   2
+   Solver read of the 64 outer codewords       32                  0
+   Evaluation                                  1                   1
+   End of the half                             B+133               B+156
+   Bound                                       136                 160
+   ==========================================  ==================  ==================
+
+The inner half takes its last result ``INNER_LATENCY`` + 1 cycles after its
+last read at B+64. The outer half takes its last result no later than
+``OUTER_DONE_LATENCY`` = 135 cycles after its commit in the boundary cycle.
+The bounds are ``SCHED_INNER_BOUND`` and ``SCHED_OUTER_BOUND``, which an
+assertion checks at every half.
+
+Each kind of half meets its own bound, but the two worst cases do not fit one
+after the other in one lane, whose two slots give 272 cycles. An outer half
+that ends at B+156 holds the lane's next inner half until its updates have
+landed, 20 cycles into that slot, and the inner half would then end at slot
+cycle 153. Both worst cases together fit only when ``GROUP_BUDGET_IN`` +
+``GROUP_BUDGET_OUT`` is at most 13, or when the outer half's last result comes
+earlier. This stands in the known-issues list.
 
 8.4 Relock cut
 --------------
@@ -429,6 +478,56 @@ The stop counts of section 7.5 are taken as follows:
   the end of its last inner half, and its outer count is the number of outer
   codewords not clean at the end of its last half, decodes of that half
   included.
+
+8.6 Update groups
+-----------------
+
+Syndrome increments reach the banks through one port per update group and
+bank kind. Outer group ``g`` holds the outer codewords with ``cw mod 8 = g``,
+and inner group ``g`` the inner codewords ``32g`` to ``32g + 31``, so the
+crossings of one codeword of either code spread evenly over the other code's
+groups. The groups and their ports are listed in the next table.
+
+.. table:: Update groups
+
+   ============  ============  ============================  ============  =========
+   Bank          Groups        Codewords of group g          Written by    Budget
+   ============  ============  ============================  ============  =========
+   Outer         8             ``8k + g``, k = 0 to 7        Inner halves  16
+   Inner         8             ``32g + k``, k = 0 to 31      Outer halves  12
+   ============  ============  ============================  ============  =========
+
+Each port writes ``GROUP_RATE`` = 1 codeword a cycle, so corrections of one
+codeword never meet at a bank port in one cycle. The drain of a group after
+the last result of a half is therefore at most its budget less one cycles
+beyond ``XUPD_INC_LATENCY``: all of a group's crossings can come from the last
+result (four inner decodes of four positions, or the last Chien decodes), and
+the group writes one of them each cycle. That gives 7 + 15 = 22 cycles for an
+inner half and 7 + 11 = 18 for an outer half, the drain rows of section 8.3.
+
+The budgets are the largest that fit those rows. They cost residual errors,
+because the largest group loads at the operating point are about 60 in an
+inner half and 55 in an outer half. The model figures are given in the next
+table (``build/model/zf_ber --p 3.83e-3 --blocks 4000 --budgeted-only`` with
+``--group-in`` and ``--group-out``, 9.8 x 10^8 payload bits).
+
+.. table:: Group budgets in the model
+
+   ==============  ===============  =================  ==================
+   Inner budget    Outer budget     Residual errors    Group deferrals
+   ==============  ===============  =================  ==================
+   64              64               209,063            0
+   24              16               323,265            195,998
+   20              8                808,707            342,252
+   18              10               697,675            408,715
+   16              12               728,414            521,729
+   14              14               927,372            691,863
+   12              16               1,263,867          925,823
+   ==============  ===============  =================  ==================
+
+A rate of two writes per port would double the power units of the ports
+(2,571 cells for a GF(2^12) unit and 854 for a GF(2^10) unit) and, with
+codewords tied to a sub-port by index, shorten no worst-case drain.
 
 9. Corrections and flips
 ========================
