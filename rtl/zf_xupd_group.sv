@@ -147,15 +147,26 @@ module zf_xupd_group
     end
   end
 
-  // Head
-  lane_t              head_lane;
-  logic [INDEX_W-1:0] head_index;
-  logic [  DEG_W-1:0] head_degree;
+  // Head copy. The head is also kept in a register of its own, loaded with
+  // the entry that becomes the head, stored or being written, so the power
+  // unit starts from a flop rather than from the ring read.
+  logic  [  PTR_W-1:0] next_read;
+  lane_t               head_lane_r;
+  logic  [INDEX_W-1:0] head_index_r;
+  logic  [  DEG_W-1:0] head_degree_r;
 
-  always_comb begin
-    head_lane   = lane_r[read_r];
-    head_index  = index_r[read_r];
-    head_degree = degree_r[read_r];
+  assign next_read = pop ? ring_add(read_r, RANK_W'(1)) : read_r;
+
+  always_ff @(posedge i_clk) begin
+    if (written[next_read]) begin
+      head_lane_r   <= lane_nxt[next_read];
+      head_index_r  <= index_nxt[next_read];
+      head_degree_r <= degree_nxt[next_read];
+    end else begin
+      head_lane_r   <= lane_r[next_read];
+      head_index_r  <= index_r[next_read];
+      head_degree_r <= degree_r[next_read];
+    end
   end
 
   // ==========================================================================
@@ -174,13 +185,13 @@ module zf_xupd_group
   if (OUTER_BANK) begin : g_power12
     zf_xupd_power12 u_power (
         .i_clk   (i_clk),
-        .i_degree(out_deg_t'(head_degree)),
+        .i_degree(out_deg_t'(head_degree_r)),
         .o_inc   (power)
     );
   end else begin : g_power10
     zf_xupd_power10 u_power (
         .i_clk   (i_clk),
-        .i_degree(in_deg_t'(head_degree)),
+        .i_degree(in_deg_t'(head_degree_r)),
         .o_inc   (power)
     );
   end
@@ -196,8 +207,8 @@ module zf_xupd_group
   end
 
   always_ff @(posedge i_clk) begin
-    power_lane_r  <= head_lane;
-    power_index_r <= head_index;
+    power_lane_r  <= head_lane_r;
+    power_index_r <= head_index_r;
     inc_lane_r    <= power_lane_r;
     inc_index_r   <= power_index_r;
     inc_r         <= power;
@@ -235,6 +246,12 @@ module zf_xupd_group
   a_valid_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(valid_r) == level_r)
   else $error("zf_xupd_group: entry valid bits disagree with the level");
+
+  a_head_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (level_r != '0) |->
+    ((head_lane_r == lane_r[read_r]) && (head_index_r == index_r[read_r]) &&
+     (head_degree_r == degree_r[read_r])))
+  else $error("zf_xupd_group: head copy differs from the head entry");
 
   a_fifo_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) level_nxt <= (LEVEL_W + 1)'(DEPTH))

@@ -24,33 +24,35 @@ module zf_xupd_power10
   endfunction
 
   // ==========================================================================
-  // Stage 1: gamma = a^D and gamma^3
+  // Stage 1: gamma = a^D, gamma^3 and gamma^4
   // ==========================================================================
 
+  gf10_t gamma;
   gf10_t gamma_r;
   gf10_t gamma3_r;
+  gf10_t gamma4_r;
+
+  assign gamma = gf10_mul(
+      GF10_POW_HI[i_degree[IN_M-1:GF10_LO_BITS]], GF10_POW_LO[i_degree[GF10_LO_BITS-1:0]]
+  );
 
   always_ff @(posedge i_clk) begin
-    gamma_r <= gf10_mul(
-        GF10_POW_HI[i_degree[IN_M-1:GF10_LO_BITS]], GF10_POW_LO[i_degree[GF10_LO_BITS-1:0]]
-    );
+    gamma_r <= gamma;
     gamma3_r <= gf10_mul(
         GF10_POW3_HI[i_degree[IN_M-1:GF10_LO_BITS]], GF10_POW3_LO[i_degree[GF10_LO_BITS-1:0]]
     );
+    gamma4_r <= square(square(gamma));
   end
 
   // ==========================================================================
-  // Stage 2: gamma^4, gamma^5 and gamma^7
+  // Stage 2: gamma^5 and gamma^7
   // ==========================================================================
 
-  gf10_t gamma4;
-
   always_comb begin
-    gamma4   = square(square(gamma_r));
     o_inc[0] = gamma_r;
     o_inc[1] = gamma3_r;
-    o_inc[2] = gf10_mul(gamma_r, gamma4);
-    o_inc[3] = gf10_mul(gamma3_r, gamma4);
+    o_inc[2] = gf10_mul(gamma_r, gamma4_r);
+    o_inc[3] = gf10_mul(gamma3_r, gamma4_r);
   end
 
 endmodule

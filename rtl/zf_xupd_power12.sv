@@ -24,16 +24,19 @@ module zf_xupd_power12
   endfunction
 
   // ==========================================================================
-  // Stage 1: beta = a^d and beta^3
+  // Stage 1: beta = a^d, beta^3 and their linear powers
   // ==========================================================================
 
-  // beta and beta^3 come from split tables, so neither product waits for the
-  // other. The linear powers are left to the second stage, which keeps the
-  // table and product path alone in this one.
+  // beta and beta^3 come from split tables, so no product of this stage
+  // waits for another. The squares are taken here as well, which leaves a
+  // single product level ahead of the merge.
   gf12_t beta;
   gf12_t beta3;
   gf12_t beta_r;
   gf12_t beta3_r;
+  gf12_t beta4_r;
+  gf12_t beta8_r;
+  gf12_t beta12_r;
 
   assign beta = gf12_mul(
       GF12_POW_HI[i_degree[OUT_M-1:GF12_LO_BITS]], GF12_POW_LO[i_degree[GF12_LO_BITS-1:0]]
@@ -43,30 +46,26 @@ module zf_xupd_power12
   );
 
   always_ff @(posedge i_clk) begin
-    beta_r  <= beta;
-    beta3_r <= beta3;
+    beta_r   <= beta;
+    beta3_r  <= beta3;
+    beta4_r  <= square(square(beta));
+    beta8_r  <= square(square(square(beta)));
+    beta12_r <= square(square(beta3));
   end
 
   // ==========================================================================
-  // Stage 2: linear powers and odd powers up to beta^15
+  // Stage 2: odd powers up to beta^15
   // ==========================================================================
 
-  gf12_t beta4;
-  gf12_t beta8;
-  gf12_t beta12;
-
   always_comb begin
-    beta4    = square(square(beta_r));
-    beta8    = square(beta4);
-    beta12   = square(square(beta3_r));
     o_inc[0] = beta_r;
     o_inc[1] = beta3_r;
-    o_inc[2] = gf12_mul(beta_r, beta4);
-    o_inc[3] = gf12_mul(beta3_r, beta4);
-    o_inc[4] = gf12_mul(beta_r, beta8);
-    o_inc[5] = gf12_mul(beta3_r, beta8);
-    o_inc[6] = gf12_mul(beta_r, beta12);
-    o_inc[7] = gf12_mul(beta3_r, beta12);
+    o_inc[2] = gf12_mul(beta_r, beta4_r);
+    o_inc[3] = gf12_mul(beta3_r, beta4_r);
+    o_inc[4] = gf12_mul(beta_r, beta8_r);
+    o_inc[5] = gf12_mul(beta3_r, beta8_r);
+    o_inc[6] = gf12_mul(beta_r, beta12_r);
+    o_inc[7] = gf12_mul(beta3_r, beta12_r);
   end
 
 endmodule
