@@ -299,8 +299,7 @@ module zf_xupd
   // or not, which keeps the ready inputs off the macro compares.
   // An outer head goes unless an earlier outer head names its macro. An
   // inner head goes if the outer head of its bank does not, and no outer
-  // head that goes or earlier inner head that may go names its macro. The
-  // choice chains only through the outer selection.
+  // head that goes or earlier inner head that may go names its macro.
 
   logic       [CANDIDATES-1:0] cand_valid;
   flip_req_t  [CANDIDATES-1:0] cand_item;
@@ -325,12 +324,16 @@ module zf_xupd
       end
     end
 
-    // Outer heads
+    // Outer heads. An earlier free head of the same macro either goes or is
+    // held back by a still earlier one of that macro, so comparing with the
+    // free heads gives the same choice without a chain.
     for (int x = 0; x < BANKS; x++) begin
       port_free[x] = cand_valid[x] && reg_free[x] && !blocked[x];
-      selected[x]  = port_free[x];
+    end
+    for (int x = 0; x < BANKS; x++) begin
+      selected[x] = port_free[x];
       for (int y = 0; y < x; y++) begin
-        if (selected[y] && (cand_item[y].macro == cand_item[x].macro)) selected[x] = 1'b0;
+        if (port_free[y] && (cand_item[y].macro == cand_item[x].macro)) selected[x] = 1'b0;
       end
     end
 

@@ -147,25 +147,48 @@ module zf_xupd_group
     end
   end
 
-  // Head copy. The head is also kept in a register of its own, loaded with
-  // the entry that becomes the head, stored or being written, so the power
-  // unit starts from a flop rather than from the ring read.
+  // Head copy. The head is also kept in a register of its own, so the power
+  // unit starts from a flop rather than from the ring read. It takes the
+  // stored entry behind the head, or, when none is left, the first crossing
+  // of the cycle, found by a priority pick rather than through the slots.
   logic  [  PTR_W-1:0] next_read;
+  logic                stored_behind;
+  lane_t               first_lane;
+  logic  [INDEX_W-1:0] first_index;
+  logic  [  DEG_W-1:0] first_degree;
   lane_t               head_lane_r;
   logic  [INDEX_W-1:0] head_index_r;
   logic  [  DEG_W-1:0] head_degree_r;
 
-  assign next_read = pop ? ring_add(read_r, RANK_W'(1)) : read_r;
+  assign next_read     = pop ? ring_add(read_r, RANK_W'(1)) : read_r;
+  assign stored_behind = (level_r > LEVEL_W'(1));
+
+  always_comb begin
+    logic seen;
+    seen         = 1'b0;
+    first_lane   = '0;
+    first_index  = '0;
+    first_degree = '0;
+    for (int x = 0; x < ITEMS; x++) begin
+      if (match[x] && !seen) begin
+        first_lane   = i_cross_item[x].lane;
+        first_degree = DEG_W'(i_cross_item[x].degree);
+        if (OUTER_BANK) first_index = INDEX_W'(i_cross_item[x].target[5:3]);
+        else first_index = INDEX_W'(i_cross_item[x].target[4:0]);
+      end
+      seen = seen || match[x];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    if (written[next_read]) begin
-      head_lane_r   <= lane_nxt[next_read];
-      head_index_r  <= index_nxt[next_read];
-      head_degree_r <= degree_nxt[next_read];
-    end else begin
+    if (stored_behind) begin
       head_lane_r   <= lane_r[next_read];
       head_index_r  <= index_r[next_read];
       head_degree_r <= degree_r[next_read];
+    end else begin
+      head_lane_r   <= first_lane;
+      head_index_r  <= first_index;
+      head_degree_r <= first_degree;
     end
   end
 
