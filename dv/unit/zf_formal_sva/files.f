@@ -10,6 +10,7 @@ rtl/zf_xupd_tables_pkg.sv
 rtl/zf_xupd_map.sv
 rtl/zf_xupd_budget.sv
 rtl/zf_xupd_front.sv
+rtl/zf_xupd_group.sv
 rtl/zf_xupd_power12.sv
 rtl/zf_xupd_power10.sv
 rtl/zf_xupd.sv

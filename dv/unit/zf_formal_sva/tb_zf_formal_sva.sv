@@ -5,6 +5,7 @@
 
 module tb_zf_formal_sva;
   import zf_pkg::*;
+  import zf_xupd_pkg::*;
 
   localparam int SCHED_CYCLES = 24000;
   localparam int XUPD_CYCLES = 12000;
@@ -195,13 +196,18 @@ module tb_zf_formal_sva;
   logic                               x_out_clear_valid;
   lane_t                              x_out_clear_lane;
   out_cw_t                            x_out_clear_cw;
-  logic      [ UPDATE_PORTS-1:0]      x_out_inc_valid;
-  out_inc_t  [ UPDATE_PORTS-1:0]      x_out_inc;
-  logic      [ UPDATE_PORTS-1:0]      x_in_inc_valid;
-  in_inc_t   [ UPDATE_PORTS-1:0]      x_in_inc;
+  logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  x_out_inc_valid;
+  lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  x_out_inc_lane;
+  logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][OUT_INDEX_W-1:0] x_out_inc_index;
+  out_syn_t  [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  x_out_inc;
+  logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  x_in_inc_valid;
+  lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  x_in_inc_lane;
+  logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][ IN_INDEX_W-1:0] x_in_inc_index;
+  in_syn_t   [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  x_in_inc;
   logic      [              1:0]      x_busy;
   logic      [   FLIP_PORTS-1:0]      x_flip_valid;
   flip_req_t [   FLIP_PORTS-1:0]      x_flip;
+  logic      [   FLIP_PORTS-1:0]      x_flip_ready;
   logic      [     MAX_ITER-1:0][5:0] x_corr_iter;
   logic      [              5:0]      x_flip_defer;
 
@@ -227,12 +233,17 @@ module tb_zf_formal_sva;
     .o_out_clear_lane (x_out_clear_lane),
     .o_out_clear_cw   (x_out_clear_cw),
     .o_out_inc_valid  (x_out_inc_valid),
+    .o_out_inc_lane   (x_out_inc_lane),
+    .o_out_inc_index  (x_out_inc_index),
     .o_out_inc        (x_out_inc),
     .o_in_inc_valid   (x_in_inc_valid),
+    .o_in_inc_lane    (x_in_inc_lane),
+    .o_in_inc_index   (x_in_inc_index),
     .o_in_inc         (x_in_inc),
     .o_busy           (x_busy),
     .o_flip_valid     (x_flip_valid),
     .o_flip           (x_flip),
+    .i_flip_ready     (x_flip_ready),
     .o_corr_iter      (x_corr_iter),
     .o_flip_defer     (x_flip_defer)
   );
@@ -251,6 +262,7 @@ module tb_zf_formal_sva;
     x_in_valid      <= 1'b0;
     x_out_dec_valid <= 1'b0;
     x_half_start    <= '0;
+    x_flip_ready    <= FLIP_PORTS'($urandom());
     if (rst_n && (cycle < SCHED_CYCLES + XUPD_CYCLES)) begin
       x_in_valid <= half_open && (groups < SCHED_GROUPS) && ($urandom_range(0, 3) == 0);
       x_in_tag <= '{
@@ -319,7 +331,7 @@ module tb_zf_formal_sva;
   always @(posedge clk) begin
     if (rst_n) begin
       blocks_decoded <= blocks_decoded + int'(blk_decoded);
-      flips          <= flips + $countones(x_flip_valid);
+      flips          <= flips + $countones(x_flip_valid & x_flip_ready);
     end
   end
 
