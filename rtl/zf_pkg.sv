@@ -201,6 +201,7 @@ package zf_pkg;
     macro_t     macro;
     macro_row_t row;
     piece_bit_t bit_index;
+    logic       payload;                                  // counted by the correction counters
   } flip_req_t;
 
   // ==========================================================================
