@@ -183,6 +183,7 @@ module zf_xupd_front
       place_item[x].flip.macro     = macro_t'(macro_sum);
       place_item[x].flip.row       = macro_row_t'(row_sum);
       place_item[x].flip.bit_index = map_item[x].bit_index;
+      place_item[x].flip.payload   = map_item[x].crosses;
       place_item[x].crosses        = map_item[x].crosses;
       place_item[x].target         = map_item[x].target;
       place_item[x].degree         = map_item[x].degree;

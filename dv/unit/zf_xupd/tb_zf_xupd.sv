@@ -98,8 +98,8 @@ module tb_zf_xupd;
 
   // Expected and observed results are kept as multisets and XOR sums, since
   // merging and queueing make the cycle of each result free.
-  int            exp_flips       [bit        [19:0]];
-  int            dut_flips       [bit        [19:0]];
+  int            exp_flips       [bit        [20:0]];
+  int            dut_flips       [bit        [20:0]];
   bit     [95:0] exp_out_inc     [bit        [ 6:0]];
   bit     [95:0] dut_out_inc     [bit        [ 6:0]];
   bit     [39:0] exp_in_inc      [bit        [ 8:0]];
@@ -126,19 +126,21 @@ module tb_zf_xupd;
   int            decodes_taken;
   int            positions_taken;
 
-  function automatic bit [19:0] flip_key(flip_req_t req);
-    return {req.macro, req.row, req.bit_index};
+  function automatic bit [20:0] flip_key(flip_req_t req);
+    return {req.payload, req.macro, req.row, req.bit_index};
   endfunction
 
   // Store position of a block bit: word a = base + word_in_block (mod
   // 2652), piece j in macro (5a + j) mod 52 at row (5a + j) div 52.
-  function automatic flip_req_t place(int base, int word_in_block, int piece, int piece_bit);
+  function automatic flip_req_t place(int base, int word_in_block, int piece, int piece_bit,
+                                     bit payload);
     flip_req_t req;
     int        address;
     address       = (base + word_in_block) % RX_DELAY;
     req.macro     = macro_t'((5 * address + piece) % RX_MACROS);
     req.row       = macro_row_t'((5 * address + piece) / RX_MACROS);
     req.bit_index = piece_bit_t'(piece_bit);
+    req.payload   = payload;
     return req;
   endfunction
 
@@ -205,7 +207,8 @@ module tb_zf_xupd;
     exp_clears[{outer, lane[0], cw[7:0]}]++;
     exp_corr[iter-1] += longint'(count);
     for (int k = 0; k < count; k++) begin
-      exp_flips[flip_key(place(int'(lane_base[lane]), word[k], piece[k], piece_bit[k]))]++;
+      exp_flips[flip_key(place(int'(lane_base[lane]), word[k], piece[k], piece_bit[k],
+                               crosses[k] != 0))]++;
       if (crosses[k] != 0) begin
         if (outer) begin
           bit [39:0] inc;

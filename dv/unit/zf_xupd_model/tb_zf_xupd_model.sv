@@ -222,7 +222,7 @@ module tb_zf_xupd_model;
     for (int k = 0; k < count; k++) begin
       if (inner) crosses[k] = zfm_map_inner(cw, degrees[k], rows[k], ps[k], targets[k], target_degrees[k]);
       else crosses[k] = zfm_map_outer(cw, degrees[k], rows[k], ps[k], targets[k], target_degrees[k]);
-      keys[k] = flip_key(lane, rows[k], ps[k], classes[k]);
+      keys[k] = flip_key(lane, rows[k], ps[k], classes[k]) | ((crosses[k] != 0) ? (1 << 20) : 0);
       need[classes[k]]++;
       if (crosses[k] != 0) group_need[inner ? targets[k] % UPD_GROUPS : targets[k] / IN_GROUP_CW]++;
     end
@@ -330,7 +330,8 @@ module tb_zf_xupd_model;
       if (macro_used[flip[k].macro]) $fatal(1, "cycle %0d: two flips to macro %0d", cycle, flip[k].macro);
       macro_used[flip[k].macro] = 1'b1;
       if (flip_ready[k] !== 1'b1) continue;
-      key = (int'(flip[k].macro) << 14) | (int'(flip[k].row) << 6) | int'(flip[k].bit_index);
+      key = (int'(flip[k].payload) << 20) | (int'(flip[k].macro) << 14) | (int'(flip[k].row) << 6) |
+          int'(flip[k].bit_index);
       if (!pending_flip.exists(key) || pending_flip[key] == 0) begin
         $fatal(1, "cycle %0d: flip port %0d macro %0d row %0d bit %0d not expected (lost map or duplicate)",
                cycle, k, flip[k].macro, flip[k].row, flip[k].bit_index);
