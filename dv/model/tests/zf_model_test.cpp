@@ -707,8 +707,10 @@ void test_chien_unchanged_skip() {
     check(work.weight() == 0, "block corrected", rule, work.weight());
   }
 
-  // The rule is off in the receive chain
+  // The receive chain keeps the rules off and the specified iteration limit
   check(!Budgets().skip_unchanged && !Budgets().split_first, "candidate rules off by default");
+  check(Budgets().limited_iterations == LIMIT_ITERS && Budgets::none().limited_iterations == LIMIT_ITERS,
+        "iteration limit by default");
 }
 
 void test_chien_split_first() {
@@ -1305,9 +1307,9 @@ void test_counter_saturation() {
 // ============================================================================
 
 void test_false_oof() {
-  // A framed run at the operating point. Only frame word 0 carries bit
-  // errors, because an aligner in frame reads nothing else, which keeps
-  // 100,000 frames within seconds.
+  // A framed run at 4.96e-3, above the operating point. Only frame word 0
+  // carries bit errors, because an aligner in frame reads nothing else, which
+  // keeps 100,000 frames within seconds.
   const long FRAMES = 100000;
   const double P = 0.004955;
   std::mt19937_64 rng(55);
