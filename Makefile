@@ -242,6 +242,7 @@ ifeq ($(wildcard formal/formal.mk),)
 .PHONY: formal
 formal:
 	@echo "error: formal/formal.mk is missing, so formal cannot run" >&2; exit 1
+FORMAL_NAMES :=
 endif
 
 ifeq ($(wildcard dv/mutants/mutants.mk),)
@@ -260,18 +261,32 @@ coverage pnr:
 
 # Lint and synthesis lint are counted with the tests, so the closing line of
 # make test covers every check.
+
+# Every proof is a test of its own. Without the proof list, one result stands
+# for make formal, which then fails.
+FORMAL_RESULTS := $(if $(FORMAL_NAMES),$(foreach name,$(FORMAL_NAMES),$(RESULT_DIR)/formal.$(name).res),\
+                    $(RESULT_DIR)/formal.res)
+
 .PHONY: ci ci-results
 ci: check-tools
 	@rm -rf $(RESULT_DIR)
 	@$(MAKE) --no-print-directory -k ci-results || true
 	@sh dv/tests/summary.sh $(RESULT_DIR) dv/tests/known_failures.txt \
-	  $(RESULT_DIR)/lint.res $(RESULT_DIR)/elab.res $(RESULT_DIR)/mutants.res $(RESULTS)
+	  $(RESULT_DIR)/lint.res $(RESULT_DIR)/elab.res $(RESULT_DIR)/mutants.res $(FORMAL_RESULTS) \
+	  $(RESULTS)
 
-ci-results: $(TB_VLT) $(RESULT_DIR)/lint.res $(RESULT_DIR)/elab.res $(RESULT_DIR)/mutants.res \
-  $(RESULTS)
+# The proofs come first, because each takes minutes on one core.
+ci-results: $(FORMAL_RESULTS) $(TB_VLT) $(RESULT_DIR)/lint.res $(RESULT_DIR)/elab.res \
+  $(RESULT_DIR)/mutants.res $(RESULTS)
 
 $(RESULT_DIR)/lint.res:
 	$(call record,$@,,$(MAKE) --no-print-directory lint)
+
+$(RESULT_DIR)/formal.res:
+	$(call record,$@,,$(MAKE) --no-print-directory formal)
+
+$(RESULT_DIR)/formal.%.res: $(FORMAL_STAMP)
+	$(call record,$@,PASS $*,$(MAKE) --no-print-directory formal-$*)
 
 $(RESULT_DIR)/elab.res:
 	$(call record,$@,,$(MAKE) --no-print-directory elab)

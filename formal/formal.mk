@@ -5,7 +5,8 @@
 
 # Each proof is an sby file and one of its tasks. A proof passes only when
 # sby ends with PASS within FORMAL_TIMEOUT seconds. A failure, an undecided
-# result, an error or a time-out counts as failed.
+# result, an error or a time-out counts as failed. make formal runs every
+# proof in turn, and make ci runs each as a test of its own (formal.NAME).
 
 FORMAL_DIR     := build/formal
 FORMAL_TIMEOUT ?= 600
@@ -22,6 +23,11 @@ FORMAL_XUPD_RTL  := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_xupd_tables_pkg.sv r
 FORMAL_SMALL_SET := --set IN_CW=4 --set OUT_CW=2 --set INNER_LATENCY=1 --set SLOT_WORDS=10 \
                     --set UPD_GROUPS=1 --set SCHED_INNER_BOUND=10 --set SCHED_OUTER_BOUND=10
 
+# Contract check: the slot, latencies and bounds of the full unit with 4 inner
+# and 2 outer codewords, so the reads are short and two slots are reached
+# within the depth.
+FORMAL_CONTRACT_SET := --set IN_CW=4 --set OUT_CW=2 --set UPD_GROUPS=1
+
 # proof name, sby file, task
 FORMAL_PROOFS := \
   xupd_updates:formal/zf_xupd_updates.sby: \
@@ -29,24 +35,46 @@ FORMAL_PROOFS := \
   sched_window_full:formal/zf_sched_window.sby:full \
   sched_outer_contract:formal/zf_sched_window.sby:late
 
-.PHONY: formal formal-sources
-formal: formal-sources
-	@command -v $(SBY) > /dev/null || { echo "error: $(SBY) not found on PATH" >&2; exit 1; }
+# $(call formal_run,PROOF): runs one proof and prints PASS or FAIL with its time
+define formal_run
+  entry=$(filter $(1):%,$(FORMAL_PROOFS)); \
+  rest=$${entry#*:}; file=$${rest%%:*}; task=$${rest#*:}; \
+  log=$(FORMAL_DIR)/$(1).log; start=$$(date +%s); \
+  if [ -z "$$entry" ]; then echo "error: no proof named $(1)" >&2; exit 1; fi; \
+  command -v $(SBY) > /dev/null || { echo "error: $(SBY) not found on PATH" >&2; exit 1; }; \
+  timeout $(FORMAL_TIMEOUT) $(SBY) -f $$file -d $(FORMAL_DIR)/$(1) $$task > $$log 2>&1; \
+  status=$$?; seconds=$$(( $$(date +%s) - start )); \
+  if [ $$status -eq 0 ] && grep -q 'DONE (PASS' $$log; then \
+    echo "PASS $(1) ($$seconds s)"; \
+  else \
+    echo "FAIL $(1) ($$seconds s, see $$log)"; exit 1; \
+  fi
+endef
+
+FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
+FORMAL_STAMP := $(FORMAL_DIR)/sources.stamp
+
+.PHONY: formal formal-sources $(addprefix formal-,$(FORMAL_NAMES))
+formal: $(FORMAL_STAMP)
 	@passed=0; failed=0; \
-	for proof in $(FORMAL_PROOFS); do \
-	  name=$${proof%%:*}; rest=$${proof#*:}; file=$${rest%%:*}; task=$${rest#*:}; \
-	  log=$(FORMAL_DIR)/$$name.log; start=$$(date +%s); \
-	  timeout $(FORMAL_TIMEOUT) $(SBY) -f $$file -d $(FORMAL_DIR)/$$name $$task > $$log 2>&1; \
-	  status=$$?; seconds=$$(( $$(date +%s) - start )); \
-	  if [ $$status -eq 0 ] && grep -q 'DONE (PASS' $$log; then \
-	    passed=$$((passed + 1)); echo "PASS $$name ($$seconds s)"; \
-	  else \
-	    failed=$$((failed + 1)); echo "FAIL $$name ($$seconds s, see $$log)"; \
-	  fi; \
+	for name in $(FORMAL_NAMES); do \
+	  if $(MAKE) --no-print-directory formal-$$name; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
+# One proof alone, for example make formal-sched_window
+$(addprefix formal-,$(FORMAL_NAMES)): formal-%: $(FORMAL_STAMP)
+	@$(call formal_run,$*)
+
+# The copies are written once, before any proof reads them, so proofs that
+# run in parallel never see a file being written.
+$(FORMAL_STAMP): $(sort $(FORMAL_SCHED_RTL) $(FORMAL_XUPD_RTL)) formal/strip_sva.py formal/formal.mk
+	@$(MAKE) --no-print-directory formal-sources
+	@touch $@
+
 formal-sources:
 	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip $(sort $(FORMAL_SCHED_RTL) $(FORMAL_XUPD_RTL)) > /dev/null
+	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip_contract $(FORMAL_CONTRACT_SET) $(FORMAL_SCHED_RTL) > /dev/null
 	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip_small $(FORMAL_SMALL_SET) $(FORMAL_SCHED_RTL) > /dev/null
