@@ -6,8 +6,10 @@
 module zf_sched_fv_env
   import zf_pkg::*;
 #(
-  parameter int OUTER_SPAN = 120,
-  parameter int XUPD_TAIL  = 12
+  parameter int OUTER_SPAN   = OUTER_DONE_LATENCY,
+  parameter int OUTER_FLOOR  = OUTER_SPAN,
+  parameter int XUPD_TAIL    = XUPD_INC_LATENCY + GROUP_BUDGET_OUT - 1,
+  parameter int XUPD_IN_TAIL = 1 + XUPD_INC_LATENCY + GROUP_BUDGET_IN - 1
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -25,6 +27,8 @@ module zf_sched_fv_env
   // Scheduler outputs seen by the stand-ins
   input logic  i_in_valid,
   input lane_t i_in_lane,
+  input logic  i_kes_last,
+  input lane_t i_kes_lane,
   input logic  i_commit_start,
   input lane_t i_commit_lane,
 
@@ -42,9 +46,11 @@ module zf_sched_fv_env
 
   localparam int BLOCK_LEN = SLOTS_PER_BLOCK * SLOT_WORDS;
   localparam int INDEX_W = 10;
-  localparam int SPAN_W = $clog2(OUTER_SPAN + 1);
-  localparam int IN_TAIL = INNER_LATENCY + XUPD_TAIL;
-  localparam int TAIL_W = $clog2(IN_TAIL + 1);
+  localparam bit CREDIT = OUTER_FLOOR < OUTER_SPAN;
+  localparam int PAIR_MAX = OUTER_SPAN + OUTER_COMMIT_GAP - OUTER_FLOOR;
+  localparam int SPAN_W = $clog2(((CREDIT && PAIR_MAX > OUTER_SPAN) ? PAIR_MAX : OUTER_SPAN) + 1);
+  localparam int IN_TAIL = INNER_LATENCY + XUPD_IN_TAIL;
+  localparam int TAIL_W = $clog2(IN_TAIL + XUPD_TAIL + 1);
 
   // ==========================================================================
   // Block grid of the aligned stream
@@ -93,17 +99,35 @@ module zf_sched_fv_env
   // Outer decoder stand-in
   // ==========================================================================
 
-  // Done comes from 1 to OUTER_SPAN cycles after the commit of the lane.
+  // Done comes from 1 to OUTER_SPAN cycles after the commit of the lane when
+  // the lane's last solver pair came OUTER_COMMIT_GAP cycles before the
+  // commit. Every cycle of extra gap takes one cycle off the latest done, down
+  // to OUTER_FLOOR. The Chien rounds that start before the commit are inside
+  // this bound.
   logic  [1:0]             active_r;
   logic  [1:0][SPAN_W-1:0] span_r;
+  logic  [1:0][SPAN_W-1:0] latest_r;
+  logic  [1:0][SPAN_W-1:0] since_pair_r;
   logic  [1:0]             done_lane;
   lane_t                   done_pick;
+  logic  [  SPAN_W-1:0]    latest;
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      done_lane[lane] = active_r[lane] && (i_pick_done || (span_r[lane] == SPAN_W'(OUTER_SPAN)));
+      done_lane[lane] = active_r[lane] && (i_pick_done || (span_r[lane] == (CREDIT ? latest_r[lane] : SPAN_W'(OUTER_SPAN))));
     end
     done_pick = lane_t'(!done_lane[0]);
+  end
+
+  // Latest done of a commit in this cycle
+  always_comb begin
+    latest = SPAN_W'(OUTER_SPAN);
+    if (CREDIT && (since_pair_r[i_commit_lane] > SPAN_W'(OUTER_COMMIT_GAP))) begin
+      latest = SPAN_W'(OUTER_SPAN) - (since_pair_r[i_commit_lane] - SPAN_W'(OUTER_COMMIT_GAP));
+    end
+    if (CREDIT && (since_pair_r[i_commit_lane] == SPAN_W'(PAIR_MAX))) begin
+      latest = SPAN_W'(OUTER_FLOOR);
+    end
   end
 
   assign o_outer_done      = |done_lane;
@@ -111,16 +135,24 @@ module zf_sched_fv_env
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r <= '0;
-      span_r   <= '0;
+      active_r     <= '0;
+      span_r       <= '0;
+      latest_r     <= '0;
+      since_pair_r <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
         if (active_r[lane]) span_r[lane] <= span_r[lane] + SPAN_W'(1);
+        if (!CREDIT || (i_kes_last && (i_kes_lane == lane_t'(lane)))) begin
+          since_pair_r[lane] <= '0;
+        end else if (since_pair_r[lane] != SPAN_W'(PAIR_MAX)) begin
+          since_pair_r[lane] <= since_pair_r[lane] + SPAN_W'(1);
+        end
       end
       if (o_outer_done) active_r[done_pick] <= 1'b0;
       if (i_commit_start) begin
         active_r[i_commit_lane] <= 1'b1;
         span_r[i_commit_lane]   <= SPAN_W'(1);
+        latest_r[i_commit_lane] <= latest;
       end
     end
   end
@@ -130,8 +162,9 @@ module zf_sched_fv_env
   // ==========================================================================
 
   // Busy may be high while a lane has inner results to come or in flight,
-  // up to XUPD_TAIL cycles after its last result, and from a commit up to
-  // XUPD_TAIL cycles after its done.
+  // up to XUPD_IN_TAIL cycles after its last result, and from a commit up to
+  // XUPD_TAIL cycles after its done. Both default to the update unit's
+  // increment latency and the drain of a full group budget.
   logic [1:0][TAIL_W-1:0] in_left_r;
   logic [1:0][TAIL_W-1:0] out_left_r;
 

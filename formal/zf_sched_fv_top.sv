@@ -6,8 +6,11 @@
 module zf_sched_fv_top
   import zf_pkg::*;
 #(
-  parameter int OUTER_SPAN = 120,
-  parameter int XUPD_TAIL  = 12
+  parameter int OUTER_SPAN   = OUTER_DONE_LATENCY,
+  parameter int OUTER_FLOOR  = OUTER_SPAN,
+  parameter int XUPD_TAIL    = XUPD_INC_LATENCY + GROUP_BUDGET_OUT - 1,
+  parameter int XUPD_IN_TAIL = 1 + XUPD_INC_LATENCY + GROUP_BUDGET_IN - 1,
+  parameter bit FULL_RATE    = 1'b0
 ) (
   input logic           i_clk,
   input logic           i_rst_n,
@@ -32,6 +35,21 @@ module zf_sched_fv_top
 
   always_comb begin
     if (!started_r) assume (!i_rst_n);
+  end
+
+  // A word every cycle and no relock, where a slot leaves the least time.
+  // The first block ends and is admitted in the first cycle after reset, and
+  // no later reset comes, so every slot end falls at a known step.
+  logic first_r = 1'b0;
+
+  always_ff @(posedge i_clk) first_r <= !started_r;
+
+  always_comb begin
+    if (FULL_RATE) begin
+      assume (i_pick_word && !i_pick_relock);
+      if (started_r) assume (i_rst_n);
+      if (first_r) assume (u_env.o_blk_admit);
+    end
   end
 
   // ==========================================================================
@@ -76,8 +94,10 @@ module zf_sched_fv_top
   logic     [              6:0] uncorr_outer;
 
   zf_sched_fv_env #(
-    .OUTER_SPAN(OUTER_SPAN),
-    .XUPD_TAIL (XUPD_TAIL)
+    .OUTER_SPAN  (OUTER_SPAN),
+    .OUTER_FLOOR (OUTER_FLOOR),
+    .XUPD_TAIL   (XUPD_TAIL),
+    .XUPD_IN_TAIL(XUPD_IN_TAIL)
   ) u_env (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
@@ -91,6 +111,8 @@ module zf_sched_fv_top
     .i_pick_busy      (i_pick_busy),
     .i_in_valid       (in_valid),
     .i_in_lane        (in_tag.lane),
+    .i_kes_last       (kes_last),
+    .i_kes_lane       (kes_lane),
     .i_commit_start   (commit_start),
     .i_commit_lane    (commit_lane),
     .o_word_valid     (word_valid),

@@ -13,7 +13,7 @@ window: mode prove
 full: mode bmc
 full: depth 140
 late: mode bmc
-late: depth 40
+late: depth 290
 
 [engines]
 window: abc pdr
@@ -21,12 +21,13 @@ full: abc bmc3
 late: abc bmc3
 
 [script]
-window: read_slang -DZF_FORMAL -G OUTER_SPAN=5 -G XUPD_TAIL=1 -f sources.f --top zf_sched_fv_top
-full: read_slang -DZF_FORMAL -G OUTER_SPAN=120 -G XUPD_TAIL=12 -f sources.f --top zf_sched_fv_top
-late: read_slang -DZF_FORMAL -G OUTER_SPAN=9 -G XUPD_TAIL=1 -f sources.f --top zf_sched_fv_top
+window: read_slang -DZF_FORMAL -G OUTER_SPAN=5 -G XUPD_TAIL=1 -G XUPD_IN_TAIL=1 -f sources.f --top zf_sched_fv_top
+full: read_slang -DZF_FORMAL -G OUTER_SPAN=127 -G OUTER_FLOOR=84 -G XUPD_TAIL=18 -G XUPD_IN_TAIL=23 -f sources.f --top zf_sched_fv_top
+late: read_slang -DZF_FORMAL -G FULL_RATE=1 -G OUTER_SPAN=127 -G XUPD_TAIL=18 -G XUPD_IN_TAIL=23 -f sources.f --top zf_sched_fv_top
 hierarchy -top zf_sched_fv_top
 setundef -undriven -anyseq
 prep -top zf_sched_fv_top
+cutpoint w:*u_lane.unsolved_sum
 flatten
 opt -fast
 
@@ -47,10 +48,10 @@ window: zf_pkg.sv build/formal/strip_small/zf_pkg.sv
 window: zf_sched_lane.sv build/formal/strip_small/zf_sched_lane.sv
 window: zf_sched_ctrl.sv build/formal/strip_small/zf_sched_ctrl.sv
 window: zf_sched.sv build/formal/strip_small/zf_sched.sv
-late: zf_pkg.sv build/formal/strip_small/zf_pkg.sv
-late: zf_sched_lane.sv build/formal/strip_small/zf_sched_lane.sv
-late: zf_sched_ctrl.sv build/formal/strip_small/zf_sched_ctrl.sv
-late: zf_sched.sv build/formal/strip_small/zf_sched.sv
+late: zf_pkg.sv build/formal/strip_contract/zf_pkg.sv
+late: zf_sched_lane.sv build/formal/strip_contract/zf_sched_lane.sv
+late: zf_sched_ctrl.sv build/formal/strip_contract/zf_sched_ctrl.sv
+late: zf_sched.sv build/formal/strip_contract/zf_sched.sv
 full: zf_pkg.sv build/formal/strip/zf_pkg.sv
 full: zf_sched_lane.sv build/formal/strip/zf_sched_lane.sv
 full: zf_sched_ctrl.sv build/formal/strip/zf_sched_ctrl.sv

@@ -74,8 +74,9 @@ module tb_zf_formal_sva;
   logic     [              6:0] uncorr_outer;
 
   zf_sched_fv_env #(
-    .OUTER_SPAN(OUTER_SPAN),
-    .XUPD_TAIL (XUPD_TAIL)
+    .OUTER_SPAN  (OUTER_SPAN),
+    .XUPD_TAIL   (XUPD_TAIL),
+    .XUPD_IN_TAIL(XUPD_TAIL)
   ) u_env (
     .i_clk            (clk),
     .i_rst_n          (rst_n),
@@ -89,6 +90,8 @@ module tb_zf_formal_sva;
     .i_pick_busy      (pick_busy),
     .i_in_valid       (in_valid),
     .i_in_lane        (in_tag.lane),
+    .i_kes_last       (kes_last),
+    .i_kes_lane       (kes_lane),
     .i_commit_start   (commit_start),
     .i_commit_lane    (commit_lane),
     .o_word_valid     (word_valid),
