@@ -335,15 +335,28 @@ Flip budget. Each half may flip at most ``FLIP_BUDGET_IN`` bits (inner half) or
 ``FLIP_BUDGET_OUT`` bits (outer half) of each macro class. A decode that is
 accepted under section 7.1 but would take a class past its budget is deferred
 and counted as a flip deferral. It makes no change, and later decodes of the
-half are still considered. The values are 32 and 12. Section 9.2 gives why they
-bound the flip queues.
+half are still considered. The values are 32 and 12. Section 9.2 derives the
+flip storage and the flip deadline from them.
+
+Group budget. The crossing corrections of a half are counted per update group
+of the codewords they cross (section 8.6). An inner half may make at most
+``GROUP_BUDGET_IN`` = 16 crossing corrections into each outer group, and an
+outer half at most ``GROUP_BUDGET_OUT`` = 12 into each inner group. A
+correction on a parity bit crosses no codeword and does not count. A decode
+that is accepted under section 7.1 but would take a group past its budget is
+deferred and counted as a flip deferral, like a decode deferred by the flip
+budget.
 
 Correction cap. An inner half accepts at most ``INNER_CAP`` = 512 corrected
 bits in all. A decode that would take the half past the cap is deferred and
-counted as a flip deferral in the same way. The cap bounds the crossing
-updates of an inner half to 64 cycles of eight update ports. It changed no
-residual error count in the model runs at 5.9 and 6.0 dB (``make ber-sweep``
-with 4,000 blocks).
+counted as a flip deferral in the same way. With the group budgets, the cap
+can only be reached with corrections on inner parity bits. It bounds the flips
+that an inner half can queue.
+
+A decode is accepted only when every one of these budgets holds after its own
+corrections and those of the accepted decodes before it in decode order. A
+deferred decode is counted once, whichever budget deferred it. No budget
+depends on a queue level, a cycle count or the traffic of the other lane.
 
 7.4 Early stop
 --------------
@@ -356,7 +369,8 @@ block whose syndromes are all clean at the end of a half stops there.
 
 A block stops for one of three reasons: it is clean, it has run its iterations,
 or a relock cut it (section 8.4). When it stops, its uncorrectable count is the
-number of inner codewords and the number of outer codewords that are not clean.
+number of inner codewords and the number of outer codewords that are not clean,
+taken as section 8.5 gives.
 A bit that is flipped twice is counted twice by the correction counters
 (section 11).
 
@@ -404,30 +418,137 @@ slots. A block runs its halves in consecutive slots of one lane, inner half in
 the lane's inner slots and outer half in its outer slots.
 
 At admission, the block enters the lane that has the inner unit in the first
-slot, if that lane is free. Otherwise it waits one slot in the holding bank and
-enters the other lane, which is then due for the inner unit and free. A lane is
-free once its block has stopped. With blocks arriving every six slots, every
-other block waits one slot, and the last half of any block ends at most 13
-slots (1,768 words) after its last word.
+slot, if that lane is free. Otherwise it waits one slot and enters the other
+lane, which is then due for the inner unit and free. A lane is free once its
+block has stopped. With blocks arriving every six slots, every other block
+waits one slot, and the last half of any block ends at most 13 slots (1,768
+words) after its last word.
 
 8.3 Timing within a slot
 ------------------------
 
+What a half does is set only by the rules of section 7, taken in decode order.
+How long it takes is free: the corrections of a half may land at any time
+before the next half of the lane reads the syndromes that they change, and
+nothing in the decision of a decode depends on when it lands.
+
 The inner half of a lane reads that lane's inner syndromes once all of the
 previous outer half's updates have landed. The key-equation solver of the
 lane's next outer half reads its outer syndromes once all of the inner half's
-updates have landed, which happens before the end of the inner slot. The outer
-decodes of a half take effect only from the start of that half's own slot. The
-Chien searches of a slot start at the slot boundary. Every half's updates land
-before the end of its slot, at full rate and in the worst case of section 9.
+updates have landed. The outer decodes of a half take effect only from the
+start of that half's own slot. The Chien searches of a slot start at the slot
+boundary. Flips travel on their own path and are not waited for (section 9).
+
+The worst case of each kind of half at full rate follows from the count rules
+and the drain of the update groups (section 8.6). It is given in the next
+table in cycles from the boundary cycle ``B`` of the half.
+
+.. table:: Worst case of a half
+
+   ==========================================  ==================  ==================
+   Step                                        Inner half          Outer half
+   ==========================================  ==================  ==================
+   Last result at the crossing update unit     B+77                B+135
+   Drain of one group (section 8.6)            22                  18
+   Landing check                               1                   2
+   Solver read of the 64 outer codewords       32                  0
+   Evaluation                                  1                   1
+   End of the half                             B+133               B+156
+   Bound                                       136                 160
+   ==========================================  ==================  ==================
+
+The inner half takes its last result ``INNER_LATENCY`` + 1 cycles after its
+last read at B+64. The outer half takes its last result no later than
+``OUTER_DONE_LATENCY`` = 135 cycles after its commit in the boundary cycle.
+The bounds are ``SCHED_INNER_BOUND`` and ``SCHED_OUTER_BOUND``, which an
+assertion checks at every half.
+
+Each kind of half meets its own bound, but the two worst cases do not fit one
+after the other in one lane, whose two slots give 272 cycles. An outer half
+that ends at B+156 holds the lane's next inner half until its updates have
+landed, 20 cycles into that slot, and the inner half would then end at slot
+cycle 153. Both worst cases together fit only when ``GROUP_BUDGET_IN`` +
+``GROUP_BUDGET_OUT`` is at most 13, or when the outer half's last result comes
+earlier. This stands in the known-issues list.
 
 8.4 Relock cut
 --------------
 
 A relock with an aligned word in slot ``k`` of the grid stops every block in a
 lane at the end of the half that it runs in slot ``k``, and counts it as cut. A
-block that waits in the holding bank in slot ``k`` is not started, passes
-undecoded and is counted as cut. The grid restarts at the next admitted block.
+block that waits for its lane in slot ``k`` is not started, passes undecoded
+and is counted as cut. The grid restarts at the next admitted block.
+
+8.5 Handoff at the block boundary
+---------------------------------
+
+The next block's syndromes start to accumulate in the cycle after a block's
+last word, so all syndromes of an admitted block move in its admission cycle
+into the banks of the lane that will decode it. That lane is free for the
+move. Its previous block has stopped, or ends its last outer half in the
+admission slot, or, for a block that waits, runs its last half in the waiting
+slot after its last read of the outer syndromes.
+
+The last half of a block is the outer half of iteration ``ITERATIONS``. Its
+accepted decodes flip their bits, but add nothing to the block's inner
+syndromes and clear none of its outer syndromes, since neither is read again.
+The stop counts of section 7.5 are taken as follows:
+
+- A block that stops clean counts no inner and no outer codeword.
+- Otherwise, its inner count is the number of inner codewords not clean at
+  the end of its last inner half, and its outer count is the number of outer
+  codewords not clean at the end of its last half, decodes of that half
+  included.
+
+8.6 Update groups
+-----------------
+
+Syndrome increments reach the banks through one port per update group and
+bank kind. Outer group ``g`` holds the outer codewords with ``cw mod 8 = g``,
+and inner group ``g`` the inner codewords ``32g`` to ``32g + 31``, so the
+crossings of one codeword of either code spread evenly over the other code's
+groups. The groups and their ports are listed in the next table.
+
+.. table:: Update groups
+
+   ============  ============  ============================  ============  =========
+   Bank          Groups        Codewords of group g          Written by    Budget
+   ============  ============  ============================  ============  =========
+   Outer         8             ``8k + g``, k = 0 to 7        Inner halves  16
+   Inner         8             ``32g + k``, k = 0 to 31      Outer halves  12
+   ============  ============  ============================  ============  =========
+
+Each port writes ``GROUP_RATE`` = 1 codeword a cycle, so corrections of one
+codeword never meet at a bank port in one cycle. The drain of a group after
+the last result of a half is therefore at most its budget less one cycles
+beyond ``XUPD_INC_LATENCY``: all of a group's crossings can come from the last
+result (four inner decodes of four positions, or the last Chien decodes), and
+the group writes one of them each cycle. That gives 7 + 15 = 22 cycles for an
+inner half and 7 + 11 = 18 for an outer half, the drain rows of section 8.3.
+
+The budgets are the largest that fit those rows. They cost residual errors,
+because the largest group loads at the operating point are about 60 in an
+inner half and 55 in an outer half. The model figures are given in the next
+table (``build/model/zf_ber --p 3.83e-3 --blocks 4000 --budgeted-only`` with
+``--group-in`` and ``--group-out``, 9.8 x 10^8 payload bits).
+
+.. table:: Group budgets in the model
+
+   ==============  ===============  =================  ==================
+   Inner budget    Outer budget     Residual errors    Group deferrals
+   ==============  ===============  =================  ==================
+   64              64               209,063            0
+   24              16               323,265            195,998
+   20              8                808,707            342,252
+   18              10               697,675            408,715
+   16              12               728,414            521,729
+   14              14               927,372            691,863
+   12              16               1,263,867          925,823
+   ==============  ===============  =================  ==================
+
+A rate of two writes per port would double the power units of the ports
+(2,571 cells for a GF(2^12) unit and 854 for a GF(2^10) unit) and, with
+codewords tied to a sub-port by index, shorten no worst-case drain.
 
 9. Corrections and flips
 ========================
@@ -435,25 +556,67 @@ undecoded and is counted as cut. The grid restarts at the next admitted block.
 9.1 Flip path
 -------------
 
-Each macro has a flip queue. A flip is a read of the 64-bit macro word and a
-write of it with one bit inverted, on two cycles in which the macro has no
-stream access. The write of the input word and the read of the output word take
-10 of the 52 macros each cycle and always have priority. Queued flips to one
-macro word may be merged. No flip is ever pending for a word when the word is
-read for output.
+Each macro class has its own flip storage, in request order, and its own
+read-modify-write engine. A flip names a macro, a macro row and a macro bit
+(``i_flip``). The store takes at most one flip per class and cycle, so
+``o_flip_ready`` of a port is low while a lower-numbered port offers a flip to
+the same macro, and during reset. A flip that is not taken is held by the
+requester until it is. A flip is a read of the 64-bit macro word and a write of
+it with the flip mask, in two consecutive cycles in which the macro has no
+stream access. The write of the input word and the read of the output word
+take 10 of the 52 macros each cycle and always have priority. When the flip
+behind the one being written names the same macro row and another bit, both
+are applied by the same write. No flip is ever pending for a word when the word
+is read for output.
 
 9.2 Deadline
 ------------
 
-The last half of any block ends at most 1,768 words after the block's last
-word, and the block's first word is read 1,837 words after it. A flip queue
-therefore has at least 69 cycles to empty after its last slot, and in that time
-a macro has at least 53 cycles without stream access, enough for 26 flips.
-Inner flips of a slot are queued by its 88th cycle and at least 18 of any
-class drain before the slot ends. A queue thus holds at most
-``FLIP_BUDGET_OUT + max(0, FLIP_BUDGET_IN - 18)`` = 26 flips at the end of a
-slot, and empties in time. The queue depth is
-``FLIP_BUDGET_IN + FLIP_BUDGET_OUT`` = 44.
+The storage depth and the deadline follow from the count rules of section 7.3,
+the timing of the decode schedule and the service rate of a class. Full rate is
+the worst case, because gaps in the input only remove stream accesses.
+
+Offers. In every slot one lane runs an inner half and the other an outer half,
+so a class is offered at most ``FLIP_BUDGET_IN + FLIP_BUDGET_OUT`` flips per
+slot. Inner flips are offered up to slot cycle 94 and outer flips up to the
+last slot cycle (135), each one at most one cycle before it is taken. A flip
+offered in slot cycle ``c`` is stored in cycle ``c + 1``.
+
+Service. At full rate a macro has a stream read and a stream write in two
+consecutive cycles every 10 or 11 cycles. A class that holds flips through
+``L`` consecutive cycles lands at least
+
+``S(L) = floor(20 L / 52) - 1``
+
+of them, from any state of its engine. This was enumerated over all 52 phases
+of the stream for ``L`` up to 300.
+
+Occupancy. A class that was last empty in cycle ``s`` holds at most the flips
+stored after ``s`` less ``S(t - s)`` in cycle ``t``. The flips of one slot
+stored after cycle ``s`` of the slot are at most
+
+``T(s) = min(136 - s, min(OUT, 136 - s) + min(IN, max(0, 95 - s)))``
+
+with ``IN = FLIP_BUDGET_IN`` and ``OUT = FLIP_BUDGET_OUT``, which places them as
+late as the offers allow. The flips of the next slot are placed as early as
+possible, one per cycle. The storage of a class therefore needs
+
+``FLIP_DEPTH = 1 + max(T(s) + min(e, IN + OUT) - S(136 - s + e))``
+
+entries, over ``s`` and ``e`` from 0 to 136, where the extra entry is the flip
+being written. With the budgets of section 7.3 this is 45.
+
+Deadline. Each class applies its flips in the order in which they were stored.
+The flips of a block's earlier halves, and the flips of the other lane in the
+same slots, are therefore counted ahead of those of the block's last half. At
+the end of any slot a class holds at most ``B = max(T(s) - S(136 - s))`` flips,
+17 with the budgets of section 7.3. The last half of a block ends at most
+1,768 words after the block's last word, and the block's first word is read 71
+cycles after the end of that slot (word 1,837 after the last word is presented
+69 cycles after the slot ends, and the old word at its address is read two
+cycles later). ``B`` flips land within the least ``L`` with ``S(L) >= B``, 47
+cycles for ``B = 17``. Every flip of a block therefore lands before the block's
+first word is read, as long as ``B <= S(70) = 25``.
 
 10. Transmit path
 =================

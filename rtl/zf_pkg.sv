@@ -110,10 +110,14 @@ package zf_pkg;
   localparam int UPD_GROUPS      = 8;
   localparam int OUT_GROUP_CW    = OUT_CW / UPD_GROUPS;    // 8
   localparam int IN_GROUP_CW     = IN_CW / UPD_GROUPS;     // 32
-  localparam int GROUP_RATE      = 2;                      // codeword writes per group port and cycle
+  localparam int GROUP_RATE      = 1;                      // codeword writes per group port and cycle
+  localparam int GROUP_BUDGET_IN  = 16;                    // crossings per outer group and inner half
+  localparam int GROUP_BUDGET_OUT = 12;                    // crossings per inner group and outer half
   localparam int SCHED_GROUPS    = IN_CW / INNER_ENGINES;  // inner reads per half
   localparam int SCHED_PAIRS     = OUT_CW / 2;             // KES reads per half
   localparam int SCHED_DONE_WAIT = 1;                      // zf_outer done to a settled busy
+  localparam int SCHED_INNER_BOUND = 136;                  // cycles, inner half start to evaluation, at most
+  localparam int SCHED_OUTER_BOUND = 160;                  // cycles, outer half start to evaluation, at most
 
   typedef logic [2:0] iter_t;                             // 1..6
   typedef logic       lane_t;
@@ -200,6 +204,7 @@ package zf_pkg;
     macro_t     macro;
     macro_row_t row;
     piece_bit_t bit_index;
+    logic       payload;                                  // counted by the correction counters
   } flip_req_t;
 
   // ==========================================================================

@@ -6,50 +6,47 @@
 module zf_sched_ctrl
   import zf_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Aligned stream and block boundary
-    input logic     i_word_valid,
-    input logic     i_word_relock,
-    input logic     i_blk_valid,
-    input logic     i_blk_admit,
-    input logic     i_blk_clean,
-    input dec_cfg_t i_blk_cfg,
-    input rx_addr_t i_blk_base,
+  // Aligned stream and block boundary
+  input logic     i_word_valid,
+  input logic     i_word_relock,
+  input logic     i_blk_valid,
+  input logic     i_blk_admit,
+  input logic     i_blk_clean,
+  input dec_cfg_t i_blk_cfg,
+  input rx_addr_t i_blk_base,
 
-    // Lane state
-    input logic [1:0]                       i_lane_occupied,
-    input logic [1:0]                       i_lane_inner_half,
-    input logic [1:0]                       i_lane_last_iter,
-    input logic [1:0]                       i_lane_stop,
-    input logic [1:0]                       i_lane_fill,
-    input logic [1:0]                       i_lane_report,
-    input logic [1:0]                       i_lane_report_cut,
-    input logic [1:0][ $clog2(IN_CW+1)-1:0] i_lane_report_inner,
-    input logic [1:0][$clog2(OUT_CW+1)-1:0] i_lane_report_outer,
+  // Lane state
+  input logic [1:0]                       i_lane_occupied,
+  input logic [1:0]                       i_lane_inner_half,
+  input logic [1:0]                       i_lane_last_iter,
+  input logic [1:0]                       i_lane_stop,
+  input logic [1:0]                       i_lane_report,
+  input logic [1:0]                       i_lane_report_cut,
+  input logic [1:0][ $clog2(IN_CW+1)-1:0] i_lane_report_inner,
+  input logic [1:0][$clog2(OUT_CW+1)-1:0] i_lane_report_outer,
 
-    // Grid and entry
-    output logic           o_slot_end,
-    output logic           o_boundary,
-    output logic     [1:0] o_slot_inner,
-    output logic           o_relock,
-    output logic     [1:0] o_enter,
-    output iter_t          o_enter_iterations,
-    output rx_addr_t       o_enter_base,
+  // Grid and entry
+  output logic           o_slot_end,
+  output logic           o_boundary,
+  output logic     [1:0] o_slot_inner,
+  output logic           o_relock,
+  output logic     [1:0] o_enter,
+  output iter_t          o_enter_iterations,
+  output rx_addr_t       o_enter_base,
 
-    // Bank loads in the admission cycle
-    output logic o_hold_load,
-    output logic o_outer_load_read,
-    output logic o_outer_load_update,
+  // Bank load in the admission cycle
+  output logic [1:0] o_load,
 
-    // Counters
-    output logic       o_blk_decoded,
-    output logic       o_blk_undecoded,
-    output logic       o_blk_cut,
-    output logic       o_blk_clean,
-    output logic [8:0] o_uncorr_inner,
-    output logic [6:0] o_uncorr_outer
+  // Counters
+  output logic       o_blk_decoded,
+  output logic       o_blk_undecoded,
+  output logic       o_blk_cut,
+  output logic       o_blk_clean,
+  output logic [8:0] o_uncorr_inner,
+  output logic [6:0] o_uncorr_outer
 );
 
   localparam int SLOT_W = $clog2(SLOT_WORDS);
@@ -124,7 +121,7 @@ module zf_sched_ctrl
   assign due_free = !i_lane_occupied[due_lane] || i_lane_stop[due_lane];
   assign other_free = !i_lane_occupied[other_lane] || i_lane_stop[other_lane] ||
                       (i_lane_inner_half[other_lane] && i_lane_last_iter[other_lane]);
-  assign hold_free = !hold_wait_r && !(|i_lane_fill);
+  assign hold_free = !hold_wait_r;
   assign direct = due_free;
   assign wait_slot = !due_free && other_free;
   assign refused = admit && !(slot_end && hold_free && (direct || wait_slot));
@@ -139,12 +136,19 @@ module zf_sched_ctrl
     if (iterations > iter_t'(MAX_ITER)) iterations = iter_t'(MAX_ITER);
   end
 
-  // The due lane has its outer half now, so its outer syndromes sit in the
-  // read bank until the swap. The other lane, in its inner half, is in the
-  // update bank and swaps twice before the waiting block runs.
-  assign o_hold_load         = accept;
-  assign o_outer_load_read   = accept && direct;
-  assign o_outer_load_update = accept && !direct;
+  // Both banks of the chosen lane are free now. The due lane's block, if
+  // any, is ending its last outer half. The other lane's block has read its
+  // outer bank for the last time and runs a last half that writes neither
+  // bank, so a waiting block sits in that lane's banks. A clean block is
+  // loaded as well, into a lane that it never enters, which keeps the wide
+  // clean test off the path to the bank clock gates.
+  always_comb begin
+    o_load = '0;
+    if (accept) begin
+      if (direct) o_load[due_lane] = 1'b1;
+      else o_load[other_lane] = 1'b1;
+    end
+  end
 
   // ==========================================================================
   // Entry at the boundary
@@ -294,7 +298,7 @@ module zf_sched_ctrl
 
   a_reports_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {i_lane_report[0], report1_r, drop_late_r}
+    {i_lane_report[0], report1_r, drop_late_r}
   ));
 
   a_admit_enabled :

@@ -5,6 +5,7 @@
 
 module zf_top
   import zf_pkg::*;
+  import zf_xupd_pkg::*;
 (
   input logic i_clk,
   input logic i_rst_n,
@@ -131,6 +132,7 @@ module zf_top
   word_t                      store_rd_data;
   logic      [FLIP_PORTS-1:0] flip_valid;
   flip_req_t [FLIP_PORTS-1:0] flip;
+  logic      [FLIP_PORTS-1:0] flip_ready;
   logic      [           5:0] corr_ones;
   logic      [           5:0] corr_zeros;
 
@@ -144,6 +146,7 @@ module zf_top
     .o_rd_data   (store_rd_data),
     .i_flip_valid(flip_valid),
     .i_flip      (flip),
+    .o_flip_ready(flip_ready),
     .o_corr_ones (corr_ones),
     .o_corr_zeros(corr_zeros)
   );
@@ -215,10 +218,14 @@ module zf_top
   logic                              out_clear_valid;
   lane_t                             out_clear_lane;
   out_cw_t                           out_clear_cw;
-  logic     [ UPDATE_PORTS-1:0]      out_inc_valid;
-  out_inc_t [ UPDATE_PORTS-1:0]      out_inc;
-  logic     [ UPDATE_PORTS-1:0]      in_inc_valid;
-  in_inc_t  [ UPDATE_PORTS-1:0]      in_inc;
+  logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc_valid;
+  lane_t    [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc_lane;
+  logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0][OUT_INDEX_W-1:0] out_inc_index;
+  out_syn_t [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc;
+  logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc_valid;
+  lane_t    [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc_lane;
+  logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0][ IN_INDEX_W-1:0] in_inc_index;
+  in_syn_t  [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc;
   logic     [              1:0]      xupd_busy;
   rx_addr_t [              1:0]      lane_base;
   iter_t    [              1:0]      lane_iter;
@@ -267,8 +274,12 @@ module zf_top
     .i_out_clear_lane (out_clear_lane),
     .i_out_clear_cw   (out_clear_cw),
     .i_out_inc_valid  (out_inc_valid),
+    .i_out_inc_lane   (out_inc_lane),
+    .i_out_inc_index  (out_inc_index),
     .i_out_inc        (out_inc),
     .i_in_inc_valid   (in_inc_valid),
+    .i_in_inc_lane    (in_inc_lane),
+    .i_in_inc_index   (in_inc_index),
     .i_in_inc         (in_inc),
     .i_xupd_busy      (xupd_busy),
     .o_lane_base      (lane_base),
@@ -341,12 +352,17 @@ module zf_top
     .o_out_clear_lane (out_clear_lane),
     .o_out_clear_cw   (out_clear_cw),
     .o_out_inc_valid  (out_inc_valid),
+    .o_out_inc_lane   (out_inc_lane),
+    .o_out_inc_index  (out_inc_index),
     .o_out_inc        (out_inc),
     .o_in_inc_valid   (in_inc_valid),
+    .o_in_inc_lane    (in_inc_lane),
+    .o_in_inc_index   (in_inc_index),
     .o_in_inc         (in_inc),
     .o_busy           (xupd_busy),
     .o_flip_valid     (flip_valid),
     .o_flip           (flip),
+    .i_flip_ready     (flip_ready),
     .o_corr_iter      (corr_iter),
     .o_flip_defer     (flip_defer)
   );
@@ -408,5 +424,17 @@ module zf_top
     .o_locked     (tx_locked),
     .o_sof_err_evt(tx_sof_err_evt)
   );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // The crossing update unit offers flips to distinct macros, so the store
+  // takes every flip in the cycle in which it is offered.
+  a_flip_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (flip_valid & ~flip_ready) == '0)
+  else $error("zf_top: flip offered while the store is not ready");
+`endif
 
 endmodule

@@ -1,9 +1,7 @@
 +incdir+formal
 rtl/zf_pkg.sv
-rtl/zf_sched_scatter.sv
-rtl/zf_syn_bank_inner.sv
-rtl/zf_syn_bank_outer.sv
-rtl/zf_syn_bank_hold.sv
+rtl/zf_clock_gate.sv
+rtl/zf_syn_bank.sv
 rtl/zf_sched_lane.sv
 rtl/zf_sched_ctrl.sv
 rtl/zf_sched.sv
@@ -12,6 +10,7 @@ rtl/zf_xupd_tables_pkg.sv
 rtl/zf_xupd_map.sv
 rtl/zf_xupd_budget.sv
 rtl/zf_xupd_front.sv
+rtl/zf_xupd_group.sv
 rtl/zf_xupd_power12.sv
 rtl/zf_xupd_power10.sv
 rtl/zf_xupd.sv

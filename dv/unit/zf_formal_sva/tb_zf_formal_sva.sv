@@ -5,6 +5,7 @@
 
 module tb_zf_formal_sva;
   import zf_pkg::*;
+  import zf_xupd_pkg::*;
 
   localparam int SCHED_CYCLES = 24000;
   localparam int XUPD_CYCLES = 12000;
@@ -73,8 +74,9 @@ module tb_zf_formal_sva;
   logic     [              6:0] uncorr_outer;
 
   zf_sched_fv_env #(
-    .OUTER_SPAN(OUTER_SPAN),
-    .XUPD_TAIL (XUPD_TAIL)
+    .OUTER_SPAN  (OUTER_SPAN),
+    .XUPD_TAIL   (XUPD_TAIL),
+    .XUPD_IN_TAIL(XUPD_TAIL)
   ) u_env (
     .i_clk            (clk),
     .i_rst_n          (rst_n),
@@ -88,6 +90,8 @@ module tb_zf_formal_sva;
     .i_pick_busy      (pick_busy),
     .i_in_valid       (in_valid),
     .i_in_lane        (in_tag.lane),
+    .i_kes_last       (kes_last),
+    .i_kes_lane       (kes_lane),
     .i_commit_start   (commit_start),
     .i_commit_lane    (commit_lane),
     .o_word_valid     (word_valid),
@@ -142,8 +146,12 @@ module tb_zf_formal_sva;
     .i_out_clear_lane (1'b0),
     .i_out_clear_cw   ('0),
     .i_out_inc_valid  ('0),
+    .i_out_inc_lane   ('0),
+    .i_out_inc_index  ('0),
     .i_out_inc        ('0),
     .i_in_inc_valid   ('0),
+    .i_in_inc_lane    ('0),
+    .i_in_inc_index   ('0),
     .i_in_inc         ('0),
     .i_xupd_busy      (xupd_busy),
     .o_lane_base      (sched_lane_base),
@@ -191,13 +199,18 @@ module tb_zf_formal_sva;
   logic                               x_out_clear_valid;
   lane_t                              x_out_clear_lane;
   out_cw_t                            x_out_clear_cw;
-  logic      [ UPDATE_PORTS-1:0]      x_out_inc_valid;
-  out_inc_t  [ UPDATE_PORTS-1:0]      x_out_inc;
-  logic      [ UPDATE_PORTS-1:0]      x_in_inc_valid;
-  in_inc_t   [ UPDATE_PORTS-1:0]      x_in_inc;
+  logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  x_out_inc_valid;
+  lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  x_out_inc_lane;
+  logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][OUT_INDEX_W-1:0] x_out_inc_index;
+  out_syn_t  [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  x_out_inc;
+  logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  x_in_inc_valid;
+  lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  x_in_inc_lane;
+  logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][ IN_INDEX_W-1:0] x_in_inc_index;
+  in_syn_t   [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  x_in_inc;
   logic      [              1:0]      x_busy;
   logic      [   FLIP_PORTS-1:0]      x_flip_valid;
   flip_req_t [   FLIP_PORTS-1:0]      x_flip;
+  logic      [   FLIP_PORTS-1:0]      x_flip_ready;
   logic      [     MAX_ITER-1:0][5:0] x_corr_iter;
   logic      [              5:0]      x_flip_defer;
 
@@ -223,12 +236,17 @@ module tb_zf_formal_sva;
     .o_out_clear_lane (x_out_clear_lane),
     .o_out_clear_cw   (x_out_clear_cw),
     .o_out_inc_valid  (x_out_inc_valid),
+    .o_out_inc_lane   (x_out_inc_lane),
+    .o_out_inc_index  (x_out_inc_index),
     .o_out_inc        (x_out_inc),
     .o_in_inc_valid   (x_in_inc_valid),
+    .o_in_inc_lane    (x_in_inc_lane),
+    .o_in_inc_index   (x_in_inc_index),
     .o_in_inc         (x_in_inc),
     .o_busy           (x_busy),
     .o_flip_valid     (x_flip_valid),
     .o_flip           (x_flip),
+    .i_flip_ready     (x_flip_ready),
     .o_corr_iter      (x_corr_iter),
     .o_flip_defer     (x_flip_defer)
   );
@@ -247,6 +265,7 @@ module tb_zf_formal_sva;
     x_in_valid      <= 1'b0;
     x_out_dec_valid <= 1'b0;
     x_half_start    <= '0;
+    x_flip_ready    <= FLIP_PORTS'($urandom());
     if (rst_n && (cycle < SCHED_CYCLES + XUPD_CYCLES)) begin
       x_in_valid <= half_open && (groups < SCHED_GROUPS) && ($urandom_range(0, 3) == 0);
       x_in_tag <= '{
@@ -315,7 +334,7 @@ module tb_zf_formal_sva;
   always @(posedge clk) begin
     if (rst_n) begin
       blocks_decoded <= blocks_decoded + int'(blk_decoded);
-      flips          <= flips + $countones(x_flip_valid);
+      flips          <= flips + $countones(x_flip_valid & x_flip_ready);
     end
   end
 

@@ -9,115 +9,128 @@ module tb_zf_sched;
   import zf_pkg::*;
 
   localparam int MAX_CYCLES = 400000;
-  localparam int CHIEN_CYCLES = 62;
-  localparam int CHIEN_LATENCY = 2;
+  // Chien rounds of the stand-in outer decoder, placed so that the last of
+  // CHIEN_BUDGET decodes leaves at the zf_outer bound
+  localparam int CHIEN_ROUNDS = CHIEN_BUDGET / CHIEN_ENGINES;
+  localparam int CHIEN_FIRST = OUTER_DONE_LATENCY - (CHIEN_ROUNDS - 1) * OUTER_ROUND_CYCLES
+      - CHIEN_ENGINES;
   localparam int NONE = -1;
+  localparam int IN_INDEX_W = $clog2(IN_GROUP_CW);
+  localparam int OUT_INDEX_W = $clog2(OUT_GROUP_CW);
 
   // ==========================================================================
   // Clock, reset and design
   // ==========================================================================
 
-  logic                         clk;
-  logic                         rst_n;
-  logic                         word_valid;
-  logic                         word_relock;
-  logic                         blk_valid;
-  logic                         blk_admit;
-  dec_cfg_t                     blk_cfg;
-  rx_addr_t                     blk_base;
-  in_syn_t  [        IN_CW-1:0] syn_in;
-  out_syn_t [       OUT_CW-1:0] syn_out;
-  logic                         in_valid;
-  logic     [INNER_ENGINES-1:0] in_cw_valid;
-  in_tag_t                      in_tag;
-  in_syn_t  [INNER_ENGINES-1:0] in_syn;
-  logic                         kes_valid;
-  logic     [              1:0] kes_cw_valid;
-  lane_t                        kes_lane;
-  logic     [              4:0] kes_pair;
-  out_syn_t [              1:0] kes_syn;
-  logic                         kes_first;
-  logic                         kes_last;
-  logic                         commit_start;
-  lane_t                        commit_lane;
-  logic                         discard_valid;
-  lane_t                        discard_lane;
-  logic                         outer_done;
-  lane_t                        outer_done_lane;
-  logic     [INNER_ENGINES-1:0] in_clear_valid;
-  lane_t                        in_clear_lane;
-  in_cw_t   [INNER_ENGINES-1:0] in_clear_cw;
-  logic                         out_clear_valid;
-  lane_t                        out_clear_lane;
-  out_cw_t                      out_clear_cw;
-  logic     [ UPDATE_PORTS-1:0] out_inc_valid;
-  out_inc_t [ UPDATE_PORTS-1:0] out_inc;
-  logic     [ UPDATE_PORTS-1:0] in_inc_valid;
-  in_inc_t  [ UPDATE_PORTS-1:0] in_inc;
-  logic     [              1:0] xupd_busy;
-  rx_addr_t [              1:0] lane_base;
-  iter_t    [              1:0] lane_iter;
-  logic     [              1:0] half_start;
-  logic     [              1:0] half_inner;
-  logic                         blk_decoded;
-  logic                         blk_undecoded;
-  logic                         blk_cut;
-  logic                         blk_clean;
-  logic     [              8:0] uncorr_inner;
-  logic     [              6:0] uncorr_outer;
+  logic                                                          clk;
+  logic                                                          rst_n;
+  logic                                                          word_valid;
+  logic                                                          word_relock;
+  logic                                                          blk_valid;
+  logic                                                          blk_admit;
+  dec_cfg_t                                                      blk_cfg;
+  rx_addr_t                                                      blk_base;
+  in_syn_t  [        IN_CW-1:0]                                  syn_in;
+  out_syn_t [       OUT_CW-1:0]                                  syn_out;
+  logic                                                          in_valid;
+  logic     [INNER_ENGINES-1:0]                                  in_cw_valid;
+  in_tag_t                                                       in_tag;
+  in_syn_t  [INNER_ENGINES-1:0]                                  in_syn;
+  logic                                                          kes_valid;
+  logic     [              1:0]                                  kes_cw_valid;
+  lane_t                                                         kes_lane;
+  logic     [              4:0]                                  kes_pair;
+  out_syn_t [              1:0]                                  kes_syn;
+  logic                                                          kes_first;
+  logic                                                          kes_last;
+  logic                                                          commit_start;
+  lane_t                                                         commit_lane;
+  logic                                                          discard_valid;
+  lane_t                                                         discard_lane;
+  logic                                                          outer_done;
+  lane_t                                                         outer_done_lane;
+  logic     [INNER_ENGINES-1:0]                                  in_clear_valid;
+  lane_t                                                         in_clear_lane;
+  in_cw_t   [INNER_ENGINES-1:0]                                  in_clear_cw;
+  logic                                                          out_clear_valid;
+  lane_t                                                         out_clear_lane;
+  out_cw_t                                                       out_clear_cw;
+  logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc_valid;
+  lane_t    [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc_lane;
+  logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0][OUT_INDEX_W-1:0] out_inc_index;
+  out_syn_t [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc;
+  logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc_valid;
+  lane_t    [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc_lane;
+  logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0][ IN_INDEX_W-1:0] in_inc_index;
+  in_syn_t  [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc;
+  logic     [              1:0]                                  xupd_busy;
+  rx_addr_t [              1:0]                                  lane_base;
+  iter_t    [              1:0]                                  lane_iter;
+  logic     [              1:0]                                  half_start;
+  logic     [              1:0]                                  half_inner;
+  logic                                                          blk_decoded;
+  logic                                                          blk_undecoded;
+  logic                                                          blk_cut;
+  logic                                                          blk_clean;
+  logic     [              8:0]                                  uncorr_inner;
+  logic     [              6:0]                                  uncorr_outer;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
   zf_sched u_dut (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_word_valid     (word_valid),
-      .i_word_relock    (word_relock),
-      .i_blk_valid      (blk_valid),
-      .i_blk_admit      (blk_admit),
-      .i_blk_cfg        (blk_cfg),
-      .i_blk_base       (blk_base),
-      .i_syn_in         (syn_in),
-      .i_syn_out        (syn_out),
-      .o_in_valid       (in_valid),
-      .o_in_cw_valid    (in_cw_valid),
-      .o_in_tag         (in_tag),
-      .o_in_syn         (in_syn),
-      .o_kes_valid      (kes_valid),
-      .o_kes_cw_valid   (kes_cw_valid),
-      .o_kes_lane       (kes_lane),
-      .o_kes_pair       (kes_pair),
-      .o_kes_syn        (kes_syn),
-      .o_kes_first      (kes_first),
-      .o_kes_last       (kes_last),
-      .o_commit_start   (commit_start),
-      .o_commit_lane    (commit_lane),
-      .o_discard_valid  (discard_valid),
-      .o_discard_lane   (discard_lane),
-      .i_outer_done     (outer_done),
-      .i_outer_done_lane(outer_done_lane),
-      .i_in_clear_valid (in_clear_valid),
-      .i_in_clear_lane  (in_clear_lane),
-      .i_in_clear_cw    (in_clear_cw),
-      .i_out_clear_valid(out_clear_valid),
-      .i_out_clear_lane (out_clear_lane),
-      .i_out_clear_cw   (out_clear_cw),
-      .i_out_inc_valid  (out_inc_valid),
-      .i_out_inc        (out_inc),
-      .i_in_inc_valid   (in_inc_valid),
-      .i_in_inc         (in_inc),
-      .i_xupd_busy      (xupd_busy),
-      .o_lane_base      (lane_base),
-      .o_lane_iter      (lane_iter),
-      .o_half_start     (half_start),
-      .o_half_inner     (half_inner),
-      .o_blk_decoded    (blk_decoded),
-      .o_blk_undecoded  (blk_undecoded),
-      .o_blk_cut        (blk_cut),
-      .o_blk_clean      (blk_clean),
-      .o_uncorr_inner   (uncorr_inner),
-      .o_uncorr_outer   (uncorr_outer)
+    .i_clk            (clk),
+    .i_rst_n          (rst_n),
+    .i_word_valid     (word_valid),
+    .i_word_relock    (word_relock),
+    .i_blk_valid      (blk_valid),
+    .i_blk_admit      (blk_admit),
+    .i_blk_cfg        (blk_cfg),
+    .i_blk_base       (blk_base),
+    .i_syn_in         (syn_in),
+    .i_syn_out        (syn_out),
+    .o_in_valid       (in_valid),
+    .o_in_cw_valid    (in_cw_valid),
+    .o_in_tag         (in_tag),
+    .o_in_syn         (in_syn),
+    .o_kes_valid      (kes_valid),
+    .o_kes_cw_valid   (kes_cw_valid),
+    .o_kes_lane       (kes_lane),
+    .o_kes_pair       (kes_pair),
+    .o_kes_syn        (kes_syn),
+    .o_kes_first      (kes_first),
+    .o_kes_last       (kes_last),
+    .o_commit_start   (commit_start),
+    .o_commit_lane    (commit_lane),
+    .o_discard_valid  (discard_valid),
+    .o_discard_lane   (discard_lane),
+    .i_outer_done     (outer_done),
+    .i_outer_done_lane(outer_done_lane),
+    .i_in_clear_valid (in_clear_valid),
+    .i_in_clear_lane  (in_clear_lane),
+    .i_in_clear_cw    (in_clear_cw),
+    .i_out_clear_valid(out_clear_valid),
+    .i_out_clear_lane (out_clear_lane),
+    .i_out_clear_cw   (out_clear_cw),
+    .i_out_inc_valid  (out_inc_valid),
+    .i_out_inc_lane   (out_inc_lane),
+    .i_out_inc_index  (out_inc_index),
+    .i_out_inc        (out_inc),
+    .i_in_inc_valid   (in_inc_valid),
+    .i_in_inc_lane    (in_inc_lane),
+    .i_in_inc_index   (in_inc_index),
+    .i_in_inc         (in_inc),
+    .i_xupd_busy      (xupd_busy),
+    .o_lane_base      (lane_base),
+    .o_lane_iter      (lane_iter),
+    .o_half_start     (half_start),
+    .o_half_inner     (half_inner),
+    .o_blk_decoded    (blk_decoded),
+    .o_blk_undecoded  (blk_undecoded),
+    .o_blk_cut        (blk_cut),
+    .o_blk_clean      (blk_clean),
+    .o_uncorr_inner   (uncorr_inner),
+    .o_uncorr_outer   (uncorr_outer)
   );
 
   // ==========================================================================
@@ -126,12 +139,13 @@ module tb_zf_sched;
 
   class block_c;
     int        id;
-    bit [39:0] inner                                                           [ IN_CW];
-    bit [95:0] outer                                                           [OUT_CW];
+    bit [39:0] inner                                                              [ IN_CW];
+    bit [95:0] outer                                                              [OUT_CW];
     int        iterations;
     int        base;
     bit        admit;
     bit        late_outer;  // outer decodes refused before the last outer half
+    int        inner_left;  // inner codewords not clean after the last inner half
   endclass
 
   block_c blocks  [int];
@@ -145,6 +159,7 @@ module tb_zf_sched;
     b.base       = $urandom_range(RX_DELAY - 1);
     b.admit      = admit;
     b.late_outer = 1'b0;
+    b.inner_left = 0;
     for (int c = 0; c < IN_CW; c++) b.inner[c] = '0;
     for (int c = 0; c < OUT_CW; c++) b.outer[c] = '0;
     blocks[next_id] = b;
@@ -418,7 +433,7 @@ module tb_zf_sched;
   endtask
 
   // Outer decoder: KES input kept per lane, decodes after the commit in
-  // specification order, Chien jobs 62 cycles on eight engines.
+  // specification order, Chien decodes in rounds of CHIEN_ENGINES jobs.
   task automatic outer_commit(int lane);
     int                length;
     int                count;
@@ -442,7 +457,7 @@ module tb_zf_sched;
       dec.pos   = pos96;
       if (length >= 4 && length <= OUT_T) begin
         if (chien >= CHIEN_BUDGET) continue;
-        dec.ready = cycle + CHIEN_CYCLES * (chien / CHIEN_ENGINES + 1) + CHIEN_LATENCY;
+        dec.ready = cycle + CHIEN_FIRST + OUTER_ROUND_CYCLES * (chien / CHIEN_ENGINES);
         chien++;
         if (accepted != 0 && !refuse) chien_list.push_back(dec);
       end else if (accepted != 0 && !refuse) begin
@@ -469,9 +484,9 @@ module tb_zf_sched;
     outer_chien += chien_list.size();
     if (report_halves && chien_list.size() != 0) begin
       $display(
-          "  lane %0d outer half: %0d closed-form and %0d Chien decodes, last at slot cycle %0d, updates out by %0d",
-          lane, closed_list.size(), chien_list.size(), last_delivery - slot_start,
-          last_delivery - slot_start + XUPD_INC_LATENCY);
+        "  lane %0d outer half: %0d closed-form and %0d Chien decodes, last at slot cycle %0d, updates out by %0d",
+        lane, closed_list.size(), chien_list.size(), last_delivery - slot_start,
+        last_delivery - slot_start + XUPD_INC_LATENCY);
     end
     outer_done_to = lane;
   endtask
@@ -522,8 +537,8 @@ module tb_zf_sched;
   endtask
 
   // Update unit: released updates leave in order, at most four inner clears,
-  // one outer clear and eight increments of each kind a cycle, each kind for
-  // one lane and distinct codewords. Increments to one codeword merge.
+  // one outer clear and one increment per group sub-port a cycle, each kind
+  // for one lane. Increments to one codeword merge.
   task automatic apply_update(upd_t u);
     block_c b;
     if (lane_blk[u.lane] == NONE) $fatal(1, "cycle %0d: update for empty lane %0d", cycle, u.lane);
@@ -534,7 +549,12 @@ module tb_zf_sched;
         b.outer[u.cw] = '0;
         if (hold_blk != NONE && hold_lane == u.lane) late_clears++;
       end
-      UPD_IN_INC:   b.inner[u.cw] ^= u.data[39:0];
+      // The last half of a block adds nothing to its inner syndromes.
+      UPD_IN_INC: begin
+        if (lane_inner[u.lane] || lane_iter_ref[u.lane] != b.iterations) begin
+          b.inner[u.cw] ^= u.data[39:0];
+        end
+      end
       default:      b.outer[u.cw] ^= u.data;
     endcase
   endtask
@@ -545,10 +565,10 @@ module tb_zf_sched;
     int   in_clears;
     bit   out_clear_taken;
     int   lane_of         [4];
-    int   slot_of         [4] [int];
-    int   used            [4];
+    int   port_cw         [4] [UPD_GROUPS][GROUP_RATE];
     int   kind;
-    int   port;
+    int   group;
+    int   sub;
 
     in_clear_valid  = '0;
     in_clear_lane   = 1'b0;
@@ -557,14 +577,20 @@ module tb_zf_sched;
     out_clear_lane  = 1'b0;
     out_clear_cw    = '0;
     in_inc_valid    = '0;
+    in_inc_lane     = '0;
+    in_inc_index    = '0;
     in_inc          = '0;
     out_inc_valid   = '0;
+    out_inc_lane    = '0;
+    out_inc_index   = '0;
     out_inc         = '0;
     in_clears       = 0;
     out_clear_taken = 1'b0;
     for (int k = 0; k < 4; k++) begin
       lane_of[k] = NONE;
-      used[k]    = 0;
+      for (int g = 0; g < UPD_GROUPS; g++) begin
+        for (int r = 0; r < GROUP_RATE; r++) port_cw[k][g][r] = NONE;
+      end
     end
 
     while (updates.size() != 0) begin
@@ -596,26 +622,30 @@ module tb_zf_sched;
           out_clear_taken = 1'b1;
         end
         default: begin
-          if (slot_of[kind].exists(u.cw)) begin
-            port = slot_of[kind][u.cw];
-          end else if (used[kind] < UPDATE_PORTS) begin
-            port = used[kind];
-            slot_of[kind][u.cw] = port;
-            used[kind]++;
+          // Group port and its sub-port by the codeword index within the group
+          if (u.kind == UPD_IN_INC) begin
+            group = u.cw / IN_GROUP_CW;
+            sub   = (u.cw % IN_GROUP_CW) % GROUP_RATE;
           end else begin
+            group = u.cw % UPD_GROUPS;
+            sub   = (u.cw / UPD_GROUPS) % GROUP_RATE;
+          end
+          if (port_cw[kind][group][sub] == NONE) begin
+            port_cw[kind][group][sub] = u.cw;
+          end else if (port_cw[kind][group][sub] != u.cw) begin
             keep.push_back(u);
             continue;
           end
           if (u.kind == UPD_IN_INC) begin
-            in_inc_valid[port] = 1'b1;
-            in_inc[port].lane  = lane_t'(u.lane);
-            in_inc[port].cw    = in_cw_t'(u.cw);
-            in_inc[port].inc   = in_inc[port].inc ^ u.data[39:0];
+            in_inc_valid[group][sub] = 1'b1;
+            in_inc_lane[group][sub]  = lane_t'(u.lane);
+            in_inc_index[group][sub] = IN_INDEX_W'(u.cw % IN_GROUP_CW);
+            in_inc[group][sub]       = in_inc[group][sub] ^ u.data[39:0];
           end else begin
-            out_inc_valid[port] = 1'b1;
-            out_inc[port].lane  = lane_t'(u.lane);
-            out_inc[port].cw    = out_cw_t'(u.cw);
-            out_inc[port].inc   = out_inc[port].inc ^ u.data;
+            out_inc_valid[group][sub] = 1'b1;
+            out_inc_lane[group][sub]  = lane_t'(u.lane);
+            out_inc_index[group][sub] = OUT_INDEX_W'(u.cw / UPD_GROUPS);
+            out_inc[group][sub]       = out_inc[group][sub] ^ u.data;
           end
         end
       endcase
@@ -626,9 +656,9 @@ module tb_zf_sched;
     inner_incs += $countones(in_inc_valid);
     outer_incs += $countones(out_inc_valid);
     busiest_port = ($countones(in_inc_valid) > busiest_port) ? $countones(in_inc_valid) :
-        busiest_port;
+      busiest_port;
     busiest_port = ($countones(out_inc_valid) > busiest_port) ? $countones(out_inc_valid) :
-        busiest_port;
+      busiest_port;
 
     // Busy while anything of the lane is left or still in an engine
     xupd_busy = '0;
@@ -786,13 +816,20 @@ module tb_zf_sched;
       end
     end
 
+    // Inner count after each inner half
+    for (int lane = 0; lane < 2; lane++) begin
+      if (lane_blk[lane] != NONE && lane_inner[lane]) begin
+        blocks[lane_blk[lane]].inner_left = dirty_inner(blocks[lane_blk[lane]]);
+      end
+    end
+
     // Stops at the end of the slot
     for (int lane = 0; lane < 2; lane++) begin
       stop[lane] = 1'b0;
       if (lane_blk[lane] == NONE) continue;
       b = blocks[lane_blk[lane]];
       stop[lane] = slot_cut || block_clean(b) ||
-          (!lane_inner[lane] && lane_iter_ref[lane] == b.iterations);
+        (!lane_inner[lane] && lane_iter_ref[lane] == b.iterations);
     end
 
     new_parity = restart ? 1'b0 : !slot_odd;
@@ -809,7 +846,7 @@ module tb_zf_sched;
       if (stop[lane]) begin
         if (slot_cut) expect_cut++;
         else expect_decoded++;
-        expect_uncorr_inner += longint'(dirty_inner(b));
+        expect_uncorr_inner += block_clean(b) ? 0 : longint'(b.inner_left);
         expect_uncorr_outer += longint'(dirty_outer(b));
         expect_discard[lane] = lane_inner[lane] && kes_seen[lane];
       end else if (lane_inner[lane]) begin
@@ -1123,6 +1160,29 @@ module tb_zf_sched;
              cycle);
   endtask
 
+  // Design review R11: back-to-back blocks at full rate, heavy ones that run
+  // all iterations between clean and light ones, so blocks load into lanes
+  // that end their last half and into lanes that still run it
+  task automatic scenario_handoff();
+    block_c list[$];
+    block_c b;
+    gap_pct = 0;
+    for (int k = 0; k < 10; k++) begin
+      b = new_block(MAX_ITER, 1'b1);
+      if (k % 3 == 0 || k == 7) begin
+        add_stuck_core(b, (7 * k + 5) % OUT_CW, (13 * k + 3) % IN_CW);
+        add_random_errors(b, 30);
+        add_outer_cluster(b, 8 * (k % 6), 5, 16 * k + 3, 5);
+      end else if (k % 3 == 1) begin
+        add_random_errors(b, 4);
+      end
+      list.push_back(b);
+    end
+    plan_blocks(40, list);
+    run_until_idle(2);
+    $display("handoff: done at cycle %0d", cycle);
+  endtask
+
   // Relock cuts in an inner half, in a KES read, in an outer half and while
   // a block waits
   task automatic scenario_cut();
@@ -1180,11 +1240,11 @@ module tb_zf_sched;
     run_until_idle(1);
     report_halves = 1'b0;
     $display(
-        "R8 worst case, %0d%% idle: inner half ends by slot cycle %0d, outer half lands by %0d",
-        gaps, max_inner_half, max_outer_half);
+      "R8 worst case, %0d%% idle: inner half ends by slot cycle %0d, outer half lands by %0d",
+      gaps, max_inner_half, max_outer_half);
     $display(
-        "R8 worst case, %0d%% idle: smallest gap from the last KES pair to its commit %0d cycles",
-        gaps, min_commit_gap);
+      "R8 worst case, %0d%% idle: smallest gap from the last KES pair to its commit %0d cycles",
+      gaps, min_commit_gap);
   endtask
 
   // ==========================================================================
@@ -1226,14 +1286,16 @@ module tb_zf_sched;
     scenario_cut();
     apply_reset();
     scenario_reset();
+    apply_reset();
+    scenario_handoff();
     $display(
-        "halves checked: %0d inner, %0d outer; blocks decoded %0d, cut %0d, clean %0d, undecoded %0d",
-        halves_inner, halves_outer, seen_decoded, seen_cut, seen_clean, seen_undecoded);
+      "halves checked: %0d inner, %0d outer; blocks decoded %0d, cut %0d, clean %0d, undecoded %0d",
+      halves_inner, halves_outer, seen_decoded, seen_cut, seen_clean, seen_undecoded);
     $display("latest inner half end at slot cycle %0d, latest outer half landing at slot cycle %0d",
              max_inner_half, max_outer_half);
     $display(
-        "outer decodes %0d (Chien %0d), increments %0d inner and %0d outer, up to %0d in one cycle",
-        outer_decodes, outer_chien, inner_incs, outer_incs, busiest_port);
+      "outer decodes %0d (Chien %0d), increments %0d inner and %0d outer, up to %0d in one cycle",
+      outer_decodes, outer_chien, inner_incs, outer_incs, busiest_port);
     $display("smallest gap from the last KES pair to its commit: %0d cycles (zf_outer needs %0d)",
              min_commit_gap, OUTER_COMMIT_GAP);
     apply_reset();
