@@ -269,25 +269,42 @@ module zf_bufctl
     return window;
   endfunction
 
-  macro_mask_t s1_win;
-  macro_mask_t s2_lower;
+  // The window of each stage is also kept per macro, so that the busy
+  // inputs of the flip engines come straight from flops.
+  quad_mask_t  quad_onehot;
+  pos_mask_t   pos_onehot;
+  macro_mask_t s1_win_r;
+  macro_mask_t s2_win_r;
   macro_mask_t s2_upper;
   macro_mask_t s3_lower;
   macro_mask_t s3_upper;
-  macro_mask_t s2_win;
   macro_mask_t s3_win;
 
-  assign s1_win = window_lower(
-    s1_quad_onehot, s1_pos_onehot
-  ) | window_upper(
-    s1_quad_onehot, s1_pos_onehot
-  );
-  assign s2_lower = window_lower(s2_quad_r, s2_pos_r);
+  always_comb begin
+    quad_onehot         = '0;
+    quad_onehot[quad_r] = 1'b1;
+    pos_onehot          = '0;
+    pos_onehot[pos_r]   = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_win_r <= '0;
+      s2_win_r <= '0;
+    end else begin
+      s1_win_r <= i_wr_valid ? (window_lower(
+        quad_onehot, pos_onehot
+      ) | window_upper(
+        quad_onehot, pos_onehot
+      )) : '0;
+      s2_win_r <= s1_win_r;
+    end
+  end
+
   assign s2_upper = window_upper(s2_quad_r, s2_pos_r);
   assign s3_lower = window_lower(s3_quad_r, s3_pos_r);
   assign s3_upper = window_upper(s3_quad_r, s3_pos_r);
-  assign s2_win = s2_lower | s2_upper;
-  assign s3_win = s3_lower | s3_upper;
+  assign s3_win   = s3_lower | s3_upper;
 
   // Write slots: piece j of the word goes to slot position + j of the pair
   piece_t [PAIR_SLOTS-1:0] write_slot;
@@ -345,7 +362,7 @@ module zf_bufctl
 
   macro_mask_t                 stream_rd;
   macro_mask_t                 stream_wr;
-  macro_mask_t                 busy;
+  macro_mask_t                 busy_r;
   macro_mask_t                 busy_next;
   macro_mask_t                 land;
   macro_mask_t                 land_one;
@@ -358,10 +375,18 @@ module zf_bufctl
   macro_row_t  [RX_MACROS-1:0] flip_row;
   macro_row_t  [RX_MACROS-1:0] ram_row;
 
-  assign stream_rd = s2_read_r ? s2_win : '0;
+  assign stream_rd = s2_read_r ? s2_win_r : '0;
   assign stream_wr = s3_win;
-  assign busy      = stream_rd | stream_wr;
-  assign busy_next = (s1_read_r ? s1_win : '0) | s2_win;
+  assign busy_next = (s1_read_r ? s1_win_r : '0) | s2_win_r;
+
+  // The stream accesses of the next cycle become those of this one
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+    end else begin
+      busy_r <= busy_next;
+    end
+  end
 
   for (genvar m = 0; m < RX_MACROS; m++) begin : g_macro
 
@@ -399,7 +424,7 @@ module zf_bufctl
       .i_push     (push[m]),
       .i_push_row (push_row[m]),
       .i_push_bit (push_bit[m]),
-      .i_busy     (busy[m]),
+      .i_busy     (busy_r[m]),
       .i_busy_next(busy_next[m]),
       .i_rdata    (ram_rdata[m]),
       .o_ram_en   (flip_en),
@@ -423,7 +448,7 @@ module zf_bufctl
     end
 
     always_comb begin
-      ram_en     = busy[m] || flip_en;
+      ram_en     = stream_rd[m] || stream_wr[m] || flip_en;
       ram_we     = stream_wr[m] || flip_we;
       ram_row[m] = flip_row[m];
       if (stream_rd[m]) begin
@@ -559,10 +584,16 @@ module zf_bufctl
   else $error("zf_bufctl: stream read and write on one macro");
 
   a_window_size :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s2_quad_r != '0) |-> ($countones(
-    s2_win
-  ) == PIECES))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s2_win_r != '0) |-> ($countones(
+    s2_win_r
+  ) == PIECES) && (s2_win_r == (s2_upper | window_lower(
+    s2_quad_r, s2_pos_r
+  ))))
   else $error("zf_bufctl: piece window is not five macros");
+
+  a_busy_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r == (stream_rd | stream_wr))
+  else $error("zf_bufctl: registered busy differs from the stream accesses");
 
   a_flip_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flip_in_range(i_flip_valid, i_flip))

@@ -36,43 +36,54 @@ module zf_flip_queue
     piece_bit_t bit_index;
   } entry_t;
 
-  typedef enum logic [1:0] {
+  typedef logic [DEPTH-1:0] slot_mask_t;
+
+  typedef enum logic {
     ST_IDLE,
-    ST_WRITE,
-    ST_MERGED
+    ST_WRITE
   } state_e;
 
   // ==========================================================================
   // Storage
   // ==========================================================================
 
-  // Entries shift toward entry 0 on every pop, so the head and the entry
-  // behind it need no read multiplexer. At most one entry leaves per cycle.
+  // A ring of entries with one-hot write and head pointers. Each entry is
+  // loaded through its own clock gate and holds the entry inverted, so the
+  // inverted output of its flip-flops gives the entry with no hold
+  // multiplexer and no inverter.
 
-  entry_t [  DEPTH-1:0] entries_r;
-  entry_t [  DEPTH-1:0] entries_nxt;
-  logic   [COUNT_W-1:0] count_r;
-  logic   [COUNT_W-1:0] count_nxt;
-  logic   [COUNT_W-1:0] write_index;
-  entry_t               push_entry;
-  entry_t               head;
-  entry_t               second;
-  logic                 pop;
+  entry_t     [  DEPTH-1:0] entries;
+  entry_t                   push_entry;
+  entry_t                   head;
+  slot_mask_t               write_slot_r;
+  slot_mask_t               head_slot_r;
+  logic       [COUNT_W-1:0] count_r;
+  logic       [COUNT_W-1:0] count_nxt;
+  logic                     pop;
 
-  assign push_entry  = '{row: i_push_row, bit_index: i_push_bit};
-  assign head        = entries_r[0];
-  assign second      = entries_r[1];
-  assign write_index = pop ? count_r - 1'b1 : count_r;
+  assign push_entry = '{row: i_push_row, bit_index: i_push_bit};
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_entry
+    logic   entry_clk;
+    entry_t stored_n_r;
+
+    zf_clock_gate u_gate (
+      .i_clk(i_clk),
+      .i_en (i_push && write_slot_r[i]),
+      .o_clk(entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      stored_n_r <= ~push_entry;
+    end
+
+    assign entries[i] = ~stored_n_r;
+  end
 
   always_comb begin
+    head = '0;
     for (int i = 0; i < DEPTH; i++) begin
-      if (i_push && (write_index == COUNT_W'(i))) begin
-        entries_nxt[i] = push_entry;
-      end else if (pop && (i < DEPTH - 1)) begin
-        entries_nxt[i] = entries_r[(i+1)%DEPTH];
-      end else begin
-        entries_nxt[i] = entries_r[i];
-      end
+      if (head_slot_r[i]) head |= entries[i];
     end
     case ({
       i_push, pop
@@ -84,7 +95,15 @@ module zf_flip_queue
   end
 
   always_ff @(posedge i_clk) begin
-    entries_r <= entries_nxt;
+    if (!i_rst_n) begin
+      write_slot_r <= slot_mask_t'(1);
+      head_slot_r  <= slot_mask_t'(1);
+      count_r      <= '0;
+    end else begin
+      if (i_push) write_slot_r <= {write_slot_r[DEPTH-2:0], write_slot_r[DEPTH-1]};
+      if (pop) head_slot_r <= {head_slot_r[DEPTH-2:0], head_slot_r[DEPTH-1]};
+      count_r <= count_nxt;
+    end
   end
 
   // ==========================================================================
@@ -93,43 +112,40 @@ module zf_flip_queue
 
   // The read is issued only when the macro is free in this cycle and the
   // next, so the write follows at once and takes the data straight from the
-  // macro output. A second entry on the same macro row with another bit is
-  // merged into the write mask and leaves in the cycle after the write.
+  // macro output. The head leaves the storage with the read. A new head on
+  // the same macro row with another bit is merged into the write mask and
+  // leaves with the write.
 
-  state_e state_r;
-  state_e state_nxt;
-  logic   issue;
-  logic   merge;
-  logic   merged_one_r;
+  state_e     state_r;
+  logic       issue;
+  logic       merge;
+  logic       merged_r;
+  logic       merged_one_r;
+  macro_row_t flip_row_r;
+  piece_bit_t flip_bit_r;
 
   assign issue = (state_r == ST_IDLE) && (count_r != '0) && !i_busy && !i_busy_next;
-  assign merge = (state_r == ST_WRITE) && (count_r >= COUNT_W'(2)) &&
-      (second.row == head.row) && (second.bit_index != head.bit_index);
-  assign pop = (state_r == ST_WRITE) || (state_r == ST_MERGED);
-
-  always_comb begin
-    state_nxt = state_r;
-    case (state_r)
-      ST_IDLE:   if (issue) state_nxt = ST_WRITE;
-      ST_WRITE:  state_nxt = merge ? ST_MERGED : ST_IDLE;
-      ST_MERGED: state_nxt = ST_IDLE;
-      default:   state_nxt = ST_IDLE;
-    endcase
-  end
+  assign merge = (state_r == ST_WRITE) && (count_r != '0) && (head.row == flip_row_r) &&
+      (head.bit_index != flip_bit_r);
+  assign pop = issue || merge;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= ST_IDLE;
-      count_r <= '0;
+      state_r  <= ST_IDLE;
+      merged_r <= 1'b0;
     end else begin
-      state_r <= state_nxt;
-      count_r <= count_nxt;
+      state_r  <= issue ? ST_WRITE : ST_IDLE;
+      merged_r <= merge;
     end
   end
 
   always_ff @(posedge i_clk) begin
+    if (issue) begin
+      flip_row_r <= head.row;
+      flip_bit_r <= head.bit_index;
+    end
     if (merge) begin
-      merged_one_r <= i_rdata[second.bit_index];
+      merged_one_r <= i_rdata[head.bit_index];
     end
   end
 
@@ -140,21 +156,23 @@ module zf_flip_queue
   logic [PIECE_W-1:0] flip_mask;
 
   always_comb begin
-    flip_mask                 = '0;
-    flip_mask[head.bit_index] = 1'b1;
+    flip_mask             = '0;
+    flip_mask[flip_bit_r] = 1'b1;
     if (merge) begin
-      flip_mask[second.bit_index] = 1'b1;
+      flip_mask[head.bit_index] = 1'b1;
     end
   end
 
   assign o_ram_en    = issue || (state_r == ST_WRITE);
   assign o_ram_we    = (state_r == ST_WRITE);
-  assign o_ram_row   = head.row;
+  assign o_ram_row   = (state_r == ST_WRITE) ? flip_row_r : head.row;
   assign o_ram_wdata = i_rdata ^ flip_mask;
-
   assign o_merge     = merge;
-  assign o_land      = pop;
-  assign o_land_one  = (state_r == ST_MERGED) ? merged_one_r : i_rdata[head.bit_index];
+
+  // A merged flip is counted in the cycle after its write, so a class
+  // reports at most one flip a cycle.
+  assign o_land      = (state_r == ST_WRITE) || merged_r;
+  assign o_land_one  = merged_r ? merged_one_r : i_rdata[flip_bit_r];
 
   // ==========================================================================
   // Assertions
@@ -164,7 +182,7 @@ module zf_flip_queue
   initial begin
     a_depth :
     assert (DEPTH >= 2)
-    else $fatal(1, "zf_flip_queue: merging needs a depth of at least 2");
+    else $fatal(1, "zf_flip_queue: the ring needs a depth of at least 2");
   end
 
   a_no_overflow :
@@ -180,10 +198,17 @@ module zf_flip_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == ST_WRITE) |-> !i_busy)
   else $error("zf_flip_queue: flip write meets a stream access");
 
-  a_merged_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == ST_MERGED) |-> (count_r != '0))
-  else $error("zf_flip_queue: merged entry missing");
+  a_report_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) merged_r |-> (state_r != ST_WRITE))
+  else $error("zf_flip_queue: merged flip reported in a write cycle");
+
+  a_slots_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(
+    write_slot_r
+  ) && $onehot(
+    head_slot_r
+  ))
+  else $error("zf_flip_queue: ring pointer not one-hot");
 
   a_push_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !$isunknown(
