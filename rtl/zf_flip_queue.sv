@@ -153,13 +153,28 @@ module zf_flip_queue
   // Macro port
   // ==========================================================================
 
+  // Flip mask from predecoded bit halves
+  localparam int HALF_W = 3;
+  localparam int HALF_N = 1 << HALF_W;
+
   logic [PIECE_W-1:0] flip_mask;
+  logic [ HALF_N-1:0] first_hi;
+  logic [ HALF_N-1:0] first_lo;
+  logic [ HALF_N-1:0] second_hi;
+  logic [ HALF_N-1:0] second_lo;
 
   always_comb begin
-    flip_mask             = '0;
-    flip_mask[flip_bit_r] = 1'b1;
-    if (merge) begin
-      flip_mask[head.bit_index] = 1'b1;
+    first_hi                                     = '0;
+    first_lo                                     = '0;
+    second_hi                                    = '0;
+    second_lo                                    = '0;
+    first_hi[flip_bit_r[2*HALF_W-1:HALF_W]]      = 1'b1;
+    first_lo[flip_bit_r[HALF_W-1:0]]             = 1'b1;
+    second_hi[head.bit_index[2*HALF_W-1:HALF_W]] = merge;
+    second_lo[head.bit_index[HALF_W-1:0]]        = 1'b1;
+    for (int b = 0; b < PIECE_W; b++) begin
+      flip_mask[b] = (first_hi[b/HALF_N] && first_lo[b%HALF_N]) ||
+          (second_hi[b/HALF_N] && second_lo[b%HALF_N]);
     end
   end
 
