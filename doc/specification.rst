@@ -461,8 +461,12 @@ possible, one per cycle. The storage of a class therefore needs
 
 ``FLIP_DEPTH = 1 + max(T(s) + min(e, IN + OUT) - S(136 - s + e))``
 
-entries, over ``s`` and ``e`` from 0 to 136, where the extra entry is the flip
-being written. With the budgets of section 7.3 this is 45.
+entries, over ``s`` and ``e`` from 0 to 136. The extra entry covers the cycles
+between a flip's offer, its storing and its read, which the bound of ``S``
+does not resolve. A cycle-exact enumeration of these worst cases over all 52
+stream phases (``scripts/flip_service.py``) stays within ``FLIP_DEPTH`` for
+every budget pair that it was run for, from 8 and 4 to 32 and 12. With the
+budgets of section 7.3 the depth is 45.
 
 Deadline. Each class applies its flips in the order in which they were stored.
 The flips of a block's earlier halves, and the flips of the other lane in the

@@ -36,6 +36,7 @@ The unit is split into three modules, listed in the next table.
    zf_bufctl       Pointer, stream pipeline, macro port multiplexers, flip
                    ports, output word, correction counters, storage depth
    zf_flip_queue   Flip storage and read-modify-write engine of one class
+   zf_clock_gate   Clock gate wrapper, one per storage entry
    zf_ram_sp       Single-port RAM wrapper, behavioral in simulation and
                    ``fakeram_256x64`` in synthesis
    ==============  ==========================================================
@@ -136,24 +137,30 @@ the decode schedule meets the second rule.
 5.2 Storage
 -----------
 
-The entries of a class shift toward entry 0 on every removal, so the head and
-the entry behind it need no read multiplexer. A flip is stored in the cycle
-after it is taken and can start its read in the cycle after that.
+The storage of a class is a ring of ``FLIP_DEPTH`` entries of 14 bits with
+one-hot write and head pointers. Each entry is loaded through its own clock
+gate (``zf_clock_gate``) and holds the entry inverted, so that the inverted
+outputs of its flip-flops give the entry with no hold multiplexer and no
+inverter. The head is read through a one-hot multiplexer. A flip is stored in
+the cycle after it is taken and can start its read in the cycle after that.
 
 5.3 Read-modify-write
 ---------------------
 
 A class starts a flip in cycle ``x`` when it holds an entry and the macro has
-no stream access in cycles ``x`` and ``x + 1``. It reads the macro row in
-cycle ``x`` and writes it back in cycle ``x + 1`` with the flip mask, taken
-straight from the macro output. The head entry is removed with the write. A
-flip offered in cycle ``y`` lands at the earliest in cycle ``y + 3``.
+no stream access in cycles ``x`` and ``x + 1``. The head leaves the storage
+into the write stage (macro row and bit), the macro row is read in cycle
+``x`` and written back in cycle ``x + 1`` with the flip mask, taken straight
+from the macro output. A flip offered in cycle ``y`` lands at the earliest in
+cycle ``y + 3``. The busy inputs of the engines come from a register of the
+stream accesses of the next cycle, so no engine decision waits for the stream
+window decode.
 
-When the entry behind the head names the same macro row and another bit, its
-bit is added to the mask of the write, and the entry is removed in the next
-cycle, in which no read starts. Two flips of one piece then take three cycles
-instead of four. Two flips of the same bit are not merged, so both land and
-restore the bit.
+When the new head names the same macro row as the flip being written and
+another bit, its bit is added to the mask and it leaves with the write. Two
+flips of one piece then take two cycles instead of four. Two flips of the same
+bit are not merged, so both land and restore the bit. The mask is formed from
+the predecoded halves of the two bit indices, two terms per bit.
 
 5.4 Counters
 ------------
@@ -188,19 +195,25 @@ its last slot.
    ==========  ===========  ==========  ===============  ===============  ================
    Budgets     FLIP_DEPTH   Peak        Backlog at       Last landing     Storage bits
    (in, out)   (bound)      (enum.)     slot end         (enum., cycles)  (52 classes)
+                                        (bound)
    ==========  ===========  ==========  ===============  ===============  ================
    32, 12      45           44          17               44               32,760
-   28, 12      41           40          15               38               29,848
-   24, 12      36           35          12               32               26,208
-   20, 12      31           30          10               25               22,568
+   28, 12      41           39          15               38               29,848
+   24, 12      36           34          12               32               26,208
+   20, 12      31           29          10               25               22,568
    20, 8       25           24          6                16               18,200
-   16, 8       22           21          6                16               16,016
+   16, 8       22           20          6                16               16,016
    12, 6       17           16          5                14               12,376
-   8, 4        12           12          4                9                8,736
+   8, 4        12           11          4                9                8,736
    ==========  ===========  ==========  ===============  ===============  ================
 
-The unit test drives the 32, 12 row on the RTL and measures a peak of 44 and a
-last landing 44 cycles after the slot (section 9).
+The enumeration is ``scripts/flip_service.py``, which also checks the service
+bound for ``L`` up to 300 and exits with an error if a row breaks the bound or
+the deadline.
+
+The unit test drives the 32, 12 row on the RTL and measures a peak of 43 and a
+last landing 44 cycles after the slot (section 9). The RTL peak is one lower
+than the enumeration, because the head leaves the storage with its read.
 
 7. Assertions
 =============
@@ -212,16 +225,21 @@ The concurrent assertions are listed in the next table.
    ======================  =============  ========================================
    Assertion               Module         Check
    ======================  =============  ========================================
-   a_depth                 zf_flip_queue  Depth of at least 2, needed by the merge
+   a_depth                 zf_flip_queue  Depth of at least 2
    a_no_overflow           zf_flip_queue  No flip stored into a full class
    a_count_range           zf_flip_queue  Count never above ``FLIP_DEPTH``
    a_write_free            zf_flip_queue  A flip write never meets a stream access
-   a_merged_head           zf_flip_queue  A merged entry is still held when it
-                                          is removed
+   a_report_apart          zf_flip_queue  A merged flip is never counted in a
+                                          write cycle
+   a_slots_onehot          zf_flip_queue  Write and head pointers one-hot
    a_push_known            zf_flip_queue  Stored macro row and bit are known
    a_quads                 zf_bufctl      A word fits in two neighbouring quads
    a_stream_disjoint       zf_bufctl      Stream read and write on distinct macros
-   a_window_size           zf_bufctl      Five macros per stream word
+   a_window_size           zf_bufctl      Five macros per stream word, and the
+                                          window register matches the quad and
+                                          position
+   a_busy_stream           zf_bufctl      Registered busy equals the stream
+                                          accesses of the cycle
    a_flip_hold             zf_bufctl      An untaken flip stays offered and
                                           unchanged
    a_flip_range            zf_bufctl      Macro below 52 and row below 255
@@ -242,27 +260,45 @@ of its stored flips. A merged pair leaves the count with its write.
 ==================
 
 Synthesis at the slow corner with ``syn/zf.sdc`` gave the figures in the next
-table (macros excluded from the cell count).
+table (``make build/synth/zf_bufctl/synth.log``, macros excluded from the cell
+count).
 
 .. table:: Synthesis of zf_bufctl
 
    ===========================  ==========
    Figure                       Value
    ===========================  ==========
-   Cells                        142,755
-   Registers                    34,900
+   Cells                        103,128
+   Registers                    40,464
+   Clock gates                  2,340
    Macros                       52
-   Worst slack                  +599 ps
+   Worst slack                  +736 ps
    Share of the unit            20,000
    ===========================  ==========
 
-The flip storage of 52 classes of 45 entries of 14 bits holds 32,760 register
-bits, and each costs three cells (the flip-flop, the inverter on its inverted
-output and one multiplexer cell), so it takes about 98,000 cells. The rest is
-about 44,000 cells, most of it the write data of the 52 macros (stream slot or
-read data with the flip mask, three cells a bit) and the output selection. The
-share cannot be met with per-class storage in registers at any of the budget
-pairs of section 6.
+The flip storage sets the cell count. An entry costs 14 flip-flops and a clock
+gate, plus its share of the head multiplexer and the ring pointers, about 28
+cells. One zf_flip_queue of 44 entries synthesizes to 1,668 cells, of which
+about 140 are the merge. The 52 classes therefore take about 89,000 cells and
+the rest of the unit about 15,000. Synthesis of the unit with other budgets in
+the package gave the cells in the next table.
+
+.. table:: Cells per budget pair
+
+   ==========  ==========  ==========
+   Budgets     FLIP_DEPTH  Cells
+   (in, out)
+   ==========  ==========  ==========
+   32, 12      45          103,128
+   24, 12      36          89,735
+   20, 12      31          83,830
+   16, 8       22          69,468
+   ==========  ==========  ==========
+
+The share of 20,000 cannot be met with storage per class at any of these
+budgets. The 52 read-modify-write engines (flip mask, exclusive-or of the
+64-bit word and the landed-bit selects) take about 250 cells each, so the unit
+would stay near 28,000 cells (by estimate) even with no flip storage at all.
 
 9. Verification
 ===============
@@ -294,7 +330,7 @@ simulators (``make build/test/results/unit.zf_bufctl.sim.res`` and
    Worst slot of one class: inner flips    Last landing before the first word of the block
    up to slot cycle 94, outer flips up to  is read, 71 cycles after the slot (measured 44),
    cycle 135, the last one on the word     and peak occupancy with the next slot's flips all
-   read first, then the next slot's flips  offered at once (measured 44 of 45), while the
+   read first, then the next slot's flips  offered at once (measured 43 of 45), while the
    all at once                             stream reads and writes the macro at full rate
    Reset under traffic, a word in the      Output restarts after 2,652 new words
    first cycle out of reset
