@@ -43,16 +43,14 @@ rtl/zf_rx_out.sv
 rtl/zf_sched.sv
 rtl/zf_sched_ctrl.sv
 rtl/zf_sched_lane.sv
-rtl/zf_sched_scatter.sv
 rtl/zf_scrambler.sv
-rtl/zf_syn_bank_hold.sv
-rtl/zf_syn_bank_inner.sv
-rtl/zf_syn_bank_outer.sv
+rtl/zf_syn_bank.sv
 rtl/zf_top.sv
 rtl/zf_tx.sv
 rtl/zf_xupd.sv
 rtl/zf_xupd_budget.sv
 rtl/zf_xupd_front.sv
+rtl/zf_xupd_group.sv
 rtl/zf_xupd_map.sv
 rtl/zf_xupd_power10.sv
 rtl/zf_xupd_power12.sv

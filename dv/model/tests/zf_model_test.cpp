@@ -4,6 +4,7 @@
 // ============================================================================
 
 #include <algorithm>
+#include <array>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -637,6 +638,114 @@ void test_chien_budget() {
 }
 
 // ============================================================================
+// Chien candidate rules
+// ============================================================================
+
+// Outer degrees of a pattern with a degree-8 locator that fails its search;
+// extra gives payload degrees that are added first
+std::vector<int> failing_outer_pattern(std::mt19937_64& rng, int parity_errors, const std::vector<int>& extra,
+                                       bool must_not_split) {
+  const Bch& code = outer_code();
+  for (;;) {
+    std::set<int> degrees(extra.begin(), extra.end());
+    while (static_cast<int>(degrees.size()) < parity_errors + static_cast<int>(extra.size())) {
+      degrees.insert(static_cast<int>(rng() % OUT_PAR));
+    }
+    std::vector<int> list(degrees.begin(), degrees.end());
+    Decode decode = code.locate(code.syndromes(list));
+    if (decode.length != 8 || decode.degree != 8) continue;
+    if (must_not_split && code.splits(decode.locator, decode.degree)) continue;
+    if (code.solve(decode, code.t())) continue;
+    return list;
+  }
+}
+
+void set_outer(BitmapBits& block, int cw, const std::vector<int>& degrees) {
+  for (int degree : degrees) {
+    RowBit bit;
+    int icw;
+    int ideg;
+    outer_to_row(cw, degree, bit, icw, ideg);
+    block.set(bit.row, bit.p);
+  }
+}
+
+void test_chien_unchanged_skip() {
+  // Eight parity errors and one payload error fail; the inner half removes
+  // the payload error, after which the codeword is solved
+  const int cw = 13;
+  const int payload_degree = 2000;
+  std::mt19937_64 rng(41);
+  std::vector<int> degrees = failing_outer_pattern(rng, 8, {payload_degree}, false);
+  BitmapBits block;
+  set_outer(block, cw, degrees);
+
+  for (bool rule : {false, true}) {
+    Budgets budgets;
+    budgets.skip_unchanged = rule;
+    BitmapBits work = block;
+    BlockDecoder decoder;
+    work.load(decoder);
+    HalfResult first = decoder.outer_half(1, budgets, work, nullptr);
+    check(first.chien_searches == 1 && first.corrections == 0, "first search fails", rule, first.chien_searches);
+    check(decoder.outer_failed[cw], "failed codeword marked", rule);
+
+    // Same syndromes again
+    HalfResult again = decoder.outer_half(1, budgets, work, nullptr);
+    check(again.chien_searches == (rule ? 0 : 1), "unchanged codeword searched only without the rule", rule,
+          again.chien_searches);
+    check(again.unchanged_skips == (rule ? 1 : 0), "unchanged skips", rule, again.unchanged_skips);
+    check(again.chien_locators == 1, "locator counted either way", rule, again.chien_locators);
+
+    // An increment makes it a candidate again
+    HalfResult inner = decoder.inner_half(2, budgets, work, nullptr);
+    check(inner.corrections == 1, "inner half corrects the payload error", rule, inner.corrections);
+    check(!decoder.outer_failed[cw], "increment clears the mark", rule);
+    HalfResult last = decoder.outer_half(2, budgets, work, nullptr);
+    check(last.chien_searches == 1 && last.corrections == 8, "codeword solved after the increment", rule,
+          last.corrections);
+    check(work.weight() == 0, "block corrected", rule, work.weight());
+  }
+
+  // The rule is off in the receive chain
+  check(!Budgets().skip_unchanged && !Budgets().split_first, "candidate rules off by default");
+}
+
+void test_chien_split_first() {
+  // Ten codewords whose degree-8 locators do not split, ahead of ten with
+  // four errors, all on outer parity bits
+  const int count = 10;
+  std::mt19937_64 rng(43);
+  BitmapBits block;
+  for (int k = 0; k < count; k++) set_outer(block, 2 * k, failing_outer_pattern(rng, 9, {}, true));
+  for (int k = 0; k < count; k++) {
+    std::set<int> degrees;
+    while (degrees.size() < 4) degrees.insert(static_cast<int>(rng() % OUT_PAR));
+    set_outer(block, 2 * (count + k), std::vector<int>(degrees.begin(), degrees.end()));
+  }
+
+  for (bool rule : {false, true}) {
+    Budgets budgets;
+    budgets.split_first = rule;
+    BitmapBits work = block;
+    BlockDecoder decoder;
+    work.load(decoder);
+    HalfResult outer = decoder.outer_half(1, budgets, work, nullptr);
+    check(outer.chien_locators == 2 * count, "Chien locators", rule, outer.chien_locators);
+    check(outer.split_rejects == (rule ? count : 0), "split rejects", rule, outer.split_rejects);
+    check(outer.chien_searches == (rule ? count : CHIEN_BUDGET), "Chien searches", rule, outer.chien_searches);
+    check(outer.chien_defer == (rule ? 0 : 2 * count - CHIEN_BUDGET), "Chien deferrals", rule, outer.chien_defer);
+    int solved = 0;
+    for (int k = 0; k < count; k++) {
+      check(!Bch::is_clean(decoder.outer[2 * k]), "locator that does not split stays", rule, k);
+      solved += Bch::is_clean(decoder.outer[2 * (count + k)]) ? 1 : 0;
+    }
+    check(solved == (rule ? count : CHIEN_BUDGET - count), "four-error codewords solved", rule, solved);
+    for (int k = 0; k < count; k++) check(decoder.outer_failed[2 * k], "rejected codeword marked", rule, k);
+  }
+}
+
+// ============================================================================
 // Early stop
 // ============================================================================
 
@@ -943,6 +1052,133 @@ void test_flip_budget() {
 }
 
 // ============================================================================
+// Group budgets
+// ============================================================================
+
+// Picks one intersection bit of each pair, the one whose macro class has the
+// fewest bits so far, so that no class budget comes near
+std::vector<RowBit> spread_bits(const std::vector<std::pair<int, int>>& pairs, std::array<int, RX_MACROS>& classes) {
+  const BlockMap& map = block_map();
+  std::vector<RowBit> picked;
+  for (const auto& pair : pairs) {
+    std::vector<RowBit> bits = intersection(pair.first, pair.second);
+    RowBit best = bits[0];
+    for (const RowBit& bit : bits) {
+      if (classes[map.cls[BlockMap::index(bit.row, bit.p)]] < classes[map.cls[BlockMap::index(best.row, best.p)]]) {
+        best = bit;
+      }
+    }
+    classes[map.cls[BlockMap::index(best.row, best.p)]]++;
+    picked.push_back(best);
+  }
+  return picked;
+}
+
+// Flip deferrals of a whole block run alone
+long run_flip_defer(const BitmapBits& bits) {
+  BitmapBits copy = bits;
+  BlockDecoder decoder;
+  copy.load(decoder);
+  BlockRun run = decode_block(decoder, MAX_ITER, Budgets(), copy, nullptr);
+  long total = 0;
+  for (const HalfResult& half : run.results) total += half.flip_defer;
+  check(copy.weight() == 0, "block corrected in full", copy.weight());
+  return total;
+}
+
+void group_link(const BitmapBits& block, const std::vector<LineError>& errors) {
+  long expected = run_flip_defer(block);
+  Link link;
+  link.frames = 24;
+  link.errors = errors;
+  link.run();
+  link.rx.snapshot();
+  check(link.rx.counter(CNT_FLIP_DEFER) == expected, "flip deferrals counted", link.rx.counter(CNT_FLIP_DEFER),
+        expected);
+  check(link.compare_admitted(0, nullptr) == 0, "output bit exact");
+}
+
+void test_group_budget_inner() {
+  // Inner codewords with three errors each, all crossing outer group 0, and
+  // one later codeword crossing outer group 1
+  const int count = GROUP_BUDGET_IN / 3 + 2;
+  const int other = IN_CW - 1;
+  std::vector<std::pair<int, int>> pairs;
+  for (int cw = 0; cw < count; cw++) {
+    for (int k = 0; k < 3; k++) pairs.push_back({cw, UPD_GROUPS * ((cw + k) % (OUT_CW / UPD_GROUPS))});
+  }
+  for (int k = 0; k < 3; k++) pairs.push_back({other, UPD_GROUPS * k + 1});
+  std::array<int, RX_MACROS> classes{};
+  std::vector<RowBit> bits = spread_bits(pairs, classes);
+  BitmapBits block;
+  std::vector<LineError> errors;
+  for (const RowBit& bit : bits) {
+    block.set(bit.row, bit.p);
+    errors.push_back({4, bit.row, bit.p});
+  }
+  check(block.weight() == 3 * (count + 1), "distinct errors", block.weight());
+
+  BlockDecoder decoder;
+  block.load(decoder);
+  BitmapBits work = block;
+  HalfResult first = decoder.inner_half(1, Budgets(), work, nullptr);
+  int fit = GROUP_BUDGET_IN / 3;
+  check(first.group_defer == count - fit && first.flip_defer == count - fit, "decodes past the group budget deferred",
+        first.group_defer, count - fit);
+  check(first.group_updates[0] == 3 * fit, "outer group 0 load", first.group_updates[0], 3 * fit);
+  check(first.group_updates[1] == 3, "later decode on group 1 accepted", first.group_updates[1]);
+  for (int cw = 0; cw < count; cw++) {
+    check(Bch::is_clean(decoder.inner[cw]) == (cw < fit), "deferred codewords keep their syndromes", cw);
+  }
+
+  // Without a group budget every decode is taken
+  BlockDecoder free_decoder;
+  block.load(free_decoder);
+  Budgets no_group;
+  no_group.group_in = 0;
+  BitmapBits free_work = block;
+  HalfResult free = free_decoder.inner_half(1, no_group, free_work, nullptr);
+  check(free.flip_defer == 0 && free.group_updates[0] == 3 * count, "no deferral without a group budget",
+        free.flip_defer, free.group_updates[0]);
+
+  group_link(block, errors);
+}
+
+void test_group_budget_outer() {
+  // Inner group 0 holds four errors per codeword, which iteration 1 refuses,
+  // and every outer codeword two of them
+  std::vector<std::pair<int, int>> pairs;
+  for (int cw = 0; cw < IN_GROUP_CW; cw++) {
+    for (int k = 0; k < 4; k++) pairs.push_back({cw, (2 * cw + k) % OUT_CW});
+  }
+  std::array<int, RX_MACROS> classes{};
+  std::vector<RowBit> bits = spread_bits(pairs, classes);
+  BitmapBits block;
+  std::vector<LineError> errors;
+  for (const RowBit& bit : bits) {
+    block.set(bit.row, bit.p);
+    errors.push_back({4, bit.row, bit.p});
+  }
+  check(block.weight() == 4 * IN_GROUP_CW, "distinct errors", block.weight());
+
+  BlockDecoder decoder;
+  block.load(decoder);
+  BitmapBits work = block;
+  HalfResult inner = decoder.inner_half(1, Budgets(), work, nullptr);
+  check(inner.corrections == 0, "first inner half refuses four errors", inner.corrections);
+  HalfResult outer = decoder.outer_half(1, Budgets(), work, nullptr);
+  int fit = std::min(OUT_CW, GROUP_BUDGET_OUT / 2);
+  check(outer.group_defer == OUT_CW - fit && outer.class_defer == 0, "decodes past the group budget deferred",
+        outer.group_defer, OUT_CW - fit);
+  check(outer.group_updates[0] == 2 * fit, "inner group 0 load", outer.group_updates[0], 2 * fit);
+  for (int cw = 0; cw < OUT_CW; cw++) {
+    check(Bch::is_clean(decoder.outer[cw]) == (cw < fit), "deferred codewords keep their syndromes", cw);
+  }
+
+  group_link(block, errors);
+}
+
+// ============================================================================
 // Settings
 // ============================================================================
 
@@ -1118,6 +1354,8 @@ int main(int argc, char** argv) {
   run("intersection_errors", test_intersection_errors);
   run("syndrome_invariant", test_syndrome_invariant);
   run("chien_budget", test_chien_budget);
+  run("chien_unchanged_skip", test_chien_unchanged_skip);
+  run("chien_split_first", test_chien_split_first);
   run("early_stop", test_early_stop);
   run("lock_offsets", test_lock_offsets);
   run("mfas_error_at_lock", test_mfas_error_at_lock);
@@ -1125,6 +1363,8 @@ int main(int argc, char** argv) {
   run("relock_cut", test_relock_cut);
   run("holding_bank", test_holding_bank);
   run("flip_budget", test_flip_budget);
+  run("group_budget_inner", test_group_budget_inner);
+  run("group_budget_outer", test_group_budget_outer);
   run("settings_per_block", test_settings_per_block);
   run("loss_of_frame", test_loss_of_frame);
   run("counter_saturation", test_counter_saturation);
