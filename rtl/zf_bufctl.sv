@@ -47,12 +47,14 @@ module zf_bufctl
   // Flip storage depth
   // ==========================================================================
 
-  // Bound of specification section 9.2. A class queue that is never empty
-  // lands at least SERVICE_ROUND flips in every RX_MACROS cycles at full rate,
-  // less one. Inner flips are offered up to slot cycle INNER_FLIP_LAST and
-  // outer flips up to the last slot cycle, one per class and cycle.
+  // Bound of specification section 9.2. A class that holds flips lands at
+  // least SERVICE_ROUND of them in every RX_MACROS cycles at full rate, less
+  // one. A class takes one flip every FLIP_SPACING cycles, and every flip of a
+  // slot is offered by FLIP_LATE cycles after the slot.
   localparam int SERVICE_ROUND = 20;
-  localparam int INNER_FLIP_LAST = 94;
+  localparam int FLIP_SPACING = 2;
+  localparam int FLIP_LATE = 32;
+  localparam int DEPTH_WINDOWS = 4 * SLOT_WORDS;
 
   function automatic int service(int cycles);
     int landed;
@@ -68,39 +70,71 @@ module zf_bufctl
     return (a > b) ? a : b;
   endfunction
 
-  // Flips of one slot pushed after push cycle `start`, placed as late as the
-  // offer rules allow. A flip offered in slot cycle c is pushed in c + 1.
-  function automatic int slot_tail(int start, int budget_in, int budget_out);
-    int left;
-    left = SLOT_WORDS - start;
-    return min2(
-      left, min2(budget_out, left) + min2(budget_in, max2(0, INNER_FLIP_LAST + 1 - start))
-    );
+  // Most flips of one class offered in any window of `cycles` cycles
+  function automatic int window_flips(int cycles, int budget);
+    int most;
+    int flips;
+    int first;
+    int last;
+    most = 0;
+    for (int offset = 0; offset < SLOT_WORDS; offset++) begin
+      flips = 0;
+      for (int slot = -1; slot * SLOT_WORDS <= offset + cycles; slot++) begin
+        first = max2(offset, slot * SLOT_WORDS);
+        last  = min2(offset + cycles - 1, slot * SLOT_WORDS + SLOT_WORDS - 1 + FLIP_LATE);
+        if (last >= first) flips += min2(budget, (last - first + FLIP_SPACING) / FLIP_SPACING);
+      end
+      most = max2(most, flips);
+    end
+    return min2(most, (cycles + FLIP_SPACING - 1) / FLIP_SPACING);
   endfunction
 
-  function automatic int flip_depth(int budget_in, int budget_out);
+  function automatic int flip_depth(int budget);
     int worst;
     worst = 0;
-    for (int last = 0; last <= SLOT_WORDS; last++) begin
-      worst = max2(worst, min2(last, budget_in + budget_out) - service(last));
-    end
-    for (int start = 0; start <= SLOT_WORDS; start++) begin
-      for (int last = 0; last <= SLOT_WORDS; last++) begin
-        worst = max2(
-          worst,
-          slot_tail(
-            start, budget_in, budget_out
-          ) + min2(
-            last, budget_in + budget_out
-          ) - service(
-            SLOT_WORDS - start + last)
-        );
-      end
+    for (int cycles = 1; cycles <= DEPTH_WINDOWS; cycles++) begin
+      worst = max2(worst, window_flips(cycles, budget) - service(cycles));
     end
     return worst + 1;
   endfunction
 
-  localparam int FLIP_DEPTH = flip_depth(FLIP_BUDGET_IN, FLIP_BUDGET_OUT);
+  localparam int FLIP_DEPTH = flip_depth(FLIP_BUDGET_IN + FLIP_BUDGET_OUT);
+
+  // Deadline: a block's first word is read READ_AFTER_SLOT cycles after its
+  // last slot, which ends 2 * MAX_ITER + 1 slots after its last word.
+  localparam int READ_AFTER_SLOT = RX_DELAY - (BLOCK_WORDS - 1) - (2 * MAX_ITER + 1) * SLOT_WORDS + 2;
+
+  // Flips of a slot and the slots before it still held when its last flip is
+  // offered, FLIP_LATE cycles after the slot
+  function automatic int last_backlog(int budget);
+    int worst;
+    int flips;
+    int first;
+    int last;
+    int finish;
+    worst  = 0;
+    finish = SLOT_WORDS - 1 + FLIP_LATE;
+    for (int cycles = 1; cycles <= DEPTH_WINDOWS; cycles++) begin
+      flips = 0;
+      for (int slot = -DEPTH_WINDOWS / SLOT_WORDS; slot <= 0; slot++) begin
+        first = max2(finish - cycles + 1, slot * SLOT_WORDS);
+        last  = min2(finish, slot * SLOT_WORDS + SLOT_WORDS - 1 + FLIP_LATE);
+        if (last >= first) flips += min2(budget, (last - first + FLIP_SPACING) / FLIP_SPACING);
+      end
+      worst =
+        max2(worst, min2(flips, (cycles + FLIP_SPACING - 1) / FLIP_SPACING) - service(cycles));
+    end
+    return worst;
+  endfunction
+
+  function automatic int last_landing(int budget);
+    int backlog;
+    int cycles;
+    backlog = last_backlog(budget);
+    cycles  = 1;
+    while (service(cycles) < backlog) cycles++;
+    return FLIP_LATE + 2 + cycles;
+  endfunction
 
   // ==========================================================================
   // Write pointer
@@ -324,16 +358,21 @@ module zf_bufctl
   // Flip requests
   // ==========================================================================
 
-  // A class takes one flip a cycle, so a request waits while a lower port
-  // names the same macro.
+  // A class takes one flip every two cycles, the rate of its engine, so a
+  // request waits while a lower port names the same macro or the class took
+  // a flip in the cycle before.
 
-  logic      [FLIP_PORTS-1:0] flip_ready;
-  logic      [FLIP_PORTS-1:0] flip_valid_r;
-  flip_req_t [FLIP_PORTS-1:0] flip_r;
+  logic        [FLIP_PORTS-1:0] flip_ready;
+  logic        [FLIP_PORTS-1:0] flip_valid_r;
+  flip_req_t   [FLIP_PORTS-1:0] flip_r;
+  macro_mask_t                  push;
 
   always_comb begin
     for (int p = 0; p < FLIP_PORTS; p++) begin
       flip_ready[p] = i_rst_n;
+      for (int m = 0; m < RX_MACROS; m++) begin
+        if (push[m] && (i_flip[p].macro == macro_t'(m))) flip_ready[p] = 1'b0;
+      end
       for (int q = 0; q < p; q++) begin
         if (i_flip_valid[q] && (i_flip[q].macro == i_flip[p].macro)) begin
           flip_ready[p] = 1'b0;
@@ -369,7 +408,6 @@ module zf_bufctl
   macro_mask_t                 flip_merge;
   macro_mask_t                 flip_write;
   piece_t      [RX_MACROS-1:0] ram_rdata;
-  macro_mask_t                 push;
   macro_row_t  [RX_MACROS-1:0] push_row;
   piece_bit_t  [RX_MACROS-1:0] push_bit;
   macro_row_t  [RX_MACROS-1:0] flip_row;
@@ -577,6 +615,15 @@ module zf_bufctl
     a_quads :
     assert ((RX_MACROS % QUAD_MACROS == 0) && (PIECES <= QUAD_MACROS + 1))
     else $fatal(1, "zf_bufctl: a word must fit in two neighbouring quads");
+    a_budgets_drain :
+    assert (FLIP_BUDGET_IN + FLIP_BUDGET_OUT <= service(SLOT_WORDS))
+    else $fatal(1, "zf_bufctl: flip budgets above what a class lands in a slot");
+    a_flip_deadline :
+    assert (last_landing(FLIP_BUDGET_IN + FLIP_BUDGET_OUT) < READ_AFTER_SLOT)
+    else $fatal(1, "zf_bufctl: flips of a block's last slot may land after its first read");
+    a_spacing :
+    assert (FLIP_SPACING == 2)
+    else $fatal(1, "zf_bufctl: the ready rule spaces the flips of a class by two cycles");
   end
 
   a_stream_disjoint :
