@@ -18,11 +18,9 @@ module tb_zf_bufctl;
   localparam int SERVICE_LEAD = 12;
   localparam int SERVICE_ROUND = 20;
 
-  // Slot timing of the flip deadline (specification section 9.2). Inner
-  // flips are offered up to slot cycle 94 and outer flips up to 135, and the
-  // first word of a block is read 71 cycles after the last slot cycle.
+  // Slot timing of the flip deadline (specification section 9.2). The first
+  // word of a block is read 71 cycles after its last slot cycle.
   localparam int SLOT_CYCLES = SLOT_WORDS;
-  localparam int INNER_LAST = 94;
   localparam int READ_AFTER_SLOT = 71;
 
   // ==========================================================================
@@ -167,12 +165,17 @@ module tb_zf_bufctl;
   end
 
   // A take applies the flip to the reference and checks the ready rule: a
-  // port is ready unless a lower port offers a flip to the same macro.
+  // port is ready unless a lower port offers a flip to the same macro or the
+  // macro's class took a flip in the cycle before.
+  bit took_last[RX_MACROS];
+  bit took_now [RX_MACROS];
+
   always @(posedge clk) begin
+    took_now = '{default: 1'b0};
     if (rst_n) begin
       for (int p = 0; p < FLIP_PORTS; p++) begin
         bit expect_ready;
-        expect_ready = 1'b1;
+        expect_ready = !took_last[flip[p].macro];
         for (int q = 0; q < p; q++) begin
           if (flip_valid[q] && flip_valid[p] && flip[q].macro == flip[p].macro) begin
             expect_ready = 1'b0;
@@ -185,8 +188,9 @@ module tb_zf_bufctl;
         if (flip_valid[p] && flip_ready[p]) begin
           offer_t item;
           int     bus_index;
-          item      = port_q[p].pop_front();
-          bus_index = bus_bit(item.piece, item.bit_index);
+          item                    = port_q[p].pop_front();
+          took_now[flip[p].macro] = 1'b1;
+          bus_index               = bus_bit(item.piece, item.bit_index);
           if (hist[item.index%HIST_SIZE][bus_index]) model_ones++;
           else model_zeros++;
           hist[item.index%HIST_SIZE][bus_index] ^= 1'b1;
@@ -195,6 +199,7 @@ module tb_zf_bufctl;
         end
       end
     end
+    took_last = took_now;
   end
 
   // ==========================================================================
@@ -410,67 +415,87 @@ module tb_zf_bufctl;
              FLIP_BUDGET_IN + FLIP_BUDGET_OUT, deepest, depth);
   endtask
 
-  // Flips of one piece: pairs on distinct bits are merged into one write,
-  // and a bit flipped twice in a row lands twice
+  // Flips of one piece behind a backlog: pairs on distinct bits are merged
+  // into one write, and a bit flipped twice in a row lands twice
   task automatic merge_piece();
     int macro;
     int index;
+    int piece_index;
     clear_class_stats();
     macro = 9;
     index = next_word_in(macro, lowest_target() + 100);
-    for (int n = 0; n < 12; n++) offer(0, index, piece_in(index, macro), 3 * n, cycle + 2);
-    offer(0, index, piece_in(index, macro), 40, cycle + 2);
-    offer(0, index, piece_in(index, macro), 40, cycle + 2);
+    for (int n = 0; n < 10; n++) begin
+      index = next_word_in(macro, index + 1);
+      offer(0, index, piece_in(index, macro), $urandom_range(PIECE_W - 1), cycle + 2);
+    end
+    piece_index = next_word_in(macro, index + 1);
+    for (int n = 0; n < 12; n++) begin
+      offer(0, piece_index, piece_in(piece_index, macro), 3 * n, cycle + 2);
+    end
+    offer(0, piece_index, piece_in(piece_index, macro), 40, cycle + 2);
+    offer(0, piece_index, piece_in(piece_index, macro), 40, cycle + 2);
     settle(20);
-    $display("merge on one piece: 14 flips, %0d writes, %0d merged", writes[macro], merges[macro]);
-    if (merges[macro] < 6 || writes[macro] + merges[macro] != 14) begin
-      $fatal(1, "merge on one piece: %0d writes and %0d merges for 14 flips", writes[macro],
+    $display("merge on one piece: 24 flips, %0d writes, %0d merged", writes[macro], merges[macro]);
+    if (merges[macro] < 4 || writes[macro] + merges[macro] != 24) begin
+      $fatal(1, "merge on one piece: %0d writes and %0d merges for 24 flips", writes[macro],
              merges[macro]);
     end
   endtask
 
-  // The worst slot for one class at full rate: inner flips as late as slot
-  // cycle 94, outer flips in the last cycles of the slot, the last of them on
-  // the word that is read 71 cycles after the slot. Then a slot whose flips
-  // all come at once, on top of what is left.
+  // The worst slots for one class at full rate, one flip every two cycles:
+  // the flips of the slot before and of the slot as late as allowed, the
+  // last one on the word that is read 71 cycles after the slot, then two
+  // slots whose flips come as early as allowed.
   task automatic deadline_slot();
     int slot_start;
-    int first_index;
     int deadline_index;
     int macro;
     int index;
+    int budget;
+    int late;
+    int first_offer;
     int offer_cycle;
     int landed_after;
     clear_class_stats();
     settle(0);
-    slot_start     = cycle + 20;
-    // Word presented at slot_start + k has index words_in + 20 + k at full rate
-    deadline_index = words_in + 20 + SLOT_CYCLES - 1 + READ_AFTER_SLOT - 2 - RX_DELAY;
-    macro          = (5 * (deadline_index % RX_DELAY)) % RX_MACROS;
+    budget = FLIP_BUDGET_IN + FLIP_BUDGET_OUT;
+    late = u_dut.FLIP_LATE;
+    slot_start = cycle + 2 * budget + 20;
+    // Word presented at slot_start + k has index words_in + (slot_start - cycle) + k
+    deadline_index = words_in + (slot_start - cycle) + SLOT_CYCLES - 1 + READ_AFTER_SLOT - 2 -
+        RX_DELAY;
+    macro = (5 * (deadline_index % RX_DELAY)) % RX_MACROS;
     deadline_macro = macro;
-    deadline_row   = (5 * (deadline_index % RX_DELAY)) / RX_MACROS;
-    deadline_land  = 0;
-    first_index    = deadline_index + 1;
-    index          = first_index;
-    offer_cycle    = slot_start + INNER_LAST - FLIP_BUDGET_IN + 1;
-    for (int n = 0; n < FLIP_BUDGET_IN; n++) begin
+    deadline_row = (5 * (deadline_index % RX_DELAY)) / RX_MACROS;
+    deadline_land = 0;
+    index = deadline_index + 1;
+    // Slot before, ending LATE cycles after its own end
+    first_offer = slot_start - 1 + late - 2 * (budget - 1);
+    for (int n = 0; n < budget; n++) begin
       index = next_word_in(macro, index);
-      offer(0, index, piece_in(index, macro), $urandom_range(PIECE_W - 1), offer_cycle + n);
+      offer(0, index, piece_in(index, macro), $urandom_range(PIECE_W - 1), first_offer + 2 * n);
       index++;
     end
-    offer_cycle = slot_start + SLOT_CYCLES - FLIP_BUDGET_OUT;
-    for (int n = 0; n < FLIP_BUDGET_OUT - 1; n++) begin
+    // The slot, its last flip on the deadline word
+    first_offer = slot_start + SLOT_CYCLES - 1 + late - 2 * (budget - 1);
+    for (int n = 0; n < budget - 1; n++) begin
       index = next_word_in(macro, index);
-      offer(0, index, piece_in(index, macro), $urandom_range(PIECE_W - 1), offer_cycle + n);
+      offer(0, index, piece_in(index, macro), $urandom_range(PIECE_W - 1), first_offer + 2 * n);
       index++;
     end
-    offer(0, deadline_index, 0, $urandom_range(PIECE_W - 1), slot_start + SLOT_CYCLES - 1);
-    // Next slot: every flip at once
-    for (int n = 0; n < FLIP_BUDGET_IN + FLIP_BUDGET_OUT; n++) begin
-      index = next_word_in(macro, index);
-      offer(0, index, piece_in(index, macro), $urandom_range(PIECE_W - 1),
-            slot_start + SLOT_CYCLES + n);
-      index++;
+    offer_cycle = first_offer + 2 * (budget - 1);
+    offer(0, deadline_index, 0, $urandom_range(PIECE_W - 1), offer_cycle);
+    // Two slots as early as allowed
+    for (int slot = 1; slot <= 2; slot++) begin
+      offer_cycle = (slot_start + slot * SLOT_CYCLES > offer_cycle + 2) ?
+          slot_start + slot * SLOT_CYCLES : offer_cycle + 2;
+      for (int n = 0; n < budget; n++) begin
+        index = next_word_in(macro, index);
+        offer(0, index, piece_in(index, macro), $urandom_range(PIECE_W - 1), offer_cycle);
+        index++;
+        offer_cycle += 2;
+      end
+      offer_cycle -= 2;
     end
     while (cycle < slot_start + SLOT_CYCLES + READ_AFTER_SLOT) begin
       @(negedge clk);
@@ -571,8 +596,13 @@ module tb_zf_bufctl;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-    $display("flip storage depth %0d for budgets %0d and %0d", depth, FLIP_BUDGET_IN,
-             FLIP_BUDGET_OUT);
+    $display("flip storage depth %0d for budgets %0d and %0d, last landing bound %0d", depth,
+             FLIP_BUDGET_IN, FLIP_BUDGET_OUT,
+             u_dut.last_landing(FLIP_BUDGET_IN + FLIP_BUDGET_OUT));
+    if (u_dut.READ_AFTER_SLOT != READ_AFTER_SLOT) begin
+      $fatal(1, "first read %0d cycles after the last slot, expected %0d", u_dut.READ_AFTER_SLOT,
+             READ_AFTER_SLOT);
+    end
 
     // Fill at full rate, then random gaps with random flips
     run(RX_DELAY, 0, 0, -1);
@@ -588,7 +618,7 @@ module tb_zf_bufctl;
     run(1000, 0, 8, -1);
     settle(0);
     measuring = 1'b1;
-    run(70, 0, 1, BURST_MACRO);
+    run(240, 0, 1, BURST_MACRO);
     run(150, 0, 0, -1);
     measuring = 1'b0;
     check_service(70);
