@@ -8,10 +8,13 @@
 A cycle-exact model of one class of the receive store at full rate: the
 stream reads word a - 2652 in cycle a + 2 and writes word a in cycle a + 3 on
 macros 5a .. 5a + 4 (mod 52), and the engine starts a flip when it holds one
-and its macro is free in this cycle and the next. The script checks the
-service bound S(L) over all 52 stream phases, then places the flips of one
-slot as late as the offer rules allow and those of the next slot as early,
-and prints the closed-form depth and backlog beside the enumerated ones.
+and its macro is free in this cycle and the next. A class takes at most one
+flip every SPACING cycles, and the flips of a slot are offered from the slot's
+first cycle up to LATE cycles after its last one. The script checks the
+service bound S(L) over all 52 stream phases, then offers the flips of one
+slot as late as allowed and those of the following slots as early as allowed,
+and prints the closed-form depth beside the enumerated peak and the last
+landing of the first slot's flips after that slot.
 
 Usage: scripts/flip_service.py [IN,OUT ...]
 """
@@ -21,7 +24,8 @@ import sys
 MACROS = 52
 PIECES = 5
 SLOT = 136
-INNER_LAST = 94  # last slot cycle in which an inner flip is offered
+SPACING = 2  # cycles between two flips taken into one class
+LATE = 32  # cycles after its slot by which every flip of a slot is offered
 SERVICE_ROUND = 20  # flips per 52 cycles of a busy class
 READ_AFTER_SLOT = 71  # first word of the block read after its last slot
 
@@ -34,23 +38,31 @@ def service(cycles):
     return max(0, SERVICE_ROUND * cycles // MACROS - 1)
 
 
-def slot_tail(start, budget_in, budget_out):
-    left = SLOT - start
-    return min(left, min(budget_out, left) + min(budget_in, max(0, INNER_LAST + 1 - start)))
+def window_flips(cycles, budget):
+    """Most flips of one class offered in any window of `cycles` cycles."""
+    most = 0
+    for offset in range(SLOT):
+        flips = 0
+        slot = -1
+        while slot * SLOT <= offset + cycles:
+            first = max(offset, slot * SLOT)
+            last = min(offset + cycles - 1, slot * SLOT + SLOT - 1 + LATE)
+            if last >= first:
+                flips += min(budget, (last - first + SPACING) // SPACING)
+            slot += 1
+        most = max(most, flips)
+    return min(most, (cycles + SPACING - 1) // SPACING)
 
 
 def depth_bound(budget_in, budget_out):
-    total = budget_in + budget_out
-    worst = max(min(last, total) - service(last) for last in range(SLOT + 1))
-    for start in range(SLOT + 1):
-        tail = slot_tail(start, budget_in, budget_out)
-        for last in range(SLOT + 1):
-            worst = max(worst, tail + min(last, total) - service(SLOT - start + last))
+    budget = budget_in + budget_out
+    worst = max(window_flips(cycles, budget) - service(cycles) for cycles in range(1, 4 * SLOT + 1))
     return worst + 1
 
 
-def backlog_bound(budget_in, budget_out):
-    return max(slot_tail(s, budget_in, budget_out) - service(SLOT - s) for s in range(SLOT + 1))
+def stable(budget_in, budget_out):
+    """A class drains a full slot of flips within a slot."""
+    return budget_in + budget_out <= service(SLOT)
 
 
 # ============================================================================
@@ -100,32 +112,28 @@ def service_check(limit=300):
     return None
 
 
-def worst_slots(budget_in, budget_out):
+def worst_slots(budget_in, budget_out, slots=4):
+    budget = budget_in + budget_out
     peak = 0
-    backlog = 0
     landing = 0
     for phase in range(MACROS):
-        offers = set()
-        cycle = SLOT - 1
-        for _ in range(budget_out):
-            offers.add(cycle)
-            cycle -= 1
-        cycle = min(cycle, INNER_LAST)
-        for _ in range(budget_in):
-            while cycle in offers:
-                cycle -= 1
-            offers.add(cycle)
-            cycle -= 1
-        cycle = SLOT
-        for _ in range(budget_in + budget_out):
-            offers.add(cycle)
-            cycle += 1
-        stored = {c + 2: 1 for c in offers}
-        occupancy, writes = run(phase, stored, 3 * SLOT)
+        # The slot before and the first slot as late as allowed
+        last = SLOT - 1 + LATE
+        offers = [last - SPACING * i for i in range(budget)]
+        earlier = min(last - SLOT, min(offers) - SPACING)
+        offers += [earlier - SPACING * i for i in range(budget)]
+        for slot in range(1, slots):
+            first = max(slot * SLOT, last + SPACING)
+            offers += [first + SPACING * i for i in range(budget)]
+            last = first + SPACING * (budget - 1)
+        base = min(offers)
+        stored = {}
+        for cycle in offers:
+            stored[cycle - base + 2] = stored.get(cycle - base + 2, 0) + 1
+        occupancy, writes = run(phase, stored, (slots + 2) * SLOT + LATE)
         peak = max(peak, max(occupancy))
-        backlog = max(backlog, occupancy[SLOT + 1])
-        landing = max(landing, writes[budget_in + budget_out - 1] - (SLOT - 1))
-    return peak, backlog, landing
+        landing = max(landing, writes[2 * budget - 1] - (SLOT - 1 - base))
+    return peak, landing
 
 
 # ============================================================================
@@ -139,14 +147,17 @@ def main():
         pairs = [(32, 12), (28, 12), (24, 12), (20, 12), (20, 8), (16, 8), (12, 6), (8, 4)]
     failed = service_check()
     print("service bound S(L) = 20 L / 52 - 1:", "holds" if failed is None else f"fails at L = {failed}")
-    print("in  out  depth  peak  backlog bound  backlog  last landing")
+    print("in  out  depth  peak  last landing")
     status = 0 if failed is None else 1
     for budget_in, budget_out in pairs:
+        if not stable(budget_in, budget_out):
+            print(f"{budget_in:3d} {budget_out:4d}  budgets above the service of a slot, {service(SLOT)}")
+            status = 1
+            continue
         depth = depth_bound(budget_in, budget_out)
-        bound = backlog_bound(budget_in, budget_out)
-        peak, backlog, landing = worst_slots(budget_in, budget_out)
-        print(f"{budget_in:3d} {budget_out:4d} {depth:6d} {peak:5d} {bound:14d} {backlog:8d} {landing:13d}")
-        if peak > depth or backlog > bound or landing >= READ_AFTER_SLOT:
+        peak, landing = worst_slots(budget_in, budget_out)
+        print(f"{budget_in:3d} {budget_out:4d} {depth:6d} {peak:5d} {landing:13d}")
+        if peak > depth or landing >= READ_AFTER_SLOT:
             status = 1
     return status
 
