@@ -65,10 +65,10 @@ gives each case, its status and its cover.
                    and every later block straddles two real blocks               and reloaded after three consistent mismatches                  unit test ``zf_rx_align``
                                                                                  (specification 5.3)
    S2    High      Flips of a block's last half, queued behind a full queue,     Flip storage depth and deadline derived from the count          unit test ``zf_bufctl``,
-                   land after the word was read and corrupt a later word         rules and the service rate of a class, with the earlier         ``worst_case_budget``,
-                                                                                 halves' and the other lane's flips counted ahead. A class       ``flip_class_adversarial``
-                                                                                 holds at most 17 flips at a slot end, and they land within 47
-                                                                                 of 71 cycles (specification 9.2). Assertion on every read
+                   land after the word was read and corrupt a later word         rules, the offer timing and the service rate of a class,        ``worst_case_budget``,
+                                                                                 with the earlier halves' and the other lane's flips counted     ``flip_class_adversarial``
+                                                                                 ahead. The last flip of a block lands at most 68 cycles after
+                                                                                 its last slot, before the read at 71 (specification 9.2)
    S3    High      A retiring block's accepted Chien decode clears the outer     Syndrome writes are dropped in a block's final outer half,      unit test ``zf_sched``,
                    syndromes of the waiting block that shares its bank           with solved flags kept for the outer count (specification       ``nonconverge_full_rate``
                                                                                  8.5)

@@ -537,29 +537,31 @@ codewords tied to a sub-port by index, shorten no worst-case drain.
 
 Each macro class has its own flip storage, in request order, and its own
 read-modify-write engine. A flip names a macro, a macro row and a macro bit
-(``i_flip``). The store takes at most one flip per class and cycle, so
-``o_flip_ready`` of a port is low while a lower-numbered port offers a flip to
-the same macro, and during reset. A flip that is not taken is held by the
+(``i_flip``). A class takes at most one flip every two cycles, the rate of its
+engine. ``o_flip_ready`` of a port is therefore low while a lower-numbered port
+offers a flip to the same macro, while that macro's class took a flip in the
+cycle before, and during reset. A flip that is not taken is held by the
 requester until it is. A flip is a read of the 64-bit macro word and a write of
 it with the flip mask, in two consecutive cycles in which the macro has no
 stream access. The write of the input word and the read of the output word
-take 10 of the 52 macros each cycle and always have priority. When the flip
-behind the one being written names the same macro row and another bit, both
-are applied by the same write. No flip is ever pending for a word when the word
-is read for output.
+take 10 of the 52 macros each cycle and always have priority. When the next
+flip of the class names the same macro row as the one being written and
+another bit, both are applied by the same write. No flip is ever pending for a
+word when the word is read for output.
 
 9.2 Deadline
 ------------
 
 The storage depth and the deadline follow from the count rules of section 7.3,
-the timing of the decode schedule and the service rate of a class. Full rate is
-the worst case, because gaps in the input only remove stream accesses.
+the offer timing of the decode schedule and the service rate of a class. Full
+rate is the worst case, because gaps in the input only remove stream accesses.
 
 Offers. In every slot one lane runs an inner half and the other an outer half,
-so a class is offered at most ``FLIP_BUDGET_IN + FLIP_BUDGET_OUT`` flips per
-slot. Inner flips are offered up to slot cycle 94 and outer flips up to the
-last slot cycle (135), each one at most one cycle before it is taken. A flip
-offered in slot cycle ``c`` is stored in cycle ``c + 1``.
+so a class is offered at most ``N = FLIP_BUDGET_IN + FLIP_BUDGET_OUT`` flips
+per slot. Every flip of a slot is offered between the first cycle of the slot
+and ``FLIP_LATE`` = 32 cycles after its last cycle, and a class takes at most
+one flip every two cycles. A flip offered in cycle ``c`` is stored in cycle
+``c + 1``.
 
 Service. At full rate a macro has a stream read and a stream write in two
 consecutive cycles every 10 or 11 cycles. A class that holds flips through
@@ -570,36 +572,47 @@ consecutive cycles every 10 or 11 cycles. A class that holds flips through
 of them, from any state of its engine. This was enumerated over all 52 phases
 of the stream for ``L`` up to 300.
 
+Stability. A class must land a full slot of flips within a slot, so
+``N <= S(136) = 51``. Above that, a run of slots at their budgets outgrows any
+storage.
+
 Occupancy. A class that was last empty in cycle ``s`` holds at most the flips
-stored after ``s`` less ``S(t - s)`` in cycle ``t``. The flips of one slot
-stored after cycle ``s`` of the slot are at most
+offered after ``s`` less ``S(t - s)`` in cycle ``t``. The flips offered in any
+window of ``w`` cycles are at most
 
-``T(s) = min(136 - s, min(OUT, 136 - s) + min(IN, max(0, 95 - s)))``
+``W(w) = min(ceil(w / 2), max over window positions of the sum over slots of min(N, ceil(v / 2)))``
 
-with ``IN = FLIP_BUDGET_IN`` and ``OUT = FLIP_BUDGET_OUT``, which places them as
-late as the offers allow. The flips of the next slot are placed as early as
-possible, one per cycle. The storage of a class therefore needs
+where ``v`` is the overlap of the window with the cycles in which the slot's
+flips may be offered. The storage of a class therefore needs
 
-``FLIP_DEPTH = 1 + max(T(s) + min(e, IN + OUT) - S(136 - s + e))``
+``FLIP_DEPTH = 1 + max(W(w) - S(w))``
 
-entries, over ``s`` and ``e`` from 0 to 136. The extra entry covers the cycles
-between a flip's offer, its storing and its read, which the bound of ``S``
-does not resolve. A cycle-exact enumeration of these worst cases over all 52
-stream phases (``scripts/flip_service.py``) stays within ``FLIP_DEPTH`` for
-every budget pair that it was run for, from 8 and 4 to 32 and 12. With the
-budgets of section 7.3 the depth is 45.
+entries, over ``w`` from 1 to 544 (four slots, beyond which ``S`` grows faster
+than ``W``). The extra entry covers the cycles between a flip's offer, its
+storing and its read, which the bound does not resolve. With the budgets of
+section 7.3 the depth is 28.
 
 Deadline. Each class applies its flips in the order in which they were stored.
 The flips of a block's earlier halves, and the flips of the other lane in the
-same slots, are therefore counted ahead of those of the block's last half. At
-the end of any slot a class holds at most ``B = max(T(s) - S(136 - s))`` flips,
-17 with the budgets of section 7.3. The last half of a block ends at most
-1,768 words after the block's last word, and the block's first word is read 71
-cycles after the end of that slot (word 1,837 after the last word is presented
-69 cycles after the slot ends, and the old word at its address is read two
-cycles later). ``B`` flips land within the least ``L`` with ``S(L) >= B``, 47
-cycles for ``B = 17``. Every flip of a block therefore lands before the block's
-first word is read, as long as ``B <= S(70) = 25``.
+same slots, are therefore counted ahead of those of the block's last half. When
+the last flip of a slot is offered, ``FLIP_LATE`` cycles after the slot, the
+class holds at most ``B = max(W'(w) - S(w))`` flips, where ``W'`` counts only
+the flips of that slot and the slots before it in windows that end with the
+offer. ``B`` flips land within the least ``L`` with ``S(L) >= B``, so the last
+flip of the slot lands at most ``FLIP_LATE + 2 + L`` cycles after the slot:
+68 cycles with the budgets of section 7.3 (``B`` = 12, ``L`` = 34). The last
+half of a block ends at most 1,768 words after the block's last word, and the
+block's first word is read 71 cycles after the end of that slot (word 1,837
+after the last word is presented 69 cycles after the slot ends, and the old
+word at its address is read two cycles later). Every flip of a block
+therefore lands before the block's first word is read.
+
+A cycle-exact model of one class (``scripts/flip_service.py``) offers the flips
+of a slot and of the slot before as late as allowed, the last one on the
+block's first word, and those of the next slots as early as allowed. For the
+budget pairs that it was run for, from 8 and 4 to 32 and 12, the peak stays
+within ``FLIP_DEPTH`` and the last flip lands before the read (26 entries and
+62 cycles with the budgets of section 7.3).
 
 10. Transmit path
 =================

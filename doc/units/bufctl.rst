@@ -22,7 +22,8 @@ words have been written since reset.
 Every macro class has its own flip storage of ``FLIP_DEPTH`` narrow entries
 (macro row and bit) and its own read-modify-write engine. ``FLIP_DEPTH`` is
 computed at elaboration from ``FLIP_BUDGET_IN`` and ``FLIP_BUDGET_OUT`` by the
-bound of the specification (section 9.2), 45 with the budgets 32 and 12. Stream
+bound of the specification (section 9.2), 28 with the budgets 32 and 12, and
+an elaboration check fails if the budgets break the flip deadline. Stream
 accesses always win the macro, and a flip is carried out only in two
 consecutive cycles in which the macro has no stream access.
 
@@ -120,12 +121,14 @@ content only counts with its valid.
 5.1 Requests
 ------------
 
-A class takes one flip per cycle. ``o_flip_ready`` of a port is low while a
-lower-numbered port offers a flip to the same macro, and while reset is
-asserted. It does not depend on the fill of the storage, because the depth
-covers every sequence that the budgets and the offer timing allow. The
-requester holds an untaken flip unchanged. Taken flips are registered, then
-each class takes the one that names it.
+A class takes one flip every two cycles, the rate of its engine.
+``o_flip_ready`` of a port is low while a lower-numbered port offers a flip to
+the same macro, while that macro's class took a flip in the cycle before, and
+while reset is asserted. It does not depend on the fill of the storage, because
+the depth covers every sequence that the budgets and the offer timing allow.
+The requester holds an untaken flip unchanged. Taken flips are registered, then
+each class takes the one that names it, and the registered takes give the
+classes that are not ready in the next cycle.
 
 A flip may name a word from cycle ``t + 2`` on, where ``t`` is the cycle in
 which the word was presented. A flip of a word must land no later than cycle
@@ -183,37 +186,38 @@ that of an engine that starts from idle at any phase, ``floor(20 L / 52) - 1``
 flips in ``L`` cycles. Gaps in the input only add free cycles.
 
 The depth and the deadline of the specification (section 9.2) follow from this
-service. The next table gives the depth, the backlog at a slot end and the
-last landing of a slot's flips after the slot for some budget pairs, from the
-bound and from a cycle-exact enumeration of the engine over all 52 stream
-phases, with the flips of one slot as late and those of the next slot as early
-as the offer timing allows. The block's first word is read 71 cycles after
+service and from the spacing of two cycles between the flips of a class. The
+next table gives the depth bound and the last landing bound of a slot's flips
+after the slot for some budget pairs, beside the peak and the last landing
+that a cycle-exact model of the engine gives over all 52 stream phases, with
+the flips of a slot and of the slot before as late as allowed and those of the
+next slots as early as allowed. The block's first word is read 71 cycles after
 its last slot.
 
 .. table:: Flip storage per budget pair
 
    ==========  ===========  ==========  ===============  ===============  ================
-   Budgets     FLIP_DEPTH   Peak        Backlog at       Last landing     Storage bits
-   (in, out)   (bound)      (enum.)     slot end         (enum., cycles)  (52 classes)
-                                        (bound)
+   Budgets     FLIP_DEPTH   Peak        Last landing     Last landing     Storage bits
+   (in, out)   (bound)      (model)     (bound, cycles)  (model, cycles)  (52 classes)
    ==========  ===========  ==========  ===============  ===============  ================
-   32, 12      45           44          17               44               32,760
-   28, 12      41           39          15               38               29,848
-   24, 12      36           34          12               32               26,208
-   20, 12      31           29          10               25               22,568
-   20, 8       25           24          6                16               18,200
-   16, 8       22           20          6                16               16,016
-   12, 6       17           16          5                14               12,376
-   8, 4        12           11          4                9                8,736
+   32, 12      28           26          68               62               20,384
+   28, 12      22           20          66               60               16,016
+   24, 12      19           18          63               58               13,832
+   20, 12      18           16          60               55               13,104
+   20, 8       16           14          58               53               11,648
+   16, 8       14           12          55               50               10,192
+   12, 6       11           10          53               48               8,008
+   8, 4        8            7           50               43               5,824
    ==========  ===========  ==========  ===============  ===============  ================
 
-The enumeration is ``scripts/flip_service.py``, which also checks the service
-bound for ``L`` up to 300 and exits with an error if a row breaks the bound or
-the deadline.
+The model is ``scripts/flip_service.py``, which also checks the service bound
+for ``L`` up to 300 and exits with an error if a row breaks the bound or the
+deadline. Without the spacing of two cycles the same budgets 32 and 12 needed
+45 entries.
 
-The unit test drives the 32, 12 row on the RTL and measures a peak of 43 and a
-last landing 44 cycles after the slot (section 9). The RTL peak is one lower
-than the enumeration, because the head leaves the storage with its read.
+The unit test drives the 32, 12 case on the RTL and measures a peak of 24 and a
+last landing 59 cycles after the slot (section 9). The RTL takes the head out
+of the storage with its read, so its peak is lower than the model's.
 
 7. Assertions
 =============
@@ -268,20 +272,19 @@ count).
    ===========================  ==========
    Figure                       Value
    ===========================  ==========
-   Cells                        103,128
-   Registers                    40,464
-   Clock gates                  2,340
+   Cells                        79,356
+   Registers                    26,268
+   Clock gates                  1,456
    Macros                       52
-   Worst slack                  +736 ps
+   Worst slack                  +456 ps
    Share of the unit            20,000
    ===========================  ==========
 
 The flip storage sets the cell count. An entry costs 14 flip-flops and a clock
-gate, plus its share of the head multiplexer and the ring pointers, about 28
-cells. One zf_flip_queue of 44 entries synthesizes to 1,668 cells, of which
-about 140 are the merge. The 52 classes therefore take about 89,000 cells and
-the rest of the unit about 15,000. Synthesis of the unit with other budgets in
-the package gave the cells in the next table.
+gate, plus its share of the head multiplexer and the ring pointers. Synthesis
+of the unit with other budgets in the package gave the cells in the next
+table, about 1,550 cells per entry of depth across the 52 classes, on top of
+about 36,000 cells for the stream path, the flip ports and the 52 engines.
 
 .. table:: Cells per budget pair
 
@@ -289,16 +292,16 @@ the package gave the cells in the next table.
    Budgets     FLIP_DEPTH  Cells
    (in, out)
    ==========  ==========  ==========
-   32, 12      45          103,128
-   24, 12      36          89,735
-   20, 12      31          83,830
-   16, 8       22          69,468
+   32, 12      28          79,356
+   24, 12      19          67,224
+   20, 12      18          63,879
+   16, 8       14          57,146
    ==========  ==========  ==========
 
 The share of 20,000 cannot be met with storage per class at any of these
-budgets. The 52 read-modify-write engines (flip mask, exclusive-or of the
-64-bit word and the landed-bit selects) take about 250 cells each, so the unit
-would stay near 28,000 cells (by estimate) even with no flip storage at all.
+budgets. One read-modify-write engine with its merge (flip mask,
+exclusive-or of the 64-bit word, the landed-bit selects) takes a few hundred
+cells, so the 52 engines and the stream path alone stay above the share.
 
 9. Verification
 ===============
@@ -320,18 +323,19 @@ simulators (``make build/test/results/unit.zf_bufctl.sim.res`` and
    Random gaps (30 %) with random flips    Every output word and its cycle, flips landed
    Ports that name one macro (40 % of      Ready rule, held offers taken later, every word
    offers) at full rate                    and cycle
-   70 flips into one class                 At least ``floor(20 L / 52) - 1`` flips in every
+   240 cycles of offers into one class     At least ``floor(20 L / 52) - 1`` flips in every
                                            window of 70 and of 48 busy cycles
    Repeated flips of two bits of a word    Both bits land as often as requested
    All 52 classes given 44 flips, eight    No class beyond ``FLIP_DEPTH``, every flip landed
-   at a time at one flip a cycle
-   Twelve flips on distinct bits and two   Six merged writes, both flips of the one bit land
-   on one bit of one piece
-   Worst slot of one class: inner flips    Last landing before the first word of the block
-   up to slot cycle 94, outer flips up to  is read, 71 cycles after the slot (measured 44),
-   cycle 135, the last one on the word     and peak occupancy with the next slot's flips all
-   read first, then the next slot's flips  offered at once (measured 43 of 45), while the
-   all at once                             stream reads and writes the macro at full rate
+   at a time, offered every cycle
+   Ten flips on other rows, then twelve    At least four merged writes (measured 6), every
+   on distinct bits and two on one bit of  flip landed, both flips of the one bit land
+   one piece
+   Worst slots of one class: the flips of  Last landing before the first word of the block
+   the slot before and of the slot as      is read, 71 cycles after the slot (measured 59),
+   late as allowed, one every two cycles,  peak occupancy within ``FLIP_DEPTH`` (measured 24
+   the last one on the word read first,    of 28), while the stream reads and writes the
+   then two slots as early as allowed      macro at full rate
    Reset under traffic, a word in the      Output restarts after 2,652 new words
    first cycle out of reset
    End of test                             Sum of ``o_corr_ones`` and ``o_corr_zeros``
