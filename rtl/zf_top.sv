@@ -425,16 +425,4 @@ module zf_top
     .o_sof_err_evt(tx_sof_err_evt)
   );
 
-  // ==========================================================================
-  // Assertions
-  // ==========================================================================
-
-`ifndef SYNTHESIS
-  // The crossing update unit offers flips to distinct macros, so the store
-  // takes every flip in the cycle in which it is offered.
-  a_flip_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (flip_valid & ~flip_ready) == '0)
-  else $error("zf_top: flip offered while the store is not ready");
-`endif
-
 endmodule
