@@ -12,6 +12,8 @@ TOOL_COMMANDS := $(POPPY) $(GATESYN)
 
 ASAP7_DIR  = $(FLOW_HOME)/platforms/asap7
 MACRO_HDL  = $(ASAP7_DIR)/verilog/fakeram_256x64.v
+GATE_HDL   = $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v
+GATE_CELL  = ICGx1_ASAP7_75t_R
 
 # ============================================================================
 # Simulation
@@ -29,7 +31,8 @@ sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 
 # $(call elab_run,TOP,FILELIST)
 elab_run = $(GATESYN) lint --top $(1) --rules chip --no-latches --portable \
-           --ours $(MACRO_HDL) --blackbox fakeram_256x64 --blackbox zf_clock_gate -f $(2)
+           --ours $(MACRO_HDL) --ours $(GATE_HDL) --blackbox fakeram_256x64 \
+           --blackbox $(GATE_CELL) -f $(2)
 
 # $(call synth_run,TOP,FILELIST,SDC,OUTDIR)
 synth_run = $(GATESYN) tools/synth.tcl $(1) $(2) $(3) $(4)
