@@ -222,7 +222,8 @@ of the storage with its read, so its peak is lower than the model's.
 7. Assertions
 =============
 
-The concurrent assertions are listed in the next table.
+The assertions are listed in the next table. The first ones of each module
+are checked once at the start of simulation, the others in every cycle.
 
 .. table:: Assertions
 
@@ -238,6 +239,13 @@ The concurrent assertions are listed in the next table.
    a_slots_onehot          zf_flip_queue  Write and head pointers one-hot
    a_push_known            zf_flip_queue  Stored macro row and bit are known
    a_quads                 zf_bufctl      A word fits in two neighbouring quads
+   a_budgets_drain         zf_bufctl      ``FLIP_BUDGET_IN + FLIP_BUDGET_OUT``
+                                          at most 51, the flips a class lands in
+                                          a slot
+   a_flip_deadline         zf_bufctl      Last landing bound of a block's last
+                                          slot below the first read, 71 cycles
+   a_spacing               zf_bufctl      Ready rule and depth bound use the same
+                                          spacing of two cycles
    a_stream_disjoint       zf_bufctl      Stream read and write on distinct macros
    a_window_size           zf_bufctl      Five macros per stream word, and the
                                           window register matches the quad and
