@@ -18,11 +18,14 @@ package zf_outer_pkg;
   localparam int PAIR_W = 5;
   localparam int JOB_W = 5;  // 0..16 jobs
   localparam int DEFER_W = 6;  // 0..48 deferrals
-  localparam int CHIEN_CYCLES = 62;  // ceil(3920 / 64)
-  localparam int CHIEN_LAST_K = OUT_N - (CHIEN_CYCLES - 1) * CHIEN_WIDTH;  // 16
-  localparam int CYCLE_W = 6;
+  localparam int CHIEN_CYCLES = OUTER_ROUND_CYCLES;  // ceil(3920 / 128)
+  localparam int CHIEN_LAST_K = OUT_N - (CHIEN_CYCLES - 1) * CHIEN_WIDTH;  // 80
+  localparam int CHIEN_ROUNDS = CHIEN_BUDGET / CHIEN_ENGINES;  // 4
+  localparam int ROUND_W = 2;
+  localparam int CYCLE_W = 5;
   localparam int GROUP_W = 8;  // positions per root record
-  localparam int GROUPS = CHIEN_WIDTH / GROUP_W;  // 8
+  localparam int GROUPS = CHIEN_WIDTH / GROUP_W;  // 16
+  localparam int GROUP_IW = 4;
   localparam int RECORDS = OUT_T;
   localparam int GE_ROWS = OUT_M + 1;  // 12 basis rows and the affine row
 
@@ -50,10 +53,10 @@ package zf_outer_pkg;
 
   // Hits of one group of eight positions in one search cycle
   typedef struct packed {
-    logic [CYCLE_W-1:0] cycle;
-    logic [2:0]         group;
-    logic [GROUP_W-1:0] mask;
-    logic [3:0]         found;  // hits in the mask
+    logic [CYCLE_W-1:0]  cycle;
+    logic [GROUP_IW-1:0] group;
+    logic [GROUP_W-1:0]  mask;
+    logic [3:0]          found;  // hits in the mask
   } root_record_t;
 
   typedef struct packed {
@@ -67,6 +70,14 @@ package zf_outer_pkg;
     logic [4:0]                 total;     // hits in all records
   } chien_result_t;
 
+  // Listed result of one Chien job, positions ascending and zero past count
+  typedef struct packed {
+    logic                 accept;
+    out_cw_t              cw;
+    logic [3:0]           count;
+    out_deg_t [OUT_T-1:0] pos;
+  } chien_dec_t;
+
   // ==========================================================================
   // Gaussian elimination rows of the closed-form solver
   // ==========================================================================
@@ -79,6 +90,47 @@ package zf_outer_pkg;
   } ge_row_t;
 
   typedef ge_row_t [GE_ROWS-1:0] ge_rows_t;
+
+  // ==========================================================================
+  // General multiplier
+  // ==========================================================================
+
+  // Same product as zf_pkg::gf12_mul, formed by two Karatsuba levels
+  // (12 = 2 x 6, 6 = 2 x 3), which takes about a fifth fewer cells.
+  function automatic logic [4:0] poly3_mul(logic [2:0] a, logic [2:0] b);
+    logic [4:0] result;
+    result = '0;
+    for (int i = 0; i < 3; i++) begin
+      for (int j = 0; j < 3; j++) result[i+j] ^= a[i] & b[j];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [10:0] poly6_mul(logic [5:0] a, logic [5:0] b);
+    logic [4:0] low;
+    logic [4:0] high;
+    logic [4:0] middle;
+    low    = poly3_mul(a[2:0], b[2:0]);
+    high   = poly3_mul(a[5:3], b[5:3]);
+    middle = poly3_mul(a[2:0] ^ a[5:3], b[2:0] ^ b[5:3]) ^ low ^ high;
+    return 11'(low) ^ (11'(middle) << 3) ^ (11'(high) << 6);
+  endfunction
+
+  function automatic gf12_t gf12_mul_karatsuba(gf12_t a, gf12_t b);
+    logic [       10:0] low;
+    logic [       10:0] high;
+    logic [       10:0] middle;
+    logic [2*OUT_M-2:0] product;
+    low = poly6_mul(a[5:0], b[5:0]);
+    high = poly6_mul(a[11:6], b[11:6]);
+    middle = poly6_mul(a[5:0] ^ a[11:6], b[5:0] ^ b[11:6]) ^ low ^ high;
+    product = (2 * OUT_M - 1)'(low) ^ ((2 * OUT_M - 1)'(middle) << 6)
+        ^ ((2 * OUT_M - 1)'(high) << 12);
+    for (int i = 2 * OUT_M - 2; i >= OUT_M; i--) begin
+      if (product[i]) product ^= (2 * OUT_M - 1)'(OUT_PRIM) << (i - OUT_M);
+    end
+    return product[OUT_M-1:0];
+  endfunction
 
   // ==========================================================================
   // Linear field maps
