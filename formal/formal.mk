@@ -13,8 +13,14 @@ SBY            ?= sby
 
 FORMAL_SCHED_RTL := rtl/zf_pkg.sv rtl/zf_sched_lane.sv rtl/zf_sched_ctrl.sv rtl/zf_sched.sv
 FORMAL_XUPD_RTL  := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_xupd_tables_pkg.sv rtl/zf_xupd_map.sv \
-                    rtl/zf_xupd_budget.sv rtl/zf_xupd_front.sv rtl/zf_xupd_power12.sv \
-                    rtl/zf_xupd_power10.sv rtl/zf_xupd.sv
+                    rtl/zf_xupd_budget.sv rtl/zf_xupd_front.sv rtl/zf_xupd_group.sv \
+                    rtl/zf_xupd_power12.sv rtl/zf_xupd_power10.sv rtl/zf_xupd.sv
+
+# Small update unit for the drain and group proofs: flip stores of 4 and 2
+# rows, enough for the results of the first two cycles, and group budgets of
+# 4 and 3, the second a ring that is not a power of two.
+FORMAL_XUPD_SMALL_SET := --set IN_QUEUE_ROWS=4 --set OUT_QUEUE_ROWS=2 --set GROUP_BUDGET_IN=4 \
+                         --set GROUP_BUDGET_OUT=3
 
 # Reduced scheduler sizes: 4 inner and 2 outer codewords in one update group,
 # an inner latency of 1 and a 10-word slot, which leaves the same kind of
@@ -24,7 +30,10 @@ FORMAL_SMALL_SET := --set IN_CW=4 --set OUT_CW=2 --set INNER_LATENCY=1 --set SLO
 
 # proof name, sby file, task
 FORMAL_PROOFS := \
-  xupd_updates:formal/zf_xupd_updates.sby: \
+  xupd_group_outer:formal/zf_xupd_group.sby:outer \
+  xupd_group_inner:formal/zf_xupd_group.sby:inner \
+  xupd_drain:formal/zf_xupd_updates.sby:drain \
+  xupd_updates:formal/zf_xupd_updates.sby:full \
   sched_window:formal/zf_sched_window.sby:window \
   sched_window_full:formal/zf_sched_window.sby:full \
   sched_outer_contract:formal/zf_sched_window.sby:late
@@ -50,3 +59,4 @@ formal: formal-sources
 formal-sources:
 	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip $(sort $(FORMAL_SCHED_RTL) $(FORMAL_XUPD_RTL)) > /dev/null
 	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip_small $(FORMAL_SMALL_SET) $(FORMAL_SCHED_RTL) > /dev/null
+	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip_xupd_small $(FORMAL_XUPD_SMALL_SET) $(FORMAL_XUPD_RTL) > /dev/null

@@ -17,6 +17,7 @@ bind zf_xupd zf_xupd_props u_props (
   .i_out_clear_valid(o_out_clear_valid),
   .i_out_clear_lane (o_out_clear_lane),
   .i_flip_valid     (o_flip_valid),
+  .i_flip_ready     (i_flip_ready),
   .i_out_inc_valid  (o_out_inc_valid),
   .i_in_inc_valid   (o_in_inc_valid),
   .i_busy           (o_busy),

@@ -5,8 +5,11 @@
 
 module zf_xupd_fv_top
   import zf_pkg::*;
+  import zf_xupd_pkg::*;
 #(
-  parameter int OUTER_PER_HALF = OUT_CW
+  parameter int OUTER_PER_HALF = OUT_CW,
+  parameter int INPUT_CYCLES   = 0,                    // results only this long after reset, 0 for always
+  parameter int READY_CYCLES   = 0                     // flip ready free this long after reset, 0 for always
 ) (
   input logic                         i_clk,
   input logic                         i_rst_n,
@@ -21,7 +24,8 @@ module zf_xupd_fv_top
   input rx_addr_t [              1:0] i_lane_base,
   input iter_t    [              1:0] i_lane_iter,
   input logic     [              1:0] i_half_start,
-  input logic     [              1:0] i_half_inner
+  input logic     [              1:0] i_half_inner,
+  input logic     [   FLIP_PORTS-1:0] i_flip_ready
 );
 
   // ==========================================================================
@@ -46,10 +50,14 @@ module zf_xupd_fv_top
   logic                               out_clear_valid;
   lane_t                              out_clear_lane;
   out_cw_t                            out_clear_cw;
-  logic      [ UPDATE_PORTS-1:0]      out_inc_valid;
-  out_inc_t  [ UPDATE_PORTS-1:0]      out_inc;
-  logic      [ UPDATE_PORTS-1:0]      in_inc_valid;
-  in_inc_t   [ UPDATE_PORTS-1:0]      in_inc;
+  logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc_valid;
+  lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc_lane;
+  logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][OUT_INDEX_W-1:0] out_inc_index;
+  out_syn_t  [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc;
+  logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc_valid;
+  lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc_lane;
+  logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][ IN_INDEX_W-1:0] in_inc_index;
+  in_syn_t   [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc;
   logic      [              1:0]      busy;
   logic      [   FLIP_PORTS-1:0]      flip_valid;
   flip_req_t [   FLIP_PORTS-1:0]      flip;
@@ -78,23 +86,50 @@ module zf_xupd_fv_top
     .o_out_clear_lane (out_clear_lane),
     .o_out_clear_cw   (out_clear_cw),
     .o_out_inc_valid  (out_inc_valid),
+    .o_out_inc_lane   (out_inc_lane),
+    .o_out_inc_index  (out_inc_index),
     .o_out_inc        (out_inc),
     .o_in_inc_valid   (in_inc_valid),
+    .o_in_inc_lane    (in_inc_lane),
+    .o_in_inc_index   (in_inc_index),
     .o_in_inc         (in_inc),
     .o_busy           (busy),
     .o_flip_valid     (flip_valid),
     .o_flip           (flip),
+    .i_flip_ready     (i_flip_ready),
     .o_corr_iter      (corr_iter),
     .o_flip_defer     (flip_defer)
   );
 
 
   // ==========================================================================
+  // Drain window
+  // ==========================================================================
+
+  // For the drain proof, results come only in the first INPUT_CYCLES cycles
+  // after reset and the store is ready for every flip from READY_CYCLES on,
+  // so every decode has settled within the proof depth.
+  logic [7:0] age_r = '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) age_r <= '0;
+    else if (age_r != 8'hFF) age_r <= age_r + 8'd1;
+  end
+
+  always_comb begin
+    if (i_rst_n && (INPUT_CYCLES != 0) && (age_r >= 8'(INPUT_CYCLES))) begin
+      assume (!i_in_valid && !i_out_dec_valid && (i_half_start == '0));
+    end
+    if ((READY_CYCLES != 0) && (age_r >= 8'(READY_CYCLES))) assume (i_flip_ready == '1);
+  end
+
+  // ==========================================================================
   // Decoder and scheduler rules
   // ==========================================================================
 
   // A lane takes results only in a half that the scheduler has started, of
-  // the kind of that half, and a half starts only on an idle lane. Decoders
+  // the kind of that half, and a half starts only when the updates of both
+  // lanes have landed, as at a slot boundary. Decoders
   // never give more positions than t, and a half has at most one result per
   // codeword or group.
   logic     [1:0]      open_r;
@@ -143,7 +178,7 @@ module zf_xupd_fv_top
     if (i_rst_n) begin
       for (int lane = 0; lane < 2; lane++) begin
         if (i_half_start[lane]) begin
-          assume (!busy[lane]);
+          assume (busy == '0);
           assume (!(i_in_valid && (i_in_tag.lane == lane_t'(lane))));
           assume (!(i_out_dec_valid && (i_out_dec.lane == lane_t'(lane))));
         end else if (open_r[lane]) begin

@@ -8,8 +8,9 @@
 module zf_xupd_props
   import zf_pkg::*;
 #(
-  parameter int PORTS = FLIP_PORTS,
-  parameter int QUIET = 4
+  parameter int PORTS     = FLIP_PORTS,
+  parameter int INC_PORTS = UPD_GROUPS * GROUP_RATE,
+  parameter int QUIET     = 4
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -28,8 +29,9 @@ module zf_xupd_props
   input logic                           i_out_clear_valid,
   input lane_t                          i_out_clear_lane,
   input logic  [        PORTS-1:0]      i_flip_valid,
-  input logic  [ UPDATE_PORTS-1:0]      i_out_inc_valid,
-  input logic  [ UPDATE_PORTS-1:0]      i_in_inc_valid,
+  input logic  [        PORTS-1:0]      i_flip_ready,
+  input logic  [   INC_PORTS-1:0]      i_out_inc_valid,
+  input logic  [   INC_PORTS-1:0]      i_in_inc_valid,
   input logic  [              1:0]      i_busy,
   input logic  [     MAX_ITER-1:0][5:0] i_corr_iter,
   input logic  [              5:0]      i_flip_defer
@@ -43,10 +45,14 @@ module zf_xupd_props
   // ==========================================================================
 
   // A decode counts when its codeword was sent and the decoder accepted it.
-  // Clean codewords and rejected decodes count for nothing.
+  // Clean codewords and rejected decodes count for nothing. A position
+  // crosses when it is an inner payload position (degree 40 or more) or an
+  // outer payload position (degree 96 or more). A flip counts when it is
+  // taken.
   logic [        1:0][TOTAL_W-1:0] decodes_now;
   logic [        1:0][TOTAL_W-1:0] clears_now;
   logic [TOTAL_W-1:0]              positions_now;
+  logic [TOTAL_W-1:0]              crossings_now;
   logic [TOTAL_W-1:0]              accepted_now;
   logic [TOTAL_W-1:0]              flips_now;
   logic [TOTAL_W-1:0]              increments_now;
@@ -56,20 +62,31 @@ module zf_xupd_props
     decodes_now    = '0;
     clears_now     = '0;
     positions_now  = '0;
+    crossings_now  = '0;
     accepted_now   = '0;
-    flips_now      = TOTAL_W'($countones(i_flip_valid));
+    flips_now      = TOTAL_W'($countones(i_flip_valid & i_flip_ready));
     increments_now = TOTAL_W'($countones(i_out_inc_valid)) + TOTAL_W'($countones(i_in_inc_valid));
     input_now      = i_in_valid || i_out_dec_valid;
     for (int e = 0; e < INNER_ENGINES; e++) begin
       if (i_in_valid && i_in_cw_valid[e] && i_in_dec[e].ok) begin
         decodes_now[i_in_tag.lane] += TOTAL_W'(1);
         positions_now += TOTAL_W'(i_in_dec[e].count);
+        for (int k = 0; k < IN_T; k++) begin
+          if ((3'(k) < i_in_dec[e].count) && (i_in_dec[e].pos[k] >= in_deg_t'(IN_PAR))) begin
+            crossings_now += TOTAL_W'(1);
+          end
+        end
       end
       if (i_in_clear_valid[e]) clears_now[i_in_clear_lane] += TOTAL_W'(1);
     end
     if (i_out_dec_valid) begin
       decodes_now[i_out_dec.lane] += TOTAL_W'(1);
       positions_now += TOTAL_W'(i_out_dec.count);
+      for (int k = 0; k < OUT_T; k++) begin
+        if ((4'(k) < i_out_dec.count) && (i_out_dec.pos[k] >= out_deg_t'(OUT_PAR))) begin
+          crossings_now += TOTAL_W'(1);
+        end
+      end
     end
     if (i_out_clear_valid) clears_now[i_out_clear_lane] += TOTAL_W'(1);
     for (int iter = 0; iter < MAX_ITER; iter++) accepted_now += TOTAL_W'(i_corr_iter[iter]);
@@ -79,6 +96,7 @@ module zf_xupd_props
   logic [        1:0][TOTAL_W-1:0] clears_r;
   logic [TOTAL_W-1:0]              deferred_r;
   logic [TOTAL_W-1:0]              positions_r;
+  logic [TOTAL_W-1:0]              crossings_r;
   logic [TOTAL_W-1:0]              accepted_r;
   logic [TOTAL_W-1:0]              flips_r;
   logic [TOTAL_W-1:0]              increments_r;
@@ -90,6 +108,7 @@ module zf_xupd_props
       clears_r     <= '0;
       deferred_r   <= '0;
       positions_r  <= '0;
+      crossings_r  <= '0;
       accepted_r   <= '0;
       flips_r      <= '0;
       increments_r <= '0;
@@ -101,10 +120,11 @@ module zf_xupd_props
       end
       deferred_r   <= deferred_r + TOTAL_W'(i_flip_defer);
       positions_r  <= positions_r + positions_now;
+      crossings_r  <= crossings_r + crossings_now;
       accepted_r   <= accepted_r + accepted_now;
       flips_r      <= flips_r + flips_now;
       increments_r <= increments_r + increments_now;
-      if (input_now || (i_busy != '0)) quiet_r <= '0;
+      if (input_now || (i_busy != '0) || (i_flip_valid != '0)) quiet_r <= '0;
       else if (quiet_r != QUIET_W'(QUIET)) quiet_r <= quiet_r + QUIET_W'(1);
     end
   end
@@ -114,6 +134,7 @@ module zf_xupd_props
   logic [        1:0][TOTAL_W-1:0] clears;
   logic [TOTAL_W-1:0]              deferred;
   logic [TOTAL_W-1:0]              positions;
+  logic [TOTAL_W-1:0]              crossings;
   logic [TOTAL_W-1:0]              accepted;
   logic [TOTAL_W-1:0]              flips;
   logic [TOTAL_W-1:0]              increments;
@@ -126,10 +147,12 @@ module zf_xupd_props
     end
     deferred   = deferred_r + TOTAL_W'(i_flip_defer);
     positions  = positions_r + positions_now;
+    crossings  = crossings_r + crossings_now;
     accepted   = accepted_r + accepted_now;
     flips      = flips_r + flips_now;
     increments = increments_r + increments_now;
-    settled    = (quiet_r == QUIET_W'(QUIET)) && !input_now && (i_busy == '0);
+    settled    = (quiet_r == QUIET_W'(QUIET)) && !input_now && (i_busy == '0) &&
+        (i_flip_valid == '0);
   end
 
   // ==========================================================================
@@ -143,11 +166,17 @@ module zf_xupd_props
   `ZF_PROPERTY(p_flips_bound, 1'b1, flips <= positions)
   `ZF_PROPERTY(p_increments_bound, 1'b1, increments <= positions)
 
+  // A proof that cuts the position maps leaves the crossing of a position
+  // free, so only the weaker bound above applies there.
+`ifndef ZF_MAPS_CUT
+  `ZF_PROPERTY(p_increments_crossings, 1'b1, increments <= crossings)
+`endif
+
   // Once the unit has emptied, every decode was cleared or deferred exactly
-  // once, and every accepted position left as exactly one flip. Increments
-  // of one cycle to one codeword are merged, so they number at most the
-  // flips. The flip and increment sides drain apart, so this holds only
-  // once both are empty.
+  // once, and every accepted position left as exactly one taken flip. Each
+  // group port writes one crossing a cycle and merges nothing, so the
+  // increments number at most the flips. The flip and increment sides drain
+  // apart, so this holds only once both are empty.
   `ZF_PROPERTY(p_decodes_settled, settled,
                clears[0] + clears[1] + deferred == decodes[0] + decodes[1])
   `ZF_PROPERTY(p_flips_settled, settled, flips == accepted)

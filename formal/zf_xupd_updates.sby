@@ -3,46 +3,85 @@
 # Update conservation check of zf_xupd
 # ============================================================================
 
+# Task drain reads copies with small flip stores and group budgets, cuts
+# the position maps, takes results in the first two cycles after reset only,
+# and has the store ready for every flip from cycle 8, so decodes settle
+# within the depth. Task full is the whole unit with free inputs.
+
+[tasks]
+drain
+full
+
 [options]
 mode bmc
-depth 10
+drain: depth 24
+full: depth 10
 
 [engines]
 abc bmc3
 
 [script]
-read_slang -DZF_FORMAL -DSYNTHESIS -f sources.f --top zf_xupd_fv_top
+drain: read_slang -DZF_FORMAL -DSYNTHESIS -DZF_MAPS_CUT -f sources_small.f --top zf_xupd_fv_top -G INPUT_CYCLES=2 -G READY_CYCLES=8
+full: read_slang -DZF_FORMAL -DSYNTHESIS -f sources.f --top zf_xupd_fv_top
 hierarchy -top zf_xupd_fv_top
 cutpoint t:zf_xupd_power*
+drain: cutpoint t:zf_xupd_map
 setundef -undriven -anyseq
 prep -top zf_xupd_fv_top
 flatten
 opt -fast
 
 [file sources.f]
-zf_pkg.sv
-zf_xupd_pkg.sv
-zf_xupd_tables_pkg.sv
-zf_xupd_map.sv
-zf_xupd_budget.sv
-zf_xupd_front.sv
-zf_xupd_power12.sv
-zf_xupd_power10.sv
-zf_xupd.sv
+strip/zf_pkg.sv
+strip/zf_xupd_pkg.sv
+strip/zf_xupd_tables_pkg.sv
+strip/zf_xupd_map.sv
+strip/zf_xupd_budget.sv
+strip/zf_xupd_front.sv
+strip/zf_xupd_group.sv
+strip/zf_xupd_power12.sv
+strip/zf_xupd_power10.sv
+strip/zf_xupd.sv
+zf_xupd_props.sv
+zf_xupd_bind.sv
+zf_xupd_fv_top.sv
+
+[file sources_small.f]
+small/zf_pkg.sv
+small/zf_xupd_pkg.sv
+small/zf_xupd_tables_pkg.sv
+small/zf_xupd_map.sv
+small/zf_xupd_budget.sv
+small/zf_xupd_front.sv
+small/zf_xupd_group.sv
+small/zf_xupd_power12.sv
+small/zf_xupd_power10.sv
+small/zf_xupd.sv
 zf_xupd_props.sv
 zf_xupd_bind.sv
 zf_xupd_fv_top.sv
 
 [files]
-zf_pkg.sv build/formal/strip/zf_pkg.sv
-zf_xupd_pkg.sv build/formal/strip/zf_xupd_pkg.sv
-zf_xupd_tables_pkg.sv build/formal/strip/zf_xupd_tables_pkg.sv
-zf_xupd_map.sv build/formal/strip/zf_xupd_map.sv
-zf_xupd_budget.sv build/formal/strip/zf_xupd_budget.sv
-zf_xupd_front.sv build/formal/strip/zf_xupd_front.sv
-zf_xupd_power12.sv build/formal/strip/zf_xupd_power12.sv
-zf_xupd_power10.sv build/formal/strip/zf_xupd_power10.sv
-zf_xupd.sv build/formal/strip/zf_xupd.sv
+strip/zf_pkg.sv build/formal/strip/zf_pkg.sv
+strip/zf_xupd_pkg.sv build/formal/strip/zf_xupd_pkg.sv
+strip/zf_xupd_tables_pkg.sv build/formal/strip/zf_xupd_tables_pkg.sv
+strip/zf_xupd_map.sv build/formal/strip/zf_xupd_map.sv
+strip/zf_xupd_budget.sv build/formal/strip/zf_xupd_budget.sv
+strip/zf_xupd_front.sv build/formal/strip/zf_xupd_front.sv
+strip/zf_xupd_group.sv build/formal/strip/zf_xupd_group.sv
+strip/zf_xupd_power12.sv build/formal/strip/zf_xupd_power12.sv
+strip/zf_xupd_power10.sv build/formal/strip/zf_xupd_power10.sv
+strip/zf_xupd.sv build/formal/strip/zf_xupd.sv
+small/zf_pkg.sv build/formal/strip_xupd_small/zf_pkg.sv
+small/zf_xupd_pkg.sv build/formal/strip_xupd_small/zf_xupd_pkg.sv
+small/zf_xupd_tables_pkg.sv build/formal/strip_xupd_small/zf_xupd_tables_pkg.sv
+small/zf_xupd_map.sv build/formal/strip_xupd_small/zf_xupd_map.sv
+small/zf_xupd_budget.sv build/formal/strip_xupd_small/zf_xupd_budget.sv
+small/zf_xupd_front.sv build/formal/strip_xupd_small/zf_xupd_front.sv
+small/zf_xupd_group.sv build/formal/strip_xupd_small/zf_xupd_group.sv
+small/zf_xupd_power12.sv build/formal/strip_xupd_small/zf_xupd_power12.sv
+small/zf_xupd_power10.sv build/formal/strip_xupd_small/zf_xupd_power10.sv
+small/zf_xupd.sv build/formal/strip_xupd_small/zf_xupd.sv
 formal/zf_fv_macros.svh
 formal/zf_xupd_props.sv
 formal/zf_xupd_bind.sv

@@ -20,4 +20,6 @@ formal/zf_sched_bind.sv
 formal/zf_sched_fv_env.sv
 formal/zf_xupd_props.sv
 formal/zf_xupd_bind.sv
+formal/zf_xupd_group_props.sv
+formal/zf_xupd_group_bind.sv
 dv/unit/zf_formal_sva/tb_zf_formal_sva.sv
