@@ -10,6 +10,7 @@ rtl/zf_xupd_tables_pkg.sv
 rtl/zf_xupd_map.sv
 rtl/zf_xupd_budget.sv
 rtl/zf_xupd_front.sv
+rtl/zf_xupd_group.sv
 rtl/zf_xupd_power12.sv
 rtl/zf_xupd_power10.sv
 rtl/zf_xupd.sv
@@ -19,4 +20,6 @@ formal/zf_sched_bind.sv
 formal/zf_sched_fv_env.sv
 formal/zf_xupd_props.sv
 formal/zf_xupd_bind.sv
+formal/zf_xupd_group_props.sv
+formal/zf_xupd_group_bind.sv
 dv/unit/zf_formal_sva/tb_zf_formal_sva.sv
