@@ -206,8 +206,8 @@ kept through the outer half.
 
 The slot counter counts ``i_word_valid``. The cycle of the 136th word of a
 slot is its end cycle, and the next cycle is the boundary cycle. In the
-boundary cycle the banks trade places, the lanes take their new blocks and
-state, and the half control outputs pulse. An admission while no block is in
+boundary cycle the lanes take their new blocks and state, and the half
+control outputs pulse. No bank moves at a boundary. An admission while no block is in
 a lane or waiting restarts the grid: the admission cycle is taken as a slot
 end and the next slot is even. Lane 0 has the inner unit in even slots.
 
@@ -451,7 +451,7 @@ decodes come from the reference model (``zfm_inner_decode``,
 (``zfm_map_inner``, ``zfm_map_outer``, ``zfm_inner_increment``,
 ``zfm_outer_increment``). The stand-in outer decoder delivers one decode a
 cycle in specification order, the first ``OUTER_FIRST_DEC`` cycles after the
-commit and Chien decodes in two rounds of 62 cycles on eight engines. The
+commit and the last Chien decode at the ``OUTER_DONE_LATENCY`` bound. The
 stand-in update unit uses ``XUPD_CLEAR_LATENCY`` and ``XUPD_INC_LATENCY``,
 one group port per group and sub-port with the static sub-port rule, and
 merging per codeword.
@@ -496,14 +496,16 @@ The measured results are listed in the next table (Verilator, seed 1).
    Result                                        Value
    ============================================  ======================
    R8 inner half, last solver pair               Slot cycle 119
-   R8 outer half, landed (18 % idle)             Slot cycle 149
+   R8 outer half, landed (18 % idle)             Slot cycle 140
    Smallest gap from last pair to commit         18 cycles
    ============================================  ======================
 
 The testbench ran in the event-driven simulator and in Verilator, and every
 case before the full-rate R8 case passes in both. At full rate the R8 outer
-half does not land within its slot. The last of the 16 Chien decodes leaves
-the stand-in outer decoder at slot cycle 133, after the stand-in's
-``OUTER_DONE_LATENCY`` bound of 135 cycles allows it, and its increments
-follow, past the end cycle at 135. The case fails and stands in the
-known-issues list until zf_outer bounds that tail.
+half does not land within its slot. The stand-in outer decoder places its
+Chien decodes in rounds of ``CHIEN_ENGINES`` jobs, ``OUTER_ROUND_CYCLES``
+apart, so that the last of 16 leaves at the ``OUTER_DONE_LATENCY`` bound of
+127 cycles. The increments of the last decodes then pass the update unit's
+latency and the group ports and land at about slot cycle 140, past the end
+cycle at 135. The case fails and stands in the known-issues list until the
+tail after the last outer decode fits the slot.
