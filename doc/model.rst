@@ -109,8 +109,11 @@ The next table lists the functions.
    ==========================  =============================================================
 
 A block record holds the admission, the stop reason, the number of halves
-run, the number of flips, whether a bit was flipped twice, and the index of
-the block's first aligned word. The stop reasons are given in the next table.
+run, the number of payload flips, whether a payload bit was flipped twice, and
+the index of the block's first aligned word. Parity flips are left out of
+both, so for a block without a repeated flip the payload flips equal the
+distance between input and output payload. The stop reasons are given in the
+next table.
 
 .. table:: Stop reasons
 
@@ -209,6 +212,8 @@ The model tests are listed in the next table.
    chien_budget                 20 Chien candidates in the first outer half: 16 searched,
                                 4 deferred and counted
    early_stop                   Stops after one and after two halves
+   parity_corrections           An inner and an outer parity correction counted per iteration
+                                but not as corrected bits or payload flips
    lock_offsets                 Lock at six bit offsets from 0 to 319, blocks bit exact
    mfas_error_at_lock           One MFAS bit error at lock moves no block
    wrong_mfas_load              A wrong multiframe load is replaced three frames later

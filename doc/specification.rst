@@ -357,8 +357,8 @@ block whose syndromes are all clean at the end of a half stops there.
 A block stops for one of three reasons: it is clean, it has run its iterations,
 or a relock cut it (section 8.4). When it stops, its uncorrectable count is the
 number of inner codewords and the number of outer codewords that are not clean.
-A bit that is flipped twice is counted twice by the correction counters
-(section 11).
+A payload bit that is flipped twice is counted twice by the corrected-bit
+counters, which leave parity bits out (section 11).
 
 7.6 Operating point
 -------------------
@@ -476,10 +476,15 @@ words after the first start-of-frame.
 11. Counters
 ============
 
-The correction counters count flips by the value of the bit before the flip
-(corrected ones, corrected zeros). They equal the Hamming distance between
-input and output payload for every block in which no bit is flipped twice. A
-bit that one decode miscorrects and a later decode restores is counted twice.
+The corrected-bit counters count the flips of payload bits (section 2.1) by
+the value of the bit before the flip (corrected ones, corrected zeros). A
+correction of an inner parity bit (degree below 40) or of an outer parity bit
+(degree below 96) flips the stored bit but is left out of these two counters.
+The per-iteration correction counters count every corrected bit, parity
+included. The corrected-bit counters equal the Hamming distance between input
+and output payload for every block in which no payload bit is flipped twice. A
+payload bit that one decode miscorrects and a later decode restores is counted
+twice.
 An exact count would need the received value of every flipped bit until
 output, a second bit plane of about 0.8 Mbit that the storage limit does not
 allow.

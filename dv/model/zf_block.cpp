@@ -119,8 +119,10 @@ bool BlockDecoder::apply(const std::vector<RowBit>& positions, const Budgets& bu
     int i = BlockMap::index(bit.row, bit.p);
     result.class_flips[map.cls[i]]++;
     int before = bits.flip(bit.row, bit.p);
-    if (before) result.ones++;
-    else result.zeros++;
+    if (bit.p < PAYLOAD_BITS) {
+      if (before) result.ones++;
+      else result.zeros++;
+    }
     result.corrections++;
     if (flips) flips->push_back(Flip{bit.row, bit.p});
     if (inner_half) {

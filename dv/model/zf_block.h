@@ -57,6 +57,7 @@ class BlockBits {
   virtual int flip(int row, int p) = 0;
 };
 
+// Corrections count every flipped bit, ones and zeros only payload bits
 struct HalfResult {
   bool inner = true;
   int iteration = 0;

@@ -75,7 +75,7 @@ extern "C" int zfm_rx_block_info(int index, int* admitted, int* stop_reason, int
   *admitted = record.admitted ? 1 : 0;
   *stop_reason = record.stop;
   *halves = record.halves;
-  *flips = static_cast<int>(record.flips.size());
+  *flips = record.payload_flips();
   *repeated_flip = record.repeated_flip ? 1 : 0;
   *first_word = static_cast<int>(record.first_word);
   return record.stopped ? 1 : 2;

@@ -180,6 +180,12 @@ class Receiver::StoreBits : public BlockBits {
 // Receiver
 // ============================================================================
 
+int BlockRecord::payload_flips() const {
+  int count = 0;
+  for (const Flip& flip : flips) count += flip.p < PAYLOAD_BITS ? 1 : 0;
+  return count;
+}
+
 void Receiver::reset() {
   Budgets kept = budgets;
   RxConfig settings;
@@ -362,7 +368,9 @@ void Receiver::stop(Lane& lane, StopReason reason) {
   count(CNT_UNCORR_OUTER, lane.decoder.unclean_outer());
 
   std::vector<std::pair<int, int>> bits;
-  for (const Flip& flip : record.flips) bits.emplace_back(flip.row, flip.p);
+  for (const Flip& flip : record.flips) {
+    if (flip.p < PAYLOAD_BITS) bits.emplace_back(flip.row, flip.p);
+  }
   std::sort(bits.begin(), bits.end());
   record.repeated_flip = std::adjacent_find(bits.begin(), bits.end()) != bits.end();
   lane.block = -1;

@@ -116,9 +116,15 @@ struct BlockRecord {
   int lane = -1;
   bool held = false;
   long stop_word = -1;
-  bool repeated_flip = false;
   bool stopped = false;
+
+  // Every flip, parity bits included
   std::vector<Flip> flips;
+
+  // A payload bit flipped more than once
+  bool repeated_flip = false;
+
+  int payload_flips() const;
 };
 
 class Receiver {

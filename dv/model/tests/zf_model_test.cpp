@@ -794,6 +794,64 @@ void test_early_stop() {
 }
 
 // ============================================================================
+// Parity corrections
+// ============================================================================
+
+// One block with payload and parity errors through the receive chain; every
+// error is corrected in the first iteration
+void parity_case(const std::vector<RowBit>& bits, int payload) {
+  Link link;
+  link.frames = 24;
+  for (const RowBit& bit : bits) link.errors.push_back({5, bit.row, bit.p});
+  link.run();
+  link.rx.snapshot();
+  int total = static_cast<int>(bits.size());
+
+  check(link.rx.counter(CNT_CORR_ONES) + link.rx.counter(CNT_CORR_ZEROS) == static_cast<uint32_t>(payload),
+        "ones and zeros count payload flips", link.rx.counter(CNT_CORR_ONES) + link.rx.counter(CNT_CORR_ZEROS),
+        payload);
+  check(link.rx.counter(CNT_CORR_ITER1) == static_cast<uint32_t>(total), "iteration count includes parity",
+        link.rx.counter(CNT_CORR_ITER1), total);
+
+  int decoded = 0;
+  for (const BlockRecord& record : link.rx.blocks()) {
+    if (record.flips.empty()) continue;
+    decoded++;
+    check(record.stop == STOP_CLEAN, "block stops clean", record.stop);
+    check(static_cast<int>(record.flips.size()) == total, "every flip recorded", static_cast<long>(record.flips.size()),
+          total);
+    check(record.payload_flips() == payload, "payload flips", record.payload_flips(), payload);
+    check(!record.repeated_flip, "no repeated flip");
+  }
+  check(decoded == 1, "one block with flips", decoded);
+  check(link.compare_admitted(0, nullptr) == 0, "output bit exact");
+}
+
+void test_parity_corrections() {
+  RowBit bit;
+  int cw;
+  int degree;
+
+  // Inner codeword 100: one inner parity error and two payload errors
+  std::vector<RowBit> inner;
+  for (int d : {5, 300, 700}) {
+    check(inner_to_row(100, d, bit, cw, degree) == (d >= IN_PAR), "inner parity position", d);
+    inner.push_back(bit);
+  }
+  check(inner[0].p >= INNER_PAR_P, "inner parity column", inner[0].p);
+  parity_case(inner, 2);
+
+  // Outer codeword 9: one outer parity error and two payload errors
+  std::vector<RowBit> outer;
+  for (int d : {10, 2000, 3000}) {
+    check(outer_to_row(9, d, bit, cw, degree) == (d >= OUT_PAR), "outer parity position", d);
+    outer.push_back(bit);
+  }
+  check(outer[0].p >= PAYLOAD_BITS && outer[0].p < INNER_PAR_P, "outer parity column", outer[0].p);
+  parity_case(outer, 2);
+}
+
+// ============================================================================
 // Framing
 // ============================================================================
 
@@ -1359,6 +1417,7 @@ int main(int argc, char** argv) {
   run("chien_unchanged_skip", test_chien_unchanged_skip);
   run("chien_split_first", test_chien_split_first);
   run("early_stop", test_early_stop);
+  run("parity_corrections", test_parity_corrections);
   run("lock_offsets", test_lock_offsets);
   run("mfas_error_at_lock", test_mfas_error_at_lock);
   run("wrong_mfas_load", test_wrong_mfas_load);
