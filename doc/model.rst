@@ -214,6 +214,8 @@ The model tests are listed in the next table.
    early_stop                   Stops after one and after two halves
    parity_corrections           An inner and an outer parity correction counted per iteration
                                 but not as corrected bits or payload flips
+   uncorrectable_counts         Inner codewords that only the last half corrects are counted
+                                as uncorrectable, and not when a later half follows
    lock_offsets                 Lock at six bit offsets from 0 to 319, blocks bit exact
    mfas_error_at_lock           One MFAS bit error at lock moves no block
    wrong_mfas_load              A wrong multiframe load is replaced three frames later

@@ -131,7 +131,9 @@ bool BlockDecoder::apply(const std::vector<RowBit>& positions, const Budgets& bu
         outer_failed[map.outer_cw[i]] = false;
       }
     } else {
-      if (map.inner_cw[i] >= 0) add_syndromes(inner[map.inner_cw[i]], tables.inner[map.inner_degree[i]]);
+      if (map.inner_cw[i] >= 0 && !freeze_inner) {
+        add_syndromes(inner[map.inner_cw[i]], tables.inner[map.inner_degree[i]]);
+      }
     }
   }
   result.accepted++;
@@ -261,6 +263,7 @@ BlockRun decode_block(BlockDecoder& decoder, int iterations, const Budgets& budg
     return run;
   }
   for (int h = 0; h < 2 * iterations; h++) {
+    decoder.freeze_inner = h == 2 * iterations - 1;
     run.results.push_back(decoder.half(h, budgets, bits, flips));
     run.halves++;
     if (decoder.all_clean()) {

@@ -106,6 +106,10 @@ class BlockDecoder {
   // reached since
   std::array<bool, OUT_CW> outer_failed{};
 
+  // Set for the last half of a block, whose outer decodes add nothing to the
+  // inner syndromes. The next block may already own that inner bank.
+  bool freeze_inner = false;
+
   void clear();
   void add_bit(int row, int p);
   bool all_clean() const;

@@ -334,6 +334,7 @@ void Receiver::block_event(long last_word, const RxConfig& config) {
   target->block = index;
   target->next_half = 0;
   target->iterations = config.iterations;
+  target->inner_left = 0;
   target->decoder = decoder;
 }
 
@@ -344,7 +345,9 @@ void Receiver::block_event(long last_word, const RxConfig& config) {
 void Receiver::run_half(Lane& lane) {
   BlockRecord& record = blocks_[lane.block];
   StoreBits bits(*this, record.first_word);
+  lane.decoder.freeze_inner = lane.next_half == 2 * lane.iterations - 1;
   HalfResult result = lane.decoder.half(lane.next_half, budgets, bits, &record.flips);
+  if (result.inner) lane.inner_left = lane.decoder.unclean_inner();
   lane.next_half++;
   record.halves = lane.next_half;
 
@@ -364,7 +367,7 @@ void Receiver::stop(Lane& lane, StopReason reason) {
   record.stopped = true;
   record.stop_word = pushed_ - 1;
   count(reason == STOP_CUT ? CNT_BLK_CUT : CNT_BLK_DECODED, 1);
-  count(CNT_UNCORR_INNER, lane.decoder.unclean_inner());
+  count(CNT_UNCORR_INNER, reason == STOP_CLEAN ? 0 : lane.inner_left);
   count(CNT_UNCORR_OUTER, lane.decoder.unclean_outer());
 
   std::vector<std::pair<int, int>> bits;

@@ -162,6 +162,10 @@ class Receiver {
     int block = -1;
     int next_half = 0;
     int iterations = 0;
+
+    // Inner codewords not clean at the end of the last inner half
+    int inner_left = 0;
+
     BlockDecoder decoder;
   };
 

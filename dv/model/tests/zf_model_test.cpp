@@ -794,6 +794,62 @@ void test_early_stop() {
 }
 
 // ============================================================================
+// Uncorrectable counts
+// ============================================================================
+
+void test_uncorrectable_counts() {
+  // Four errors on inner codeword 60, which iterations 1 and 2 refuse, each
+  // alone in its outer codeword, so the first outer half removes them all
+  BitmapBits block;
+  std::vector<LineError> errors;
+  std::set<int> outer_used;
+  for (int d : {100, 400, 700, 950}) {
+    RowBit bit;
+    int ocw;
+    int odeg;
+    inner_to_row(60, d, bit, ocw, odeg);
+    outer_used.insert(ocw);
+    block.set(bit.row, bit.p);
+    errors.push_back({5, bit.row, bit.p});
+  }
+  check(outer_used.size() == 4, "four outer codewords", static_cast<long>(outer_used.size()));
+
+  // One iteration: the outer half is the last, so the inner syndromes keep
+  // the value of the inner half and the block is not clean
+  BitmapBits work = block;
+  BlockDecoder decoder;
+  work.load(decoder);
+  BlockRun run = decode_block(decoder, 1, Budgets(), work, nullptr);
+  check(run.stop == STOP_ITERATIONS && run.halves == 2, "last half leaves the inner bank", run.stop, run.halves);
+  check(decoder.unclean_inner() == 1 && decoder.unclean_outer() == 0, "syndromes after the last half",
+        decoder.unclean_inner(), decoder.unclean_outer());
+  check(work.weight() == 0, "bits corrected", work.weight());
+
+  // Six iterations: the same outer half is not the last and the block stops clean
+  work = block;
+  work.load(decoder);
+  run = decode_block(decoder, MAX_ITER, Budgets(), work, nullptr);
+  check(run.stop == STOP_CLEAN && run.halves == 2, "clean after the first outer half", run.stop, run.halves);
+
+  // Through the receive chain
+  for (int iterations : {1, MAX_ITER}) {
+    Link link;
+    link.frames = 24;
+    link.config.iterations = iterations;
+    link.errors = errors;
+    link.run();
+    link.rx.snapshot();
+    bool last = iterations == 1;
+    check(link.count(last ? STOP_ITERATIONS : STOP_CLEAN) == 1, "stop reason", iterations);
+    check(link.rx.counter(CNT_UNCORR_INNER) == (last ? 1u : 0u), "inner count of the last inner half", iterations,
+          link.rx.counter(CNT_UNCORR_INNER));
+    check(link.rx.counter(CNT_UNCORR_OUTER) == 0, "outer count", iterations, link.rx.counter(CNT_UNCORR_OUTER));
+    check(link.rx.counter(CNT_CORR_ONES) + link.rx.counter(CNT_CORR_ZEROS) == 4, "corrected bits", iterations);
+    check(link.compare_admitted(0, nullptr) == 0, "output bit exact", iterations);
+  }
+}
+
+// ============================================================================
 // Parity corrections
 // ============================================================================
 
@@ -1418,6 +1474,7 @@ int main(int argc, char** argv) {
   run("chien_split_first", test_chien_split_first);
   run("early_stop", test_early_stop);
   run("parity_corrections", test_parity_corrections);
+  run("uncorrectable_counts", test_uncorrectable_counts);
   run("lock_offsets", test_lock_offsets);
   run("mfas_error_at_lock", test_mfas_error_at_lock);
   run("wrong_mfas_load", test_wrong_mfas_load);
