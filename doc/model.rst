@@ -210,7 +210,7 @@ The model tests are listed in the next table.
    syndrome_invariant           Held syndromes equal those of the corrected bits after every
                                 half
    chien_budget                 20 Chien candidates in the first outer half: 16 searched,
-                                4 deferred and counted
+                                4 deferred and counted, at most 12 updates per group
    early_stop                   Stops after one and after two halves
    parity_corrections           An inner and an outer parity correction counted per iteration
                                 but not as corrected bits or payload flips

@@ -593,13 +593,16 @@ void test_syndrome_invariant() {
 
 void test_chien_budget() {
   // Twenty outer codewords with four errors each, on twenty inner codewords
-  // with four errors each, so the first inner half refuses them all
+  // with four errors each, so the first inner half refuses them all. The
+  // inner codewords are spread over the update groups, at most three to a
+  // group, so that no group takes more than 12 updates in an outer half and
+  // the group budget defers nothing.
   const int count = 20;
   BitmapBits block;
   std::vector<LineError> errors;
   for (int a = 0; a < count; a++) {
     for (int k = 0; k < 4; k++) {
-      int inner_cw = 3 * a + 1;
+      int inner_cw = IN_GROUP_CW * (a % UPD_GROUPS) + 3 * (a / UPD_GROUPS) + 1;
       int outer_cw = 2 * ((a + k) % count) + 1;
       RowBit bit = intersection(inner_cw, outer_cw)[0];
       block.set(bit.row, bit.p);
@@ -615,6 +618,9 @@ void test_chien_budget() {
   HalfResult outer = decoder.outer_half(1, Budgets(), block, nullptr);
   check(outer.chien_searches == CHIEN_BUDGET, "Chien searches in the first outer half", outer.chien_searches);
   check(outer.chien_defer == count - CHIEN_BUDGET, "Chien deferrals", outer.chien_defer);
+  check(outer.flip_defer == 0, "no flip deferral", outer.flip_defer);
+  int most = *std::max_element(outer.group_updates.begin(), outer.group_updates.end());
+  check(most <= 12, "at most 12 updates per group", most);
   for (int a = 0; a < count; a++) {
     bool clean = Bch::is_clean(decoder.outer[2 * a + 1]);
     check(clean == (a < CHIEN_BUDGET), "lowest sixteen codewords solved", a, clean);
