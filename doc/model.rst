@@ -129,7 +129,9 @@ next table.
 
 Every block increments exactly one of the four block counters. The
 uncorrectable counters are added when a block in a lane stops, including a
-cut one. A block cut in the holding bank adds none.
+cut one. A block cut in the holding bank adds none, and so does a block that
+stops clean. The inner count is that of the end of the block's last inner
+half, because the last half of a block adds nothing to its inner syndromes.
 
 4. Conventions
 ==============

@@ -354,16 +354,10 @@ block whose syndromes are all clean at the end of a half stops there.
 7.5 Outcome
 -----------
 
-A block stops for one of three reasons: it is clean at the end of a half, it
-has run its iterations, or a relock cut it (section 8.4). The last half of a
-block, the outer half of its last iteration, flips bits like any other but adds
-nothing to the block's inner syndromes, because the lane's inner bank can
-already hold the next block (section 8.2).
-
-A block that stops clean counts no uncorrectable codeword. Any other block that
-stops in a lane counts the inner codewords that were not clean at the end of
-its last inner half and the outer codewords that are not clean at the end of
-its last half. A block cut in the holding bank counts none.
+A block stops for one of three reasons: it is clean, it has run its iterations,
+or a relock cut it (section 8.4). When it stops, its uncorrectable count is the
+number of inner codewords and the number of outer codewords that are not clean,
+taken as section 8.5 gives.
 A payload bit that is flipped twice is counted twice by the corrected-bit
 counters, which leave parity bits out (section 11).
 
