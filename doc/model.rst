@@ -427,3 +427,38 @@ half, so the current budgets defer 10 decodes in 16,345 blocks, with no
 change in the count. The skip alone recovers a factor of 2.7. Neither rule is
 part of the specification, and the receive chain and the DPI-C functions do
 not use them.
+
+7.6 Group budgets of 16 and 12
+------------------------------
+
+The receive path takes group budgets of 16 for an inner half
+(``GROUP_BUDGET_IN``) and 12 for an outer half (``GROUP_BUDGET_OUT``). The next
+table compares them with budgets of 64 over 16,345 blocks at 3.83e-3, from
+``make ber MODEL_P_HIGH= MODEL_THREADS=2 MODEL_BER_ARGS="--group-in 16
+--group-out 12"`` and from the same command with ``--group 64``, each also run
+with ``--split-first`` and with ``--chien 0`` added. The flip budgets and the
+inner cap stay in force. Each cell gives group deferrals, residual payload bit
+errors and the blocks left with errors.
+
+.. table:: Cost of the group budgets 16/12 at 3.83e-3, 16,345 blocks
+
+   ==================  ============================  ================================
+   Schedule            Group budgets 64/64           Group budgets 16/12
+   ==================  ============================  ================================
+   Chien budget 16     0 / 840,206 / 4,933           2,130,539 / 2,975,321 / 16,279
+   Split test          8 / 8 / 1                     3,268,064 / 843,961 / 14,762
+   No Chien budget     25 / 8 / 1                    3,525,066 / 791,709 / 14,648
+   ==================  ============================  ================================
+
+With 16/12 the decoder leaves errors in at least nine blocks in ten under
+every schedule, and nearly every block runs all twelve halves (a mean of 12.00
+halves, against 11.55 with 64/64 under the Chien budget). The largest group
+load of every half equals its budget, while without budgets the loads go up to
+68 per outer group and 80 per inner group. The split test and the removal of the
+Chien budget, which bring the count to that of the unbudgeted decoder with
+budgets of 64, still leave about 800,000 errors with 16/12. The unbudgeted
+count (8 errors in one block) does not depend on the group budgets. A run
+takes between 2.5 and 4 minutes on two threads.
+
+The tables of sections 7.1 to 7.5 were measured with group budgets of 64.
+``--group 64`` reproduces them whatever values ``zf_map.h`` holds.
