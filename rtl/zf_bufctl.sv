@@ -405,11 +405,13 @@ module zf_bufctl
   macro_mask_t                 busy_next;
   macro_mask_t                 land;
   macro_mask_t                 land_one;
+  macro_mask_t                 land_payload;
   macro_mask_t                 flip_merge;
   macro_mask_t                 flip_write;
   piece_t      [RX_MACROS-1:0] ram_rdata;
   macro_row_t  [RX_MACROS-1:0] push_row;
   piece_bit_t  [RX_MACROS-1:0] push_bit;
+  macro_mask_t                 push_payload;
   macro_row_t  [RX_MACROS-1:0] flip_row;
   macro_row_t  [RX_MACROS-1:0] ram_row;
 
@@ -442,14 +444,16 @@ module zf_bufctl
 
     // Port select
     always_comb begin
-      push[m]     = 1'b0;
-      push_row[m] = '0;
-      push_bit[m] = '0;
+      push[m]         = 1'b0;
+      push_row[m]     = '0;
+      push_bit[m]     = '0;
+      push_payload[m] = 1'b0;
       for (int p = 0; p < FLIP_PORTS; p++) begin
         if (flip_valid_r[p] && (flip_r[p].macro == macro_t'(m))) begin
           push[m] = 1'b1;
           push_row[m] |= flip_r[p].row;
           push_bit[m] |= flip_r[p].bit_index;
+          push_payload[m] |= flip_r[p].payload;
         end
       end
     end
@@ -457,21 +461,23 @@ module zf_bufctl
     zf_flip_queue #(
       .DEPTH(FLIP_DEPTH)
     ) u_queue (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_push     (push[m]),
-      .i_push_row (push_row[m]),
-      .i_push_bit (push_bit[m]),
-      .i_busy     (busy_r[m]),
-      .i_busy_next(busy_next[m]),
-      .i_rdata    (ram_rdata[m]),
-      .o_ram_en   (flip_en),
-      .o_ram_we   (flip_we),
-      .o_ram_row  (flip_row[m]),
-      .o_ram_wdata(flip_wdata),
-      .o_merge    (flip_merge[m]),
-      .o_land     (land[m]),
-      .o_land_one (land_one[m])
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_push        (push[m]),
+      .i_push_row    (push_row[m]),
+      .i_push_bit    (push_bit[m]),
+      .i_push_payload(push_payload[m]),
+      .i_busy        (busy_r[m]),
+      .i_busy_next   (busy_next[m]),
+      .i_rdata       (ram_rdata[m]),
+      .o_ram_en      (flip_en),
+      .o_ram_we      (flip_we),
+      .o_ram_row     (flip_row[m]),
+      .o_ram_wdata   (flip_wdata),
+      .o_merge       (flip_merge[m]),
+      .o_land        (land[m]),
+      .o_land_one    (land_one[m]),
+      .o_land_payload(land_payload[m])
     );
 
     assign flip_write[m] = flip_we;
@@ -573,30 +579,31 @@ module zf_bufctl
   // Correction counters
   // ==========================================================================
 
-  macro_mask_t              land_r;
+  macro_mask_t              count_r;
   macro_mask_t              land_one_r;
   logic        [CORR_W-1:0] corr_ones_r;
   logic        [CORR_W-1:0] corr_zeros_r;
   logic        [CORR_W-1:0] corr_ones_nxt;
   logic        [CORR_W-1:0] corr_zeros_nxt;
 
+  // Parity flips land like any other but are left out of the counts
   always_comb begin
     corr_ones_nxt  = '0;
     corr_zeros_nxt = '0;
     for (int m = 0; m < RX_MACROS; m++) begin
-      corr_ones_nxt += CORR_W'(land_r[m] && land_one_r[m]);
-      corr_zeros_nxt += CORR_W'(land_r[m] && !land_one_r[m]);
+      corr_ones_nxt += CORR_W'(count_r[m] && land_one_r[m]);
+      corr_zeros_nxt += CORR_W'(count_r[m] && !land_one_r[m]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      land_r       <= '0;
+      count_r      <= '0;
       land_one_r   <= '0;
       corr_ones_r  <= '0;
       corr_zeros_r <= '0;
     end else begin
-      land_r       <= land;
+      count_r      <= land & land_payload;
       land_one_r   <= land_one;
       corr_ones_r  <= corr_ones_nxt;
       corr_zeros_r <= corr_zeros_nxt;

@@ -14,6 +14,7 @@ module zf_flip_queue
   input  logic                     i_push,
   input  macro_row_t               i_push_row,
   input  piece_bit_t               i_push_bit,
+  input  logic                     i_push_payload,
   // Stream occupancy of the macro
   input  logic                     i_busy,
   input  logic                     i_busy_next,
@@ -26,7 +27,8 @@ module zf_flip_queue
   output logic                     o_merge,
   // Landing
   output logic                     o_land,
-  output logic                     o_land_one
+  output logic                     o_land_one,
+  output logic                     o_land_payload
 );
 
   localparam int COUNT_W = $clog2(DEPTH + 1);
@@ -34,6 +36,7 @@ module zf_flip_queue
   typedef struct packed {
     macro_row_t row;
     piece_bit_t bit_index;
+    logic       payload;
   } entry_t;
 
   typedef logic [DEPTH-1:0] slot_mask_t;
@@ -61,7 +64,7 @@ module zf_flip_queue
   logic       [COUNT_W-1:0] count_nxt;
   logic                     pop;
 
-  assign push_entry = '{row: i_push_row, bit_index: i_push_bit};
+  assign push_entry = '{row: i_push_row, bit_index: i_push_bit, payload: i_push_payload};
 
   for (genvar i = 0; i < DEPTH; i++) begin : g_entry
     logic   entry_clk;
@@ -121,8 +124,10 @@ module zf_flip_queue
   logic       merge;
   logic       merged_r;
   logic       merged_one_r;
+  logic       merged_payload_r;
   macro_row_t flip_row_r;
   piece_bit_t flip_bit_r;
+  logic       flip_payload_r;
 
   assign issue = (state_r == ST_IDLE) && (count_r != '0) && !i_busy && !i_busy_next;
   assign merge = (state_r == ST_WRITE) && (count_r != '0) && (head.row == flip_row_r) &&
@@ -141,11 +146,13 @@ module zf_flip_queue
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      flip_row_r <= head.row;
-      flip_bit_r <= head.bit_index;
+      flip_row_r     <= head.row;
+      flip_bit_r     <= head.bit_index;
+      flip_payload_r <= head.payload;
     end
     if (merge) begin
-      merged_one_r <= i_rdata[head.bit_index];
+      merged_one_r     <= i_rdata[head.bit_index];
+      merged_payload_r <= head.payload;
     end
   end
 
@@ -178,16 +185,17 @@ module zf_flip_queue
     end
   end
 
-  assign o_ram_en    = issue || (state_r == ST_WRITE);
-  assign o_ram_we    = (state_r == ST_WRITE);
-  assign o_ram_row   = (state_r == ST_WRITE) ? flip_row_r : head.row;
-  assign o_ram_wdata = i_rdata ^ flip_mask;
-  assign o_merge     = merge;
+  assign o_ram_en       = issue || (state_r == ST_WRITE);
+  assign o_ram_we       = (state_r == ST_WRITE);
+  assign o_ram_row      = (state_r == ST_WRITE) ? flip_row_r : head.row;
+  assign o_ram_wdata    = i_rdata ^ flip_mask;
+  assign o_merge        = merge;
 
   // A merged flip is counted in the cycle after its write, so a class
   // reports at most one flip a cycle.
-  assign o_land      = (state_r == ST_WRITE) || merged_r;
-  assign o_land_one  = merged_r ? merged_one_r : i_rdata[flip_bit_r];
+  assign o_land         = (state_r == ST_WRITE) || merged_r;
+  assign o_land_one     = merged_r ? merged_one_r : i_rdata[flip_bit_r];
+  assign o_land_payload = merged_r ? merged_payload_r : flip_payload_r;
 
   // ==========================================================================
   // Assertions
@@ -227,7 +235,7 @@ module zf_flip_queue
 
   a_push_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> !$isunknown(
-    {i_push_row, i_push_bit}
+    {i_push_row, i_push_bit, i_push_payload}
   ))
   else $error("zf_flip_queue: unknown flip address");
 `endif

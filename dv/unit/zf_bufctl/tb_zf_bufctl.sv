@@ -11,6 +11,7 @@ module tb_zf_bufctl;
   localparam int HIST_SIZE = 65536;
   localparam int BURST_MACRO = 17;
   localparam int CONFLICT_PCT = 40;
+  localparam int PAYLOAD_PCT = 75;  // share of random flips marked as payload
 
   // Least flips that one class lands in any window of L cycles at full rate
   // while its queue holds flips, 20 * L / 52 - 1 (specification section
@@ -82,6 +83,7 @@ module tb_zf_bufctl;
   int     deadline_macro;
   int     deadline_row;
   int     deadline_land;
+  int     payload_pct;
 
   function automatic word_t random_word();
     word_t value;
@@ -93,13 +95,14 @@ module tb_zf_bufctl;
 
   // Spec placement of a bit: piece j of store word a is in macro (5a+j) mod 52,
   // row (5a+j) div 52, and macro bit b carries bus bit 256 - 64j + b.
-  function automatic flip_req_t place(int index, int piece, int bit_index);
+  function automatic flip_req_t place(int index, int piece, int bit_index, bit payload);
     flip_req_t req;
     int        address;
     address       = index % RX_DELAY;
     req.macro     = macro_t'((5 * address + piece) % RX_MACROS);
     req.row       = macro_row_t'((5 * address + piece) / RX_MACROS);
     req.bit_index = piece_bit_t'(bit_index);
+    req.payload   = payload;
     return req;
   endfunction
 
@@ -120,22 +123,25 @@ module tb_zf_bufctl;
   // ==========================================================================
 
   // Each port presents the head of its own offer queue from its cycle on and
-  // holds it until it is taken.
+  // holds it until it is taken. Only flips marked as payload count.
   typedef struct {
     int index;
     int piece;
     int bit_index;
     int not_before;
+    bit payload;
   } offer_t;
 
   offer_t port_q[FLIP_PORTS][$];
 
-  function automatic void offer(int port, int index, int piece, int bit_index, int not_before);
+  function automatic void offer(int port, int index, int piece, int bit_index, int not_before,
+                                bit payload = 1'b1);
     offer_t item;
     item.index      = index;
     item.piece      = piece;
     item.bit_index  = bit_index;
     item.not_before = not_before;
+    item.payload    = payload;
     port_q[port].push_back(item);
     flips_sent++;
   endfunction
@@ -156,7 +162,8 @@ module tb_zf_bufctl;
       for (int p = 0; p < FLIP_PORTS; p++) begin
         if (port_q[p].size() != 0 && port_q[p][0].not_before <= cycle) begin
           valid_vec[p] = 1'b1;
-          req_vec[p]   = place(port_q[p][0].index, port_q[p][0].piece, port_q[p][0].bit_index);
+          req_vec[p] = place(port_q[p][0].index, port_q[p][0].piece, port_q[p][0].bit_index,
+                             port_q[p][0].payload);
         end
       end
     end
@@ -191,8 +198,10 @@ module tb_zf_bufctl;
           item                    = port_q[p].pop_front();
           took_now[flip[p].macro] = 1'b1;
           bus_index               = bus_bit(item.piece, item.bit_index);
-          if (hist[item.index%HIST_SIZE][bus_index]) model_ones++;
-          else model_zeros++;
+          if (item.payload) begin
+            if (hist[item.index%HIST_SIZE][bus_index]) model_ones++;
+            else model_zeros++;
+          end
           hist[item.index%HIST_SIZE][bus_index] ^= 1'b1;
         end else if (flip_valid[p]) begin
           flips_held++;
@@ -251,6 +260,7 @@ module tb_zf_bufctl;
   int max_count[RX_MACROS];
   int writes   [RX_MACROS];
   int merges   [RX_MACROS];
+  int mixed    [RX_MACROS];
   int last_land[RX_MACROS];
 
   for (genvar m = 0; m < RX_MACROS; m++) begin : g_class
@@ -260,7 +270,12 @@ module tb_zf_bufctl;
           max_count[m] = int'(u_dut.g_macro[m].u_queue.count_r);
         end
         if (u_dut.flip_write[m]) writes[m]++;
-        if (u_dut.flip_write[m] && u_dut.flip_merge[m]) merges[m]++;
+        if (u_dut.flip_write[m] && u_dut.flip_merge[m]) begin
+          merges[m]++;
+          if (u_dut.g_macro[m].u_queue.flip_payload_r != u_dut.g_macro[m].u_queue.head.payload) begin
+            mixed[m]++;
+          end
+        end
         if (u_dut.land[m]) last_land[m] = cycle;
       end
     end
@@ -271,6 +286,7 @@ module tb_zf_bufctl;
       max_count[m] = 0;
       writes[m]    = 0;
       merges[m]    = 0;
+      mixed[m]     = 0;
       last_land[m] = 0;
     end
   endfunction
@@ -338,15 +354,23 @@ module tb_zf_bufctl;
           if (piece_in(index, other) >= 0) piece = piece_in(index, other);
         end
         macro_of_port[port] = (5 * (index % RX_DELAY) + piece) % RX_MACROS;
-        offer(port, index, piece, bit_index, cycle);
+        offer(port, index, piece, bit_index, cycle, $urandom_range(99) < payload_pct);
       end
     end
   endtask
 
+  // A burst keeps its class a few entries below full, so that it stays busy
+  // without offering more than the depth covers
   task automatic run(int cycles, int gap_pct, int flip_max, int burst_macro, int conflict_pct = 0);
+    int count;
     for (int n = 0; n < cycles; n++) begin
       @(negedge clk);
-      drive(gap_pct, (burst_macro >= 0) ? 1 : $urandom_range(flip_max), burst_macro, conflict_pct);
+      if (burst_macro >= 0) begin
+        count = int'(u_dut.g_macro[BURST_MACRO].u_queue.count_r) + offers_left();
+        drive(gap_pct, (count + 3 <= depth) ? 1 : 0, burst_macro, conflict_pct);
+      end else begin
+        drive(gap_pct, $urandom_range(flip_max), burst_macro, conflict_pct);
+      end
     end
   endtask
 
@@ -440,6 +464,64 @@ module tb_zf_bufctl;
       $fatal(1, "merge on one piece: %0d writes and %0d merges for 24 flips", writes[macro],
              merges[macro]);
     end
+  endtask
+
+  // Counters against the reference once every offer has landed
+  task automatic check_counts(string name);
+    if (dut_ones != model_ones || dut_zeros != model_zeros) begin
+      $fatal(1, "%s: counted ones %0d zeros %0d, expected %0d and %0d", name, dut_ones, dut_zeros,
+             model_ones, model_zeros);
+    end
+  endtask
+
+  // Marked and unmarked flips in turn on distinct bits of one piece behind
+  // a backlog, so that merged pairs mix the two marks
+  task automatic merge_payload();
+    int macro;
+    int index;
+    int piece_index;
+    clear_class_stats();
+    macro = 23;
+    index = next_word_in(macro, lowest_target() + 100);
+    for (int n = 0; n < 10; n++) begin
+      index = next_word_in(macro, index + 1);
+      offer(0, index, piece_in(index, macro), $urandom_range(PIECE_W - 1), cycle + 2, n % 2);
+    end
+    piece_index = next_word_in(macro, index + 1);
+    for (int n = 0; n < 16; n++) begin
+      offer(0, piece_index, piece_in(piece_index, macro), 4 * n + 1, cycle + 2, n % 2 == 0);
+    end
+    settle(20);
+    $display("payload merge: 26 flips, %0d writes, %0d merged, %0d of them mixed", writes[macro],
+             merges[macro], mixed[macro]);
+    if (mixed[macro] < 2 || writes[macro] + merges[macro] != 26) begin
+      $fatal(1, "payload merge: %0d writes, %0d merges, %0d mixed", writes[macro], merges[macro],
+             mixed[macro]);
+    end
+    check_counts("payload merge");
+  endtask
+
+  // Parity flips only: every flip lands and no counter moves
+  task automatic parity_only();
+    longint ones;
+    longint zeros;
+    int     landed;
+    clear_class_stats();
+    ones        = dut_ones;
+    zeros       = dut_zeros;
+    payload_pct = 0;
+    run(600, 0, 8, -1);
+    settle(20);
+    payload_pct = PAYLOAD_PCT;
+    landed      = 0;
+    for (int m = 0; m < RX_MACROS; m++) landed += writes[m] + merges[m];
+    $display("parity flips: %0d landed, counters moved by %0d ones and %0d zeros", landed,
+             dut_ones - ones, dut_zeros - zeros);
+    if (landed == 0 || dut_ones != ones || dut_zeros != zeros) begin
+      $fatal(1, "parity flips: %0d landed, counters moved by %0d and %0d", landed, dut_ones - ones,
+             dut_zeros - zeros);
+    end
+    check_counts("parity flips");
   endtask
 
   // The worst slots for one class at full rate, one flip every two cycles:
@@ -590,6 +672,7 @@ module tb_zf_bufctl;
     flips_held     = 0;
     measuring      = 1'b0;
     deadline_macro = -1;
+    payload_pct    = PAYLOAD_PCT;
     depth          = u_dut.FLIP_DEPTH;
     clear_model();
     clear_class_stats();
@@ -597,8 +680,7 @@ module tb_zf_bufctl;
     @(negedge clk);
     rst_n = 1'b1;
     $display("flip storage depth %0d for budgets %0d and %0d, last landing bound %0d", depth,
-             FLIP_BUDGET_IN, FLIP_BUDGET_OUT,
-             u_dut.last_landing(FLIP_BUDGET_IN + FLIP_BUDGET_OUT));
+             FLIP_BUDGET_IN, FLIP_BUDGET_OUT, u_dut.last_landing(FLIP_BUDGET_IN + FLIP_BUDGET_OUT));
     if (u_dut.READ_AFTER_SLOT != READ_AFTER_SLOT) begin
       $fatal(1, "first read %0d cycles after the last slot, expected %0d", u_dut.READ_AFTER_SLOT,
              READ_AFTER_SLOT);
@@ -628,6 +710,8 @@ module tb_zf_bufctl;
     // Budgets, merges and the deadline
     fill_all_classes();
     merge_piece();
+    merge_payload();
+    parity_only();
     deadline_slot();
 
     // Reset under traffic once every offered flip has landed, then refill
