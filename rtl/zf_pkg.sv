@@ -94,10 +94,9 @@ package zf_pkg;
   localparam int LIMIT_ITERS     = 2;                     // inner decodes of 4 refused up to here
   localparam int LIMIT_ERRORS    = 3;
   localparam int CHIEN_BUDGET    = 16;
-  localparam int FLIP_BUDGET_IN  = 32;
-  localparam int FLIP_BUDGET_OUT = 12;
+  localparam int FLIP_BUDGET_IN  = 20;
+  localparam int FLIP_BUDGET_OUT = 13;
   localparam int INNER_CAP       = 512;                   // corrected bits per inner half
-  localparam int FLIP_QUEUE      = FLIP_BUDGET_IN + FLIP_BUDGET_OUT;
   localparam int INNER_ENGINES   = 4;
   localparam int CHIEN_ENGINES   = 4;
   localparam int CHIEN_WIDTH     = 128;                   // positions per cycle and engine

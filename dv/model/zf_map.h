@@ -40,9 +40,9 @@ constexpr int MAX_ITER      = 6;
 constexpr int LIMIT_ITERS   = 2;
 constexpr int LIMIT_ERRORS  = 3;
 constexpr int CHIEN_BUDGET  = 16;
-constexpr int FLIP_BUDGET_IN  = 32;
+constexpr int FLIP_BUDGET_IN  = 20;
 constexpr int INNER_CAP       = 512;
-constexpr int FLIP_BUDGET_OUT = 12;
+constexpr int FLIP_BUDGET_OUT = 13;
 constexpr int GROUP_BUDGET_IN  = 16;
 constexpr int GROUP_BUDGET_OUT = 12;
 

@@ -1119,7 +1119,10 @@ void test_holding_bank() {
 // ============================================================================
 
 void test_flip_budget() {
-  // Twelve inner codewords with three errors each, all in macro class 0
+  // Inner codewords with three errors each, all in macro class 0, two more
+  // than the inner flip budget takes
+  const int fit = FLIP_BUDGET_IN / 3;
+  const size_t count = static_cast<size_t>(fit) + 2;
   const BlockMap& map = block_map();
   std::map<int, std::vector<RowBit>> in_class;
   for (int row = 0; row < BLOCK_ROWS; row++) {
@@ -1133,7 +1136,7 @@ void test_flip_budget() {
   std::vector<int> chosen;
   std::set<int> outer_used;
   for (auto& entry : in_class) {
-    if (chosen.size() == 12) break;
+    if (chosen.size() == count) break;
     std::vector<RowBit> picked;
     for (const RowBit& bit : entry.second) {
       int outer = map.outer_cw[BlockMap::index(bit.row, bit.p)];
@@ -1149,16 +1152,17 @@ void test_flip_budget() {
     }
     chosen.push_back(entry.first);
   }
-  check(chosen.size() == 12, "twelve codewords in class 0", static_cast<long>(chosen.size()));
+  check(chosen.size() == count, "codewords in class 0", static_cast<long>(chosen.size()));
 
   BlockDecoder decoder;
   block.load(decoder);
   HalfResult first = decoder.inner_half(1, Budgets(), block, nullptr);
-  check(first.corrections == 30, "ten decodes fit the budget of 32", first.corrections);
+  check(first.corrections == 3 * fit, "decodes that fit the inner flip budget", first.corrections);
   check(first.flip_defer == 2, "two decodes deferred", first.flip_defer);
-  check(first.class_flips[0] == 30, "class 0 flips", first.class_flips[0]);
+  check(first.class_flips[0] == 3 * fit, "class 0 flips", first.class_flips[0]);
   for (size_t k = 0; k < chosen.size(); k++) {
-    check(Bch::is_clean(decoder.inner[chosen[k]]) == (k < 10), "deferred codewords keep their syndromes", chosen[k]);
+    check(Bch::is_clean(decoder.inner[chosen[k]]) == (static_cast<int>(k) < fit), "deferred codewords keep their syndromes",
+          chosen[k]);
   }
 
   Link link;
@@ -1168,7 +1172,8 @@ void test_flip_budget() {
   link.rx.snapshot();
   check(link.rx.counter(CNT_FLIP_DEFER) == 2, "flip deferrals counted", link.rx.counter(CNT_FLIP_DEFER));
   // The outer half of the first iteration removes the six deferred errors
-  check(link.rx.counter(CNT_CORR_ITER1) == 36, "first iteration corrections", link.rx.counter(CNT_CORR_ITER1));
+  check(link.rx.counter(CNT_CORR_ITER1) == 3 * static_cast<long>(count), "first iteration corrections",
+        link.rx.counter(CNT_CORR_ITER1));
   check(link.rx.counter(CNT_CORR_ITER1 + 1) == 0, "second iteration corrections", link.rx.counter(CNT_CORR_ITER1 + 1));
   check(link.compare_admitted(0, nullptr) == 0, "output bit exact");
 }
