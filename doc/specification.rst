@@ -335,8 +335,10 @@ Flip budget. Each half may flip at most ``FLIP_BUDGET_IN`` bits (inner half) or
 ``FLIP_BUDGET_OUT`` bits (outer half) of each macro class. A decode that is
 accepted under section 7.1 but would take a class past its budget is deferred
 and counted as a flip deferral. It makes no change, and later decodes of the
-half are still considered. The values are 32 and 12. Section 9.2 derives the
-flip storage and the flip deadline from them.
+half are still considered. The values are 20 and 13, the largest class loads
+of an inner and an outer half that the model shows at the operating point
+(section 7.6) when no flip budget applies. Section 9.2 derives the flip
+storage and the flip deadline from them.
 
 Group budget. The crossing corrections of a half are counted per update group
 of the codewords they cross (section 8.6). An inner half may make at most
@@ -579,10 +581,36 @@ rate is the worst case, because gaps in the input only remove stream accesses.
 
 Offers. In every slot one lane runs an inner half and the other an outer half,
 so a class is offered at most ``N = FLIP_BUDGET_IN + FLIP_BUDGET_OUT`` flips
-per slot. Every flip of a slot is offered between the first cycle of the slot
-and ``FLIP_LATE`` = 32 cycles after its last cycle, and a class takes at most
-one flip every two cycles. A flip offered in cycle ``c`` is stored in cycle
-``c + 1``.
+per slot, and it takes at most one flip every two cycles. A flip taken in
+cycle ``c`` is stored in cycle ``c + 1``. The flips of a slot are those of the
+two halves that run in it. The bounds of this section hold only if the
+requester (zf_xupd) keeps three rules for every macro class:
+
+- Lateness. Every flip of a slot is taken between the first cycle of the slot
+  and ``FLIP_LATE`` = 32 cycles after its last cycle.
+- Age order. No flip of a slot is taken while a flip of an earlier slot to the
+  same class is still to be taken. Within a slot the order is free.
+- One offer per macro. No two ports offer flips to the same macro in the same
+  cycle. The store then takes every offer in its first cycle or, if the class
+  took a flip in the cycle before, in the next one. A flip that must be taken
+  by cycle ``x`` must therefore be offered by cycle ``x - 1``.
+
+The store cannot impose the age order through ``o_flip_ready``. It sees at
+most one offer per macro, a flip carries no slot, and the requester holds an
+offer unchanged until it is taken, so holding back a newer flip only delays it
+and every flip queued behind it. Without the age order, the flips of the next
+slot that are taken ahead of a slot's last flip add to the backlog below. With
+the budgets of section 7.3 the last flip would then land 71 cycles after the
+slot (``B`` = 13, ``L`` = 37), on the read of the block's first word.
+
+Two assertions at the flip ports of zf_bufctl measure the rules in
+simulation. ``a_flip_take_wait`` checks that an offer that no lower port
+contends is taken within one cycle. ``a_flip_take_margin`` checks that, when
+a flip is taken, at least 37 words are still to be written before the word
+that overwrites its target. A flip taken within the lateness rule always meets
+this, because the first word of a block is overwritten by the word presented
+69 cycles after the block's last slot (see Deadline below). The age order is
+not checked at the store, because a flip carries no slot.
 
 Service. At full rate a macro has a stream read and a stream write in two
 consecutive cycles every 10 or 11 cycles. A class that holds flips through
@@ -611,17 +639,18 @@ flips may be offered. The storage of a class therefore needs
 entries, over ``w`` from 1 to 544 (four slots, beyond which ``S`` grows faster
 than ``W``). The extra entry covers the cycles between a flip's offer, its
 storing and its read, which the bound does not resolve. With the budgets of
-section 7.3 the depth is 28.
+section 7.3 the depth is 18.
 
 Deadline. Each class applies its flips in the order in which they were stored.
 The flips of a block's earlier halves, and the flips of the other lane in the
-same slots, are therefore counted ahead of those of the block's last half. When
-the last flip of a slot is offered, ``FLIP_LATE`` cycles after the slot, the
-class holds at most ``B = max(W'(w) - S(w))`` flips, where ``W'`` counts only
-the flips of that slot and the slots before it in windows that end with the
-offer. ``B`` flips land within the least ``L`` with ``S(L) >= B``, so the last
-flip of the slot lands at most ``FLIP_LATE + 2 + L`` cycles after the slot:
-68 cycles with the budgets of section 7.3 (``B`` = 12, ``L`` = 34). The last
+same slots, are therefore counted ahead of those of the block's last half, and
+by the age order no flip of a later slot is. When the last flip of a slot is
+taken, ``FLIP_LATE`` cycles after the slot, the class holds at most
+``B = max(W'(w) - S(w))`` flips, where ``W'`` counts only the flips of that
+slot and the slots before it in windows that end with the take. ``B`` flips
+land within the least ``L`` with ``S(L) >= B``, so the last flip of the slot
+lands at most ``FLIP_LATE + 2 + L`` cycles after the slot: 60 cycles with the
+budgets of section 7.3 (``B`` = 9, ``L`` = 26). The last
 half of a block ends at most 1,768 words after the block's last word, and the
 block's first word is read 71 cycles after the end of that slot (word 1,837
 after the last word is presented 69 cycles after the slot ends, and the old
@@ -632,8 +661,8 @@ A cycle-exact model of one class (``scripts/flip_service.py``) offers the flips
 of a slot and of the slot before as late as allowed, the last one on the
 block's first word, and those of the next slots as early as allowed. For the
 budget pairs that it was run for, from 8 and 4 to 32 and 12, the peak stays
-within ``FLIP_DEPTH`` and the last flip lands before the read (26 entries and
-62 cycles with the budgets of section 7.3).
+within ``FLIP_DEPTH`` and the last flip lands before the read (17 entries and
+58 cycles with the budgets of section 7.3).
 
 10. Transmit path
 =================

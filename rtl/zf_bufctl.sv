@@ -104,6 +104,12 @@ module zf_bufctl
   // last slot, which ends 2 * MAX_ITER + 1 slots after its last word.
   localparam int READ_AFTER_SLOT = RX_DELAY - (BLOCK_WORDS - 1) - (2 * MAX_ITER + 1) * SLOT_WORDS + 2;
 
+  // Requester rules at the flip ports: an uncontended offer is taken within
+  // FLIP_TAKE_WAIT cycles, and a flip taken by FLIP_LATE cycles after its slot
+  // still has FLIP_TAKE_MARGIN words to go before its target is overwritten.
+  localparam int FLIP_TAKE_WAIT = 1;
+  localparam int FLIP_TAKE_MARGIN = READ_AFTER_SLOT - 2 - FLIP_LATE;
+
   // Flips of a slot and the slots before it still held when its last flip is
   // offered, FLIP_LATE cycles after the slot
   function automatic int last_backlog(int budget);
@@ -664,6 +670,66 @@ module zf_bufctl
       i_flip[p]
     ))
     else $error("zf_bufctl: flip withdrawn on port %0d before it was taken", p);
+  end
+
+  // Offer wait at every port, and whether a lower port named the same macro
+  // during the wait
+  int offer_wait_q     [FLIP_PORTS];
+  bit offer_contended_q[FLIP_PORTS];
+
+  function automatic logic lower_contends(int port, logic [FLIP_PORTS-1:0] valid,
+                                          flip_req_t [FLIP_PORTS-1:0] req);
+    for (int q = 0; q < port; q++) begin
+      if (valid[q] && (req[q].macro == req[port].macro)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Words still to be presented before the one that overwrites the target
+  function automatic int words_ahead(flip_req_t req, rx_addr_t pointer);
+    int address;
+    address = (RX_MACROS * int'(req.row) + int'(req.macro)) / PIECES;
+    return (address - int'(pointer) + RX_DELAY) % RX_DELAY;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < FLIP_PORTS; p++) begin
+        offer_wait_q[p]      <= 0;
+        offer_contended_q[p] <= 1'b0;
+      end
+    end else begin
+      for (int p = 0; p < FLIP_PORTS; p++) begin
+        if (i_flip_valid[p] && o_flip_ready[p]) begin
+          a_flip_take_wait :
+          assert (offer_contended_q[p] || lower_contends(
+            p, i_flip_valid, i_flip
+          ) || (offer_wait_q[p] <= FLIP_TAKE_WAIT))
+          else
+            $error(
+              "zf_bufctl: flip on port %0d taken %0d cycles after its offer with no port ahead",
+              p,
+              offer_wait_q[p]
+            );
+          a_flip_take_margin :
+          assert (words_ahead(i_flip[p], ptr_r) >= FLIP_TAKE_MARGIN)
+          else
+            $error(
+              "zf_bufctl: flip on port %0d taken %0d words before its target is overwritten, %0d needed",
+              p,
+              words_ahead(
+                i_flip[p], ptr_r
+              ),
+              FLIP_TAKE_MARGIN
+            );
+          offer_wait_q[p]      <= 0;
+          offer_contended_q[p] <= 1'b0;
+        end else if (i_flip_valid[p]) begin
+          offer_wait_q[p] <= offer_wait_q[p] + 1;
+          offer_contended_q[p] <= offer_contended_q[p] || lower_contends(p, i_flip_valid, i_flip);
+        end
+      end
+    end
   end
 
   function automatic logic takes_distinct(logic [FLIP_PORTS-1:0] valid,

@@ -13,8 +13,11 @@ flip every SPACING cycles, and the flips of a slot are offered from the slot's
 first cycle up to LATE cycles after its last one. The script checks the
 service bound S(L) over all 52 stream phases, then offers the flips of one
 slot as late as allowed and those of the following slots as early as allowed,
-and prints the closed-form depth beside the enumerated peak and the last
-landing of the first slot's flips after that slot.
+and prints the closed-form depth and last landing bound (with the backlog B
+and the drain L of the specification) beside the enumerated peak and the last
+landing of the first slot's flips after that slot. The last column gives the
+landing bound if the next slot's flips could be taken ahead of the slot's last
+flip, as they could be without the age order of the requester.
 
 Usage: scripts/flip_service.py [IN,OUT ...]
 """
@@ -58,6 +61,35 @@ def depth_bound(budget_in, budget_out):
     budget = budget_in + budget_out
     worst = max(window_flips(cycles, budget) - service(cycles) for cycles in range(1, 4 * SLOT + 1))
     return worst + 1
+
+
+def last_backlog(budget_in, budget_out, next_slot=False):
+    """Flips of a slot and the slots before it held when its last flip is offered.
+
+    With next_slot, the flips of the following slot may be taken ahead of it,
+    as they can be without the age order.
+    """
+    budget = budget_in + budget_out
+    finish = SLOT - 1 + LATE
+    worst = 0
+    for cycles in range(1, 4 * SLOT + 1):
+        flips = 0
+        for slot in range(-4, 2 if next_slot else 1):
+            first = max(finish - cycles + 1, slot * SLOT)
+            last = min(finish, slot * SLOT + SLOT - 1 + LATE)
+            if last >= first:
+                flips += min(budget, (last - first + SPACING) // SPACING)
+        worst = max(worst, min(flips, (cycles + SPACING - 1) // SPACING) - service(cycles))
+    return worst
+
+
+def last_landing(budget_in, budget_out, next_slot=False):
+    """Bound on the last landing of a slot's flips, in cycles after the slot."""
+    backlog = last_backlog(budget_in, budget_out, next_slot)
+    cycles = 1
+    while service(cycles) < backlog:
+        cycles += 1
+    return backlog, cycles, LATE + 2 + cycles
 
 
 def stable(budget_in, budget_out):
@@ -144,10 +176,10 @@ def worst_slots(budget_in, budget_out, slots=4):
 def main():
     pairs = [tuple(int(v) for v in arg.split(",")) for arg in sys.argv[1:]]
     if not pairs:
-        pairs = [(32, 12), (28, 12), (24, 12), (20, 12), (20, 8), (16, 8), (12, 6), (8, 4)]
+        pairs = [(32, 12), (28, 12), (24, 12), (20, 13), (20, 12), (20, 8), (16, 8), (12, 6), (8, 4)]
     failed = service_check()
     print("service bound S(L) = 20 L / 52 - 1:", "holds" if failed is None else f"fails at L = {failed}")
-    print("in  out  depth  peak  last landing")
+    print("in  out  depth  peak  backlog  L  landing bound  last landing  without age order")
     status = 0 if failed is None else 1
     for budget_in, budget_out in pairs:
         if not stable(budget_in, budget_out):
@@ -156,8 +188,11 @@ def main():
             continue
         depth = depth_bound(budget_in, budget_out)
         peak, landing = worst_slots(budget_in, budget_out)
-        print(f"{budget_in:3d} {budget_out:4d} {depth:6d} {peak:5d} {landing:13d}")
-        if peak > depth or landing >= READ_AFTER_SLOT:
+        backlog, drain, bound = last_landing(budget_in, budget_out)
+        unordered = last_landing(budget_in, budget_out, next_slot=True)
+        print(f"{budget_in:3d} {budget_out:4d} {depth:6d} {peak:5d} {backlog:8d} {drain:2d} {bound:14d} {landing:13d}"
+              f"  {unordered[2]:3d} (B {unordered[0]}, L {unordered[1]})")
+        if peak > depth or landing >= READ_AFTER_SLOT or bound >= READ_AFTER_SLOT:
             status = 1
     return status
 
