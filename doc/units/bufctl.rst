@@ -20,12 +20,13 @@ pattern repeats the input valid pattern. ``o_rd_valid`` stays low until 2,652
 words have been written since reset.
 
 Every macro class has its own flip storage of ``FLIP_DEPTH`` narrow entries
-(macro row and bit) and its own read-modify-write engine. ``FLIP_DEPTH`` is
-computed at elaboration from ``FLIP_BUDGET_IN`` and ``FLIP_BUDGET_OUT`` by the
-bound of the specification (section 9.2), 28 with the budgets 32 and 12, and
-an elaboration check fails if the budgets break the flip deadline. Stream
-accesses always win the macro, and a flip is carried out only in two
-consecutive cycles in which the macro has no stream access.
+(macro row, bit and payload mark) and its own read-modify-write engine.
+``FLIP_DEPTH`` is computed at elaboration from ``FLIP_BUDGET_IN`` and
+``FLIP_BUDGET_OUT`` by the bound of the specification (section 9.2), 18 with
+the budgets 20 and 13, and an elaboration check fails if the budgets break the
+flip deadline. Stream accesses always win the macro, and a flip is carried out
+only in two consecutive cycles in which the macro has no stream access. Every
+flip lands, and only flips marked as payload are counted.
 
 The unit is split into three modules, listed in the next table.
 
@@ -60,10 +61,11 @@ table.
    o_rd_valid      out    1      Output word valid
    o_rd_data       out    320    Output word with all flips applied
    i_flip_valid    in     8      Flip request valid, one per port
-   i_flip          in     8x20   Macro, macro row and macro bit of each flip
+   i_flip          in     8x21   Macro, macro row, macro bit and payload mark
+                                 of each flip
    o_flip_ready    out    8      Flip taken when valid and ready
-   o_corr_ones     out    6      Flips landed on bits that were one
-   o_corr_zeros    out    6      Flips landed on bits that were zero
+   o_corr_ones     out    6      Payload flips landed on bits that were one
+   o_corr_zeros    out    6      Payload flips landed on bits that were zero
    ==============  =====  =====  ================================================
 
 3. Store organisation
@@ -134,14 +136,20 @@ A flip may name a word from cycle ``t + 2`` on, where ``t`` is the cycle in
 which the word was presented. A flip of a word must land no later than cycle
 ``t' + 1``, where ``t'`` is the cycle in which the word that overwrites it is
 presented. The requester must meet both rules, and the assertions of section 7
-check them. Section 9.2 of the specification shows that the offer timing of
-the decode schedule meets the second rule.
+check them. Section 9.2 of the specification shows that the second rule holds
+if the requester keeps its lateness, age order and one-offer-per-macro rules.
+The store cannot impose the age order, because it sees at most one offer per
+macro and a flip carries no slot. Two assertions measure what the store can
+see: an offer that no lower port contends is taken within one cycle
+(``a_flip_take_wait``), and a flip is taken at least 37 words before the word
+that overwrites its target is presented (``a_flip_take_margin``), which every
+flip taken within ``FLIP_LATE`` = 32 cycles after its slot meets.
 
 5.2 Storage
 -----------
 
-The storage of a class is a ring of ``FLIP_DEPTH`` entries of 14 bits with
-one-hot write and head pointers. Each entry is loaded through its own clock
+The storage of a class is a ring of ``FLIP_DEPTH`` entries of 15 bits (macro
+row, macro bit, payload mark) with one-hot write and head pointers. Each entry is loaded through its own clock
 gate (``zf_clock_gate``) and holds the entry inverted, so that the inverted
 outputs of its flip-flops give the entry with no hold multiplexer and no
 inverter. The head is read through a one-hot multiplexer. A flip is stored in
@@ -163,15 +171,19 @@ When the new head names the same macro row as the flip being written and
 another bit, its bit is added to the mask and it leaves with the write. Two
 flips of one piece then take two cycles instead of four. Two flips of the same
 bit are not merged, so both land and restore the bit. The mask is formed from
-the predecoded halves of the two bit indices, two terms per bit.
+the predecoded halves of the two bit indices, two terms per bit. Each of the
+two flips keeps its own payload mark, so a merged pair can mix a payload and a
+parity flip.
 
 5.4 Counters
 ------------
 
-``o_corr_ones`` and ``o_corr_zeros`` count the flips that landed two cycles
-earlier, by the value of the bit before the flip. A merged second flip is
-counted in the cycle after its write, from a register that holds its bit, so
-every class reports at most one flip a cycle and the sum stays below 64.
+``o_corr_ones`` and ``o_corr_zeros`` count the payload flips that landed two
+cycles earlier, by the value of the bit before the flip. A flip without the
+payload mark (a parity correction) lands but is not counted. A merged second
+flip is counted in the cycle after its write, from registers that hold its bit
+and its mark, so every class reports at most one flip a cycle and the sum
+stays below 64.
 
 6. Service and deadline
 =======================
@@ -200,23 +212,25 @@ its last slot.
    Budgets     FLIP_DEPTH   Peak        Last landing     Last landing     Storage bits
    (in, out)   (bound)      (model)     (bound, cycles)  (model, cycles)  (52 classes)
    ==========  ===========  ==========  ===============  ===============  ================
-   32, 12      28           26          68               62               20,384
-   28, 12      22           20          66               60               16,016
-   24, 12      19           18          63               58               13,832
-   20, 12      18           16          60               55               13,104
-   20, 8       16           14          58               53               11,648
-   16, 8       14           12          55               50               10,192
-   12, 6       11           10          53               48               8,008
-   8, 4        8            7           50               43               5,824
+   32, 12      28           26          68               62               21,840
+   28, 12      22           20          66               60               17,160
+   24, 12      19           18          63               58               14,820
+   20, 13      18           17          60               58               14,040
+   20, 12      18           16          60               55               14,040
+   20, 8       16           14          58               53               12,480
+   16, 8       14           12          55               50               10,920
+   12, 6       11           10          53               48               8,580
+   8, 4        8            7           50               43               6,240
    ==========  ===========  ==========  ===============  ===============  ================
 
 The model is ``scripts/flip_service.py``, which also checks the service bound
 for ``L`` up to 300 and exits with an error if a row breaks the bound or the
-deadline. Without the spacing of two cycles the same budgets 32 and 12 needed
-45 entries.
+deadline. Without the spacing of two cycles the budgets 32 and 12 needed 45
+entries. Without the age order of the requester the last landing bound of the
+budgets 20 and 13 would be 71 cycles, on the read of the block's first word.
 
-The unit test drives the 32, 12 case on the RTL and measures a peak of 24 and a
-last landing 59 cycles after the slot (section 9). The RTL takes the head out
+The unit test drives the 20, 13 case on the RTL and measures a peak of 15 and a
+last landing 55 cycles after the slot (section 9). The RTL takes the head out
 of the storage with its read, so its peak is lower than the model's.
 
 7. Assertions
@@ -237,7 +251,8 @@ are checked once at the start of simulation, the others in every cycle.
    a_report_apart          zf_flip_queue  A merged flip is never counted in a
                                           write cycle
    a_slots_onehot          zf_flip_queue  Write and head pointers one-hot
-   a_push_known            zf_flip_queue  Stored macro row and bit are known
+   a_push_known            zf_flip_queue  Stored macro row, bit and payload mark
+                                          are known
    a_quads                 zf_bufctl      A word fits in two neighbouring quads
    a_budgets_drain         zf_bufctl      ``FLIP_BUDGET_IN + FLIP_BUDGET_OUT``
                                           at most 51, the flips a class lands in
@@ -254,6 +269,10 @@ are checked once at the start of simulation, the others in every cycle.
                                           accesses of the cycle
    a_flip_hold             zf_bufctl      An untaken flip stays offered and
                                           unchanged
+   a_flip_take_wait        zf_bufctl      An offer that no lower port contends is
+                                          taken within one cycle
+   a_flip_take_margin      zf_bufctl      A flip is taken at least 37 words before
+                                          the word that overwrites its target
    a_flip_range            zf_bufctl      Macro below 52 and row below 255
    a_push_one              zf_bufctl      At most one flip taken per class and
                                           cycle
@@ -280,31 +299,37 @@ count).
    ===========================  ==========
    Figure                       Value
    ===========================  ==========
-   Cells                        79,356
-   Registers                    26,268
-   Clock gates                  1,456
+   Cells                        65,924
+   Registers                    18,996
+   Clock gates                  936
    Macros                       52
-   Worst slack                  +456 ps
+   Worst slack                  +484 ps
    Share of the unit            20,000
    ===========================  ==========
 
-The flip storage sets the cell count. An entry costs 14 flip-flops and a clock
+The flip storage sets the cell count. An entry costs 15 flip-flops and a clock
 gate, plus its share of the head multiplexer and the ring pointers. Synthesis
 of the unit with other budgets in the package gave the cells in the next
-table, about 1,550 cells per entry of depth across the 52 classes, on top of
-about 36,000 cells for the stream path, the flip ports and the 52 engines.
+table. The rows without the payload mark were synthesized before the mark was
+added (entries of 14 bits), about 1,550 cells per entry of depth across the 52
+classes, on top of about 36,000 cells for the stream path, the flip ports and
+the 52 engines. The payload mark adds 2,045 cells at a depth of 18 (20, 13
+against 20, 12 without the mark), about 2 cells per stored mark bit, against an
+estimate of 1,750 made before the change (one gated flip-flop per entry, one
+more bit of the head multiplexer, two mark registers per engine).
 
 .. table:: Cells per budget pair
 
-   ==========  ==========  ==========
-   Budgets     FLIP_DEPTH  Cells
+   ==========  ==========  ============  ==========
+   Budgets     FLIP_DEPTH  Payload mark  Cells
    (in, out)
-   ==========  ==========  ==========
-   32, 12      28          79,356
-   24, 12      19          67,224
-   20, 12      18          63,879
-   16, 8       14          57,146
-   ==========  ==========  ==========
+   ==========  ==========  ============  ==========
+   20, 13      18          yes           65,924
+   32, 12      28          no            79,356
+   24, 12      19          no            67,224
+   20, 12      18          no            63,879
+   16, 8       14          no            57,146
+   ==========  ==========  ============  ==========
 
 The share of 20,000 cannot be met with storage per class at any of these
 budgets. One read-modify-write engine with its merge (flip mask,
@@ -318,7 +343,9 @@ The unit testbench ``dv/unit/zf_bufctl`` keeps its own copy of every input
 word and applies each flip to it when the flip is taken, and computes the
 placement of pieces from the formulas of section 3. Each port offers flips from
 its own queue and holds an offer until it is taken, and the testbench checks
-``o_flip_ready`` against the rule of section 5.1 in every cycle. It runs in both
+``o_flip_ready`` against the rule of section 5.1 in every cycle. Random flips
+carry the payload mark three times in four, and the reference counts only
+marked flips. It runs in both
 simulators (``make build/test/results/unit.zf_bufctl.sim.res`` and
 ``unit.zf_bufctl.verilator.res``). The cases are listed in the next table.
 
@@ -331,21 +358,26 @@ simulators (``make build/test/results/unit.zf_bufctl.sim.res`` and
    Random gaps (30 %) with random flips    Every output word and its cycle, flips landed
    Ports that name one macro (40 % of      Ready rule, held offers taken later, every word
    offers) at full rate                    and cycle
-   240 cycles of offers into one class     At least ``floor(20 L / 52) - 1`` flips in every
-                                           window of 70 and of 48 busy cycles
+   240 cycles of offers into one class,    At least ``floor(20 L / 52) - 1`` flips in every
+   kept three entries below full           window of 70 and of 48 busy cycles
    Repeated flips of two bits of a word    Both bits land as often as requested
-   All 52 classes given 44 flips, eight    No class beyond ``FLIP_DEPTH``, every flip landed
+   All 52 classes given 33 flips, eight    No class beyond ``FLIP_DEPTH``, every flip landed
    at a time, offered every cycle
    Ten flips on other rows, then twelve    At least four merged writes (measured 6), every
    on distinct bits and two on one bit of  flip landed, both flips of the one bit land
    one piece
+   Marked and unmarked flips in turn, ten  At least two merged writes that pair a marked and
+   on other rows and sixteen on distinct   an unmarked flip (measured 6), counters equal to
+   bits of one piece                       the reference
+   600 cycles of random flips, all         Flips land (2,135), counters do not move
+   unmarked, at full rate
    Worst slots of one class: the flips of  Last landing before the first word of the block
-   the slot before and of the slot as      is read, 71 cycles after the slot (measured 59),
-   late as allowed, one every two cycles,  peak occupancy within ``FLIP_DEPTH`` (measured 24
-   the last one on the word read first,    of 28), while the stream reads and writes the
+   the slot before and of the slot as      is read, 71 cycles after the slot (measured 55),
+   late as allowed, one every two cycles,  peak occupancy within ``FLIP_DEPTH`` (measured 15
+   the last one on the word read first,    of 18), while the stream reads and writes the
    then two slots as early as allowed      macro at full rate
    Reset under traffic, a word in the      Output restarts after 2,652 new words
    first cycle out of reset
-   End of test                             Sum of ``o_corr_ones`` and ``o_corr_zeros``
-                                           against the reference count
+   End of test                             ``o_corr_ones`` and ``o_corr_zeros`` summed
+                                           against the reference counts of marked flips
    ======================================  ==================================================

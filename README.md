@@ -134,11 +134,13 @@ reduced sizes and bounded at full size (doc/formal.rst).
   slow corner (`make synth`). Layout has not been run (`make pnr` is not set
   up), nor the equivalence check and the gate-level top-level test.
 - The flip storage of zf_bufctl is sized by the bound of the specification
-  (section 9.2), which assumes every flip of a slot offered within 32 cycles
-  after the slot. The zf_bufctl test measures the last flip of a worst slot
-  landing 59 cycles after the slot, against 71. zf_bufctl takes 79,356 cells
-  with the flip budgets 32 and 12 (`make build/synth/zf_bufctl/synth.log`),
-  far over its share, because the storage grows with the budgets.
+  (section 9.2), which assumes that the flip requester takes every flip of a
+  slot within 32 cycles after the slot and in slot order per macro class.
+  zf_xupd does not guarantee either yet. The zf_bufctl test measures the last
+  flip of a worst slot landing 55 cycles after the slot, against 71.
+  zf_bufctl takes 65,924 cells with the flip budgets 20 and 13
+  (`make build/synth/zf_bufctl/synth.log`), far over its share, because the
+  storage grows with the budgets.
 - The formal proof that zf_xupd loses and duplicates no update reaches only
   10 cycles, too short for a decode to drain, so its balance half runs only in
   simulation. The outer-contract proof of zf_sched fails on the slot overrun
