@@ -674,21 +674,24 @@ module zf_bufctl
 
   // Offer wait at every port, and whether a lower port named the same macro
   // during the wait
-  int offer_wait_q     [FLIP_PORTS];
-  bit offer_contended_q[FLIP_PORTS];
+  int                    offer_wait_q     [FLIP_PORTS];
+  bit                    offer_contended_q[FLIP_PORTS];
 
-  function automatic logic lower_contends(int port, logic [FLIP_PORTS-1:0] valid,
-                                          flip_req_t [FLIP_PORTS-1:0] req);
-    for (int q = 0; q < port; q++) begin
-      if (valid[q] && (req[q].macro == req[port].macro)) return 1'b1;
+  logic [FLIP_PORTS-1:0] lower_contends;
+
+  always_comb begin
+    for (int p = 0; p < FLIP_PORTS; p++) begin
+      lower_contends[p] = 1'b0;
+      for (int q = 0; q < p; q++) begin
+        if (i_flip_valid[q] && (i_flip[q].macro == i_flip[p].macro)) lower_contends[p] = 1'b1;
+      end
     end
-    return 1'b0;
-  endfunction
+  end
 
   // Words still to be presented before the one that overwrites the target
-  function automatic int words_ahead(flip_req_t req, rx_addr_t pointer);
+  function automatic int words_ahead(macro_t macro, macro_row_t row, rx_addr_t pointer);
     int address;
-    address = (RX_MACROS * int'(req.row) + int'(req.macro)) / PIECES;
+    address = (RX_MACROS * int'(row) + int'(macro)) / PIECES;
     return (address - int'(pointer) + RX_DELAY) % RX_DELAY;
   endfunction
 
@@ -702,9 +705,7 @@ module zf_bufctl
       for (int p = 0; p < FLIP_PORTS; p++) begin
         if (i_flip_valid[p] && o_flip_ready[p]) begin
           a_flip_take_wait :
-          assert (offer_contended_q[p] || lower_contends(
-            p, i_flip_valid, i_flip
-          ) || (offer_wait_q[p] <= FLIP_TAKE_WAIT))
+          assert (offer_contended_q[p] || lower_contends[p] || (offer_wait_q[p] <= FLIP_TAKE_WAIT))
           else
             $error(
               "zf_bufctl: flip on port %0d taken %0d cycles after its offer with no port ahead",
@@ -712,13 +713,13 @@ module zf_bufctl
               offer_wait_q[p]
             );
           a_flip_take_margin :
-          assert (words_ahead(i_flip[p], ptr_r) >= FLIP_TAKE_MARGIN)
+          assert (words_ahead(i_flip[p].macro, i_flip[p].row, ptr_r) >= FLIP_TAKE_MARGIN)
           else
             $error(
               "zf_bufctl: flip on port %0d taken %0d words before its target is overwritten, %0d needed",
               p,
               words_ahead(
-                i_flip[p], ptr_r
+                i_flip[p].macro, i_flip[p].row, ptr_r
               ),
               FLIP_TAKE_MARGIN
             );
@@ -726,7 +727,7 @@ module zf_bufctl
           offer_contended_q[p] <= 1'b0;
         end else if (i_flip_valid[p]) begin
           offer_wait_q[p] <= offer_wait_q[p] + 1;
-          offer_contended_q[p] <= offer_contended_q[p] || lower_contends(p, i_flip_valid, i_flip);
+          offer_contended_q[p] <= offer_contended_q[p] || lower_contends[p];
         end
       end
     end
