@@ -302,9 +302,11 @@ module tb_zf_bufctl;
     for (int p = 0; p < FLIP_PORTS; p++) port_q[p].delete();
   endtask
 
-  // Oldest and newest word that a random flip may name now
+  // Oldest word that a random flip may name now. During the first fill the
+  // words near the start are overwritten soonest, so the margin applies there
+  // too.
   function automatic int lowest_target();
-    return (words_in > RX_DELAY) ? words_in - RX_DELAY + FLIP_MARGIN : 0;
+    return (words_in + FLIP_MARGIN > RX_DELAY) ? words_in - RX_DELAY + FLIP_MARGIN : 0;
   endfunction
 
   // One cycle of input. gap_pct sets the share of idle cycles, flip_count the
