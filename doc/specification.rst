@@ -335,8 +335,10 @@ Flip budget. Each half may flip at most ``FLIP_BUDGET_IN`` bits (inner half) or
 ``FLIP_BUDGET_OUT`` bits (outer half) of each macro class. A decode that is
 accepted under section 7.1 but would take a class past its budget is deferred
 and counted as a flip deferral. It makes no change, and later decodes of the
-half are still considered. The values are 32 and 12. Section 9.2 derives the
-flip storage and the flip deadline from them.
+half are still considered. The values are 20 and 13, the largest class loads
+of an inner and an outer half that the model shows at the operating point
+(section 7.6) when no flip budget applies. Section 9.2 derives the flip
+storage and the flip deadline from them.
 
 Group budget. The crossing corrections of a half are counted per update group
 of the codewords they cross (section 8.6). An inner half may make at most
@@ -371,8 +373,8 @@ A block stops for one of three reasons: it is clean, it has run its iterations,
 or a relock cut it (section 8.4). When it stops, its uncorrectable count is the
 number of inner codewords and the number of outer codewords that are not clean,
 taken as section 8.5 gives.
-A bit that is flipped twice is counted twice by the correction counters
-(section 11).
+A payload bit that is flipped twice is counted twice by the corrected-bit
+counters, which leave parity bits out (section 11).
 
 7.6 Operating point
 -------------------
@@ -558,29 +560,57 @@ codewords tied to a sub-port by index, shorten no worst-case drain.
 
 Each macro class has its own flip storage, in request order, and its own
 read-modify-write engine. A flip names a macro, a macro row and a macro bit
-(``i_flip``). The store takes at most one flip per class and cycle, so
-``o_flip_ready`` of a port is low while a lower-numbered port offers a flip to
-the same macro, and during reset. A flip that is not taken is held by the
+(``i_flip``). A class takes at most one flip every two cycles, the rate of its
+engine. ``o_flip_ready`` of a port is therefore low while a lower-numbered port
+offers a flip to the same macro, while that macro's class took a flip in the
+cycle before, and during reset. A flip that is not taken is held by the
 requester until it is. A flip is a read of the 64-bit macro word and a write of
 it with the flip mask, in two consecutive cycles in which the macro has no
 stream access. The write of the input word and the read of the output word
-take 10 of the 52 macros each cycle and always have priority. When the flip
-behind the one being written names the same macro row and another bit, both
-are applied by the same write. No flip is ever pending for a word when the word
-is read for output.
+take 10 of the 52 macros each cycle and always have priority. When the next
+flip of the class names the same macro row as the one being written and
+another bit, both are applied by the same write. No flip is ever pending for a
+word when the word is read for output.
 
 9.2 Deadline
 ------------
 
 The storage depth and the deadline follow from the count rules of section 7.3,
-the timing of the decode schedule and the service rate of a class. Full rate is
-the worst case, because gaps in the input only remove stream accesses.
+the offer timing of the decode schedule and the service rate of a class. Full
+rate is the worst case, because gaps in the input only remove stream accesses.
 
 Offers. In every slot one lane runs an inner half and the other an outer half,
-so a class is offered at most ``FLIP_BUDGET_IN + FLIP_BUDGET_OUT`` flips per
-slot. Inner flips are offered up to slot cycle 94 and outer flips up to the
-last slot cycle (135), each one at most one cycle before it is taken. A flip
-offered in slot cycle ``c`` is stored in cycle ``c + 1``.
+so a class is offered at most ``N = FLIP_BUDGET_IN + FLIP_BUDGET_OUT`` flips
+per slot, and it takes at most one flip every two cycles. A flip taken in
+cycle ``c`` is stored in cycle ``c + 1``. The flips of a slot are those of the
+two halves that run in it. The bounds of this section hold only if the
+requester (zf_xupd) keeps three rules for every macro class:
+
+- Lateness. Every flip of a slot is taken between the first cycle of the slot
+  and ``FLIP_LATE`` = 32 cycles after its last cycle.
+- Age order. No flip of a slot is taken while a flip of an earlier slot to the
+  same class is still to be taken. Within a slot the order is free.
+- One offer per macro. No two ports offer flips to the same macro in the same
+  cycle. The store then takes every offer in its first cycle or, if the class
+  took a flip in the cycle before, in the next one. A flip that must be taken
+  by cycle ``x`` must therefore be offered by cycle ``x - 1``.
+
+The store cannot impose the age order through ``o_flip_ready``. It sees at
+most one offer per macro, a flip carries no slot, and the requester holds an
+offer unchanged until it is taken, so holding back a newer flip only delays it
+and every flip queued behind it. Without the age order, the flips of the next
+slot that are taken ahead of a slot's last flip add to the backlog below. With
+the budgets of section 7.3 the last flip would then land 71 cycles after the
+slot (``B`` = 13, ``L`` = 37), on the read of the block's first word.
+
+Two assertions at the flip ports of zf_bufctl measure the rules in
+simulation. ``a_flip_take_wait`` checks that an offer that no lower port
+contends is taken within one cycle. ``a_flip_take_margin`` checks that, when
+a flip is taken, at least 37 words are still to be written before the word
+that overwrites its target. A flip taken within the lateness rule always meets
+this, because the first word of a block is overwritten by the word presented
+69 cycles after the block's last slot (see Deadline below). The age order is
+not checked at the store, because a flip carries no slot.
 
 Service. At full rate a macro has a stream read and a stream write in two
 consecutive cycles every 10 or 11 cycles. A class that holds flips through
@@ -591,32 +621,48 @@ consecutive cycles every 10 or 11 cycles. A class that holds flips through
 of them, from any state of its engine. This was enumerated over all 52 phases
 of the stream for ``L`` up to 300.
 
+Stability. A class must land a full slot of flips within a slot, so
+``N <= S(136) = 51``. Above that, a run of slots at their budgets outgrows any
+storage.
+
 Occupancy. A class that was last empty in cycle ``s`` holds at most the flips
-stored after ``s`` less ``S(t - s)`` in cycle ``t``. The flips of one slot
-stored after cycle ``s`` of the slot are at most
+offered after ``s`` less ``S(t - s)`` in cycle ``t``. The flips offered in any
+window of ``w`` cycles are at most
 
-``T(s) = min(136 - s, min(OUT, 136 - s) + min(IN, max(0, 95 - s)))``
+``W(w) = min(ceil(w / 2), max over window positions of the sum over slots of min(N, ceil(v / 2)))``
 
-with ``IN = FLIP_BUDGET_IN`` and ``OUT = FLIP_BUDGET_OUT``, which places them as
-late as the offers allow. The flips of the next slot are placed as early as
-possible, one per cycle. The storage of a class therefore needs
+where ``v`` is the overlap of the window with the cycles in which the slot's
+flips may be offered. The storage of a class therefore needs
 
-``FLIP_DEPTH = 1 + max(T(s) + min(e, IN + OUT) - S(136 - s + e))``
+``FLIP_DEPTH = 1 + max(W(w) - S(w))``
 
-entries, over ``s`` and ``e`` from 0 to 136, where the extra entry is the flip
-being written. With the budgets of section 7.3 this is 45.
+entries, over ``w`` from 1 to 544 (four slots, beyond which ``S`` grows faster
+than ``W``). The extra entry covers the cycles between a flip's offer, its
+storing and its read, which the bound does not resolve. With the budgets of
+section 7.3 the depth is 18.
 
 Deadline. Each class applies its flips in the order in which they were stored.
 The flips of a block's earlier halves, and the flips of the other lane in the
-same slots, are therefore counted ahead of those of the block's last half. At
-the end of any slot a class holds at most ``B = max(T(s) - S(136 - s))`` flips,
-17 with the budgets of section 7.3. The last half of a block ends at most
-1,768 words after the block's last word, and the block's first word is read 71
-cycles after the end of that slot (word 1,837 after the last word is presented
-69 cycles after the slot ends, and the old word at its address is read two
-cycles later). ``B`` flips land within the least ``L`` with ``S(L) >= B``, 47
-cycles for ``B = 17``. Every flip of a block therefore lands before the block's
-first word is read, as long as ``B <= S(70) = 25``.
+same slots, are therefore counted ahead of those of the block's last half, and
+by the age order no flip of a later slot is. When the last flip of a slot is
+taken, ``FLIP_LATE`` cycles after the slot, the class holds at most
+``B = max(W'(w) - S(w))`` flips, where ``W'`` counts only the flips of that
+slot and the slots before it in windows that end with the take. ``B`` flips
+land within the least ``L`` with ``S(L) >= B``, so the last flip of the slot
+lands at most ``FLIP_LATE + 2 + L`` cycles after the slot: 60 cycles with the
+budgets of section 7.3 (``B`` = 9, ``L`` = 26). The last
+half of a block ends at most 1,768 words after the block's last word, and the
+block's first word is read 71 cycles after the end of that slot (word 1,837
+after the last word is presented 69 cycles after the slot ends, and the old
+word at its address is read two cycles later). Every flip of a block
+therefore lands before the block's first word is read.
+
+A cycle-exact model of one class (``scripts/flip_service.py``) offers the flips
+of a slot and of the slot before as late as allowed, the last one on the
+block's first word, and those of the next slots as early as allowed. For the
+budget pairs that it was run for, from 8 and 4 to 32 and 12, the peak stays
+within ``FLIP_DEPTH`` and the last flip lands before the read (17 entries and
+58 cycles with the budgets of section 7.3).
 
 10. Transmit path
 =================
@@ -639,10 +685,15 @@ words after the first start-of-frame.
 11. Counters
 ============
 
-The correction counters count flips by the value of the bit before the flip
-(corrected ones, corrected zeros). They equal the Hamming distance between
-input and output payload for every block in which no bit is flipped twice. A
-bit that one decode miscorrects and a later decode restores is counted twice.
+The corrected-bit counters count the flips of payload bits (section 2.1) by
+the value of the bit before the flip (corrected ones, corrected zeros). A
+correction of an inner parity bit (degree below 40) or of an outer parity bit
+(degree below 96) flips the stored bit but is left out of these two counters.
+The per-iteration correction counters count every corrected bit, parity
+included. The corrected-bit counters equal the Hamming distance between input
+and output payload for every block in which no payload bit is flipped twice. A
+payload bit that one decode miscorrects and a later decode restores is counted
+twice.
 An exact count would need the received value of every flipped bit until
 output, a second bit plane of about 0.8 Mbit that the storage limit does not
 allow.

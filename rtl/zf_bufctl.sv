@@ -47,12 +47,14 @@ module zf_bufctl
   // Flip storage depth
   // ==========================================================================
 
-  // Bound of specification section 9.2. A class queue that is never empty
-  // lands at least SERVICE_ROUND flips in every RX_MACROS cycles at full rate,
-  // less one. Inner flips are offered up to slot cycle INNER_FLIP_LAST and
-  // outer flips up to the last slot cycle, one per class and cycle.
+  // Bound of specification section 9.2. A class that holds flips lands at
+  // least SERVICE_ROUND of them in every RX_MACROS cycles at full rate, less
+  // one. A class takes one flip every FLIP_SPACING cycles, and every flip of a
+  // slot is offered by FLIP_LATE cycles after the slot.
   localparam int SERVICE_ROUND = 20;
-  localparam int INNER_FLIP_LAST = 94;
+  localparam int FLIP_SPACING = 2;
+  localparam int FLIP_LATE = 32;
+  localparam int DEPTH_WINDOWS = 4 * SLOT_WORDS;
 
   function automatic int service(int cycles);
     int landed;
@@ -68,39 +70,77 @@ module zf_bufctl
     return (a > b) ? a : b;
   endfunction
 
-  // Flips of one slot pushed after push cycle `start`, placed as late as the
-  // offer rules allow. A flip offered in slot cycle c is pushed in c + 1.
-  function automatic int slot_tail(int start, int budget_in, int budget_out);
-    int left;
-    left = SLOT_WORDS - start;
-    return min2(
-      left, min2(budget_out, left) + min2(budget_in, max2(0, INNER_FLIP_LAST + 1 - start))
-    );
+  // Most flips of one class offered in any window of `cycles` cycles
+  function automatic int window_flips(int cycles, int budget);
+    int most;
+    int flips;
+    int first;
+    int last;
+    most = 0;
+    for (int offset = 0; offset < SLOT_WORDS; offset++) begin
+      flips = 0;
+      for (int slot = -1; slot * SLOT_WORDS <= offset + cycles; slot++) begin
+        first = max2(offset, slot * SLOT_WORDS);
+        last  = min2(offset + cycles - 1, slot * SLOT_WORDS + SLOT_WORDS - 1 + FLIP_LATE);
+        if (last >= first) flips += min2(budget, (last - first + FLIP_SPACING) / FLIP_SPACING);
+      end
+      most = max2(most, flips);
+    end
+    return min2(most, (cycles + FLIP_SPACING - 1) / FLIP_SPACING);
   endfunction
 
-  function automatic int flip_depth(int budget_in, int budget_out);
+  function automatic int flip_depth(int budget);
     int worst;
     worst = 0;
-    for (int last = 0; last <= SLOT_WORDS; last++) begin
-      worst = max2(worst, min2(last, budget_in + budget_out) - service(last));
-    end
-    for (int start = 0; start <= SLOT_WORDS; start++) begin
-      for (int last = 0; last <= SLOT_WORDS; last++) begin
-        worst = max2(
-          worst,
-          slot_tail(
-            start, budget_in, budget_out
-          ) + min2(
-            last, budget_in + budget_out
-          ) - service(
-            SLOT_WORDS - start + last)
-        );
-      end
+    for (int cycles = 1; cycles <= DEPTH_WINDOWS; cycles++) begin
+      worst = max2(worst, window_flips(cycles, budget) - service(cycles));
     end
     return worst + 1;
   endfunction
 
-  localparam int FLIP_DEPTH = flip_depth(FLIP_BUDGET_IN, FLIP_BUDGET_OUT);
+  localparam int FLIP_DEPTH = flip_depth(FLIP_BUDGET_IN + FLIP_BUDGET_OUT);
+
+  // Deadline: a block's first word is read READ_AFTER_SLOT cycles after its
+  // last slot, which ends 2 * MAX_ITER + 1 slots after its last word.
+  localparam int READ_AFTER_SLOT = RX_DELAY - (BLOCK_WORDS - 1) - (2 * MAX_ITER + 1) * SLOT_WORDS + 2;
+
+  // Requester rules at the flip ports: an uncontended offer is taken within
+  // FLIP_TAKE_WAIT cycles, and a flip taken by FLIP_LATE cycles after its slot
+  // still has FLIP_TAKE_MARGIN words to go before its target is overwritten.
+  localparam int FLIP_TAKE_WAIT = 1;
+  localparam int FLIP_TAKE_MARGIN = READ_AFTER_SLOT - 2 - FLIP_LATE;
+
+  // Flips of a slot and the slots before it still held when its last flip is
+  // offered, FLIP_LATE cycles after the slot
+  function automatic int last_backlog(int budget);
+    int worst;
+    int flips;
+    int first;
+    int last;
+    int finish;
+    worst  = 0;
+    finish = SLOT_WORDS - 1 + FLIP_LATE;
+    for (int cycles = 1; cycles <= DEPTH_WINDOWS; cycles++) begin
+      flips = 0;
+      for (int slot = -DEPTH_WINDOWS / SLOT_WORDS; slot <= 0; slot++) begin
+        first = max2(finish - cycles + 1, slot * SLOT_WORDS);
+        last  = min2(finish, slot * SLOT_WORDS + SLOT_WORDS - 1 + FLIP_LATE);
+        if (last >= first) flips += min2(budget, (last - first + FLIP_SPACING) / FLIP_SPACING);
+      end
+      worst =
+        max2(worst, min2(flips, (cycles + FLIP_SPACING - 1) / FLIP_SPACING) - service(cycles));
+    end
+    return worst;
+  endfunction
+
+  function automatic int last_landing(int budget);
+    int backlog;
+    int cycles;
+    backlog = last_backlog(budget);
+    cycles  = 1;
+    while (service(cycles) < backlog) cycles++;
+    return FLIP_LATE + 2 + cycles;
+  endfunction
 
   // ==========================================================================
   // Write pointer
@@ -269,25 +309,42 @@ module zf_bufctl
     return window;
   endfunction
 
-  macro_mask_t s1_win;
-  macro_mask_t s2_lower;
+  // The window of each stage is also kept per macro, so that the busy
+  // inputs of the flip engines come straight from flops.
+  quad_mask_t  quad_onehot;
+  pos_mask_t   pos_onehot;
+  macro_mask_t s1_win_r;
+  macro_mask_t s2_win_r;
   macro_mask_t s2_upper;
   macro_mask_t s3_lower;
   macro_mask_t s3_upper;
-  macro_mask_t s2_win;
   macro_mask_t s3_win;
 
-  assign s1_win = window_lower(
-    s1_quad_onehot, s1_pos_onehot
-  ) | window_upper(
-    s1_quad_onehot, s1_pos_onehot
-  );
-  assign s2_lower = window_lower(s2_quad_r, s2_pos_r);
+  always_comb begin
+    quad_onehot         = '0;
+    quad_onehot[quad_r] = 1'b1;
+    pos_onehot          = '0;
+    pos_onehot[pos_r]   = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_win_r <= '0;
+      s2_win_r <= '0;
+    end else begin
+      s1_win_r <= i_wr_valid ? (window_lower(
+        quad_onehot, pos_onehot
+      ) | window_upper(
+        quad_onehot, pos_onehot
+      )) : '0;
+      s2_win_r <= s1_win_r;
+    end
+  end
+
   assign s2_upper = window_upper(s2_quad_r, s2_pos_r);
   assign s3_lower = window_lower(s3_quad_r, s3_pos_r);
   assign s3_upper = window_upper(s3_quad_r, s3_pos_r);
-  assign s2_win = s2_lower | s2_upper;
-  assign s3_win = s3_lower | s3_upper;
+  assign s3_win   = s3_lower | s3_upper;
 
   // Write slots: piece j of the word goes to slot position + j of the pair
   piece_t [PAIR_SLOTS-1:0] write_slot;
@@ -307,16 +364,21 @@ module zf_bufctl
   // Flip requests
   // ==========================================================================
 
-  // A class takes one flip a cycle, so a request waits while a lower port
-  // names the same macro.
+  // A class takes one flip every two cycles, the rate of its engine, so a
+  // request waits while a lower port names the same macro or the class took
+  // a flip in the cycle before.
 
-  logic      [FLIP_PORTS-1:0] flip_ready;
-  logic      [FLIP_PORTS-1:0] flip_valid_r;
-  flip_req_t [FLIP_PORTS-1:0] flip_r;
+  logic        [FLIP_PORTS-1:0] flip_ready;
+  logic        [FLIP_PORTS-1:0] flip_valid_r;
+  flip_req_t   [FLIP_PORTS-1:0] flip_r;
+  macro_mask_t                  push;
 
   always_comb begin
     for (int p = 0; p < FLIP_PORTS; p++) begin
       flip_ready[p] = i_rst_n;
+      for (int m = 0; m < RX_MACROS; m++) begin
+        if (push[m] && (i_flip[p].macro == macro_t'(m))) flip_ready[p] = 1'b0;
+      end
       for (int q = 0; q < p; q++) begin
         if (i_flip_valid[q] && (i_flip[q].macro == i_flip[p].macro)) begin
           flip_ready[p] = 1'b0;
@@ -345,23 +407,32 @@ module zf_bufctl
 
   macro_mask_t                 stream_rd;
   macro_mask_t                 stream_wr;
-  macro_mask_t                 busy;
+  macro_mask_t                 busy_r;
   macro_mask_t                 busy_next;
   macro_mask_t                 land;
   macro_mask_t                 land_one;
+  macro_mask_t                 land_payload;
   macro_mask_t                 flip_merge;
   macro_mask_t                 flip_write;
   piece_t      [RX_MACROS-1:0] ram_rdata;
-  macro_mask_t                 push;
   macro_row_t  [RX_MACROS-1:0] push_row;
   piece_bit_t  [RX_MACROS-1:0] push_bit;
+  macro_mask_t                 push_payload;
   macro_row_t  [RX_MACROS-1:0] flip_row;
   macro_row_t  [RX_MACROS-1:0] ram_row;
 
-  assign stream_rd = s2_read_r ? s2_win : '0;
+  assign stream_rd = s2_read_r ? s2_win_r : '0;
   assign stream_wr = s3_win;
-  assign busy      = stream_rd | stream_wr;
-  assign busy_next = (s1_read_r ? s1_win : '0) | s2_win;
+  assign busy_next = (s1_read_r ? s1_win_r : '0) | s2_win_r;
+
+  // The stream accesses of the next cycle become those of this one
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+    end else begin
+      busy_r <= busy_next;
+    end
+  end
 
   for (genvar m = 0; m < RX_MACROS; m++) begin : g_macro
 
@@ -379,14 +450,16 @@ module zf_bufctl
 
     // Port select
     always_comb begin
-      push[m]     = 1'b0;
-      push_row[m] = '0;
-      push_bit[m] = '0;
+      push[m]         = 1'b0;
+      push_row[m]     = '0;
+      push_bit[m]     = '0;
+      push_payload[m] = 1'b0;
       for (int p = 0; p < FLIP_PORTS; p++) begin
         if (flip_valid_r[p] && (flip_r[p].macro == macro_t'(m))) begin
           push[m] = 1'b1;
           push_row[m] |= flip_r[p].row;
           push_bit[m] |= flip_r[p].bit_index;
+          push_payload[m] |= flip_r[p].payload;
         end
       end
     end
@@ -394,21 +467,23 @@ module zf_bufctl
     zf_flip_queue #(
       .DEPTH(FLIP_DEPTH)
     ) u_queue (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_push     (push[m]),
-      .i_push_row (push_row[m]),
-      .i_push_bit (push_bit[m]),
-      .i_busy     (busy[m]),
-      .i_busy_next(busy_next[m]),
-      .i_rdata    (ram_rdata[m]),
-      .o_ram_en   (flip_en),
-      .o_ram_we   (flip_we),
-      .o_ram_row  (flip_row[m]),
-      .o_ram_wdata(flip_wdata),
-      .o_merge    (flip_merge[m]),
-      .o_land     (land[m]),
-      .o_land_one (land_one[m])
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_push        (push[m]),
+      .i_push_row    (push_row[m]),
+      .i_push_bit    (push_bit[m]),
+      .i_push_payload(push_payload[m]),
+      .i_busy        (busy_r[m]),
+      .i_busy_next   (busy_next[m]),
+      .i_rdata       (ram_rdata[m]),
+      .o_ram_en      (flip_en),
+      .o_ram_we      (flip_we),
+      .o_ram_row     (flip_row[m]),
+      .o_ram_wdata   (flip_wdata),
+      .o_merge       (flip_merge[m]),
+      .o_land        (land[m]),
+      .o_land_one    (land_one[m]),
+      .o_land_payload(land_payload[m])
     );
 
     assign flip_write[m] = flip_we;
@@ -423,7 +498,7 @@ module zf_bufctl
     end
 
     always_comb begin
-      ram_en     = busy[m] || flip_en;
+      ram_en     = stream_rd[m] || stream_wr[m] || flip_en;
       ram_we     = stream_wr[m] || flip_we;
       ram_row[m] = flip_row[m];
       if (stream_rd[m]) begin
@@ -510,30 +585,31 @@ module zf_bufctl
   // Correction counters
   // ==========================================================================
 
-  macro_mask_t              land_r;
+  macro_mask_t              count_r;
   macro_mask_t              land_one_r;
   logic        [CORR_W-1:0] corr_ones_r;
   logic        [CORR_W-1:0] corr_zeros_r;
   logic        [CORR_W-1:0] corr_ones_nxt;
   logic        [CORR_W-1:0] corr_zeros_nxt;
 
+  // Parity flips land like any other but are left out of the counts
   always_comb begin
     corr_ones_nxt  = '0;
     corr_zeros_nxt = '0;
     for (int m = 0; m < RX_MACROS; m++) begin
-      corr_ones_nxt += CORR_W'(land_r[m] && land_one_r[m]);
-      corr_zeros_nxt += CORR_W'(land_r[m] && !land_one_r[m]);
+      corr_ones_nxt += CORR_W'(count_r[m] && land_one_r[m]);
+      corr_zeros_nxt += CORR_W'(count_r[m] && !land_one_r[m]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      land_r       <= '0;
+      count_r      <= '0;
       land_one_r   <= '0;
       corr_ones_r  <= '0;
       corr_zeros_r <= '0;
     end else begin
-      land_r       <= land;
+      count_r      <= land & land_payload;
       land_one_r   <= land_one;
       corr_ones_r  <= corr_ones_nxt;
       corr_zeros_r <= corr_zeros_nxt;
@@ -552,6 +628,15 @@ module zf_bufctl
     a_quads :
     assert ((RX_MACROS % QUAD_MACROS == 0) && (PIECES <= QUAD_MACROS + 1))
     else $fatal(1, "zf_bufctl: a word must fit in two neighbouring quads");
+    a_budgets_drain :
+    assert (FLIP_BUDGET_IN + FLIP_BUDGET_OUT <= service(SLOT_WORDS))
+    else $fatal(1, "zf_bufctl: flip budgets above what a class lands in a slot");
+    a_flip_deadline :
+    assert (last_landing(FLIP_BUDGET_IN + FLIP_BUDGET_OUT) < READ_AFTER_SLOT)
+    else $fatal(1, "zf_bufctl: flips of a block's last slot may land after its first read");
+    a_spacing :
+    assert (FLIP_SPACING == 2)
+    else $fatal(1, "zf_bufctl: the ready rule spaces the flips of a class by two cycles");
   end
 
   a_stream_disjoint :
@@ -559,10 +644,16 @@ module zf_bufctl
   else $error("zf_bufctl: stream read and write on one macro");
 
   a_window_size :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s2_quad_r != '0) |-> ($countones(
-    s2_win
-  ) == PIECES))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (s2_win_r != '0) |-> ($countones(
+    s2_win_r
+  ) == PIECES) && (s2_win_r == (s2_upper | window_lower(
+    s2_quad_r, s2_pos_r
+  ))))
   else $error("zf_bufctl: piece window is not five macros");
+
+  a_busy_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r == (stream_rd | stream_wr))
+  else $error("zf_bufctl: registered busy differs from the stream accesses");
 
   a_flip_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flip_in_range(i_flip_valid, i_flip))
@@ -579,6 +670,67 @@ module zf_bufctl
       i_flip[p]
     ))
     else $error("zf_bufctl: flip withdrawn on port %0d before it was taken", p);
+  end
+
+  // Offer wait at every port, and whether a lower port named the same macro
+  // during the wait
+  int                    offer_wait_q     [FLIP_PORTS];
+  bit                    offer_contended_q[FLIP_PORTS];
+
+  logic [FLIP_PORTS-1:0] lower_contends;
+
+  always_comb begin
+    for (int p = 0; p < FLIP_PORTS; p++) begin
+      lower_contends[p] = 1'b0;
+      for (int q = 0; q < p; q++) begin
+        if (i_flip_valid[q] && (i_flip[q].macro == i_flip[p].macro)) lower_contends[p] = 1'b1;
+      end
+    end
+  end
+
+  // Words still to be presented before the one that overwrites the target
+  function automatic int words_ahead(macro_t macro, macro_row_t row, rx_addr_t pointer);
+    int address;
+    address = (RX_MACROS * int'(row) + int'(macro)) / PIECES;
+    return (address - int'(pointer) + RX_DELAY) % RX_DELAY;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < FLIP_PORTS; p++) begin
+        offer_wait_q[p]      <= 0;
+        offer_contended_q[p] <= 1'b0;
+      end
+    end else begin
+      for (int p = 0; p < FLIP_PORTS; p++) begin
+        if (i_flip_valid[p] && o_flip_ready[p]) begin
+          a_flip_take_wait :
+          assert (offer_contended_q[p] || lower_contends[p] || (offer_wait_q[p] <= FLIP_TAKE_WAIT))
+          else
+            $error(
+              "zf_bufctl: flip on port %0d taken %0d cycles after its offer with no port ahead",
+              p,
+              offer_wait_q[p]
+            );
+          a_flip_take_margin :
+          assert (words_ahead(i_flip[p].macro, i_flip[p].row, ptr_r) >= FLIP_TAKE_MARGIN)
+          else
+            $error(
+              "zf_bufctl: flip on port %0d taken %0d words before its target is overwritten, %0d needed",
+              p,
+              words_ahead(
+                i_flip[p].macro, i_flip[p].row, ptr_r
+              ),
+              FLIP_TAKE_MARGIN
+            );
+          offer_wait_q[p]      <= 0;
+          offer_contended_q[p] <= 1'b0;
+        end else if (i_flip_valid[p]) begin
+          offer_wait_q[p] <= offer_wait_q[p] + 1;
+          offer_contended_q[p] <= offer_contended_q[p] || lower_contends[p];
+        end
+      end
+    end
   end
 
   function automatic logic takes_distinct(logic [FLIP_PORTS-1:0] valid,

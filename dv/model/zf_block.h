@@ -57,6 +57,7 @@ class BlockBits {
   virtual int flip(int row, int p) = 0;
 };
 
+// Corrections count every flipped bit, ones and zeros only payload bits
 struct HalfResult {
   bool inner = true;
   int iteration = 0;
@@ -104,6 +105,10 @@ class BlockDecoder {
   // Outer codewords whose last decode failed and that no increment has
   // reached since
   std::array<bool, OUT_CW> outer_failed{};
+
+  // Set for the last half of a block, whose outer decodes add nothing to the
+  // inner syndromes. The next block may already own that inner bank.
+  bool freeze_inner = false;
 
   void clear();
   void add_bit(int row, int p);

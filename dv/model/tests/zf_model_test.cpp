@@ -593,13 +593,16 @@ void test_syndrome_invariant() {
 
 void test_chien_budget() {
   // Twenty outer codewords with four errors each, on twenty inner codewords
-  // with four errors each, so the first inner half refuses them all
+  // with four errors each, so the first inner half refuses them all. The
+  // inner codewords are spread over the update groups, at most three to a
+  // group, so that no group takes more than 12 updates in an outer half and
+  // the group budget defers nothing.
   const int count = 20;
   BitmapBits block;
   std::vector<LineError> errors;
   for (int a = 0; a < count; a++) {
     for (int k = 0; k < 4; k++) {
-      int inner_cw = 3 * a + 1;
+      int inner_cw = IN_GROUP_CW * (a % UPD_GROUPS) + 3 * (a / UPD_GROUPS) + 1;
       int outer_cw = 2 * ((a + k) % count) + 1;
       RowBit bit = intersection(inner_cw, outer_cw)[0];
       block.set(bit.row, bit.p);
@@ -615,6 +618,9 @@ void test_chien_budget() {
   HalfResult outer = decoder.outer_half(1, Budgets(), block, nullptr);
   check(outer.chien_searches == CHIEN_BUDGET, "Chien searches in the first outer half", outer.chien_searches);
   check(outer.chien_defer == count - CHIEN_BUDGET, "Chien deferrals", outer.chien_defer);
+  check(outer.flip_defer == 0, "no flip deferral", outer.flip_defer);
+  int most = *std::max_element(outer.group_updates.begin(), outer.group_updates.end());
+  check(most <= 12, "at most 12 updates per group", most);
   for (int a = 0; a < count; a++) {
     bool clean = Bch::is_clean(decoder.outer[2 * a + 1]);
     check(clean == (a < CHIEN_BUDGET), "lowest sixteen codewords solved", a, clean);
@@ -791,6 +797,120 @@ void test_early_stop() {
   check(link.rx.counter(CNT_BLK_DECODED) == 1, "decoded blocks", link.rx.counter(CNT_BLK_DECODED));
   check(link.rx.counter(CNT_CORR_ITER1) == 3, "corrections", link.rx.counter(CNT_CORR_ITER1));
   check(link.compare_admitted(0, nullptr) == 0, "output bit exact");
+}
+
+// ============================================================================
+// Uncorrectable counts
+// ============================================================================
+
+void test_uncorrectable_counts() {
+  // Four errors on inner codeword 60, which iterations 1 and 2 refuse, each
+  // alone in its outer codeword, so the first outer half removes them all
+  BitmapBits block;
+  std::vector<LineError> errors;
+  std::set<int> outer_used;
+  for (int d : {100, 400, 700, 950}) {
+    RowBit bit;
+    int ocw;
+    int odeg;
+    inner_to_row(60, d, bit, ocw, odeg);
+    outer_used.insert(ocw);
+    block.set(bit.row, bit.p);
+    errors.push_back({5, bit.row, bit.p});
+  }
+  check(outer_used.size() == 4, "four outer codewords", static_cast<long>(outer_used.size()));
+
+  // One iteration: the outer half is the last, so the inner syndromes keep
+  // the value of the inner half and the block is not clean
+  BitmapBits work = block;
+  BlockDecoder decoder;
+  work.load(decoder);
+  BlockRun run = decode_block(decoder, 1, Budgets(), work, nullptr);
+  check(run.stop == STOP_ITERATIONS && run.halves == 2, "last half leaves the inner bank", run.stop, run.halves);
+  check(decoder.unclean_inner() == 1 && decoder.unclean_outer() == 0, "syndromes after the last half",
+        decoder.unclean_inner(), decoder.unclean_outer());
+  check(work.weight() == 0, "bits corrected", work.weight());
+
+  // Six iterations: the same outer half is not the last and the block stops clean
+  work = block;
+  work.load(decoder);
+  run = decode_block(decoder, MAX_ITER, Budgets(), work, nullptr);
+  check(run.stop == STOP_CLEAN && run.halves == 2, "clean after the first outer half", run.stop, run.halves);
+
+  // Through the receive chain
+  for (int iterations : {1, MAX_ITER}) {
+    Link link;
+    link.frames = 24;
+    link.config.iterations = iterations;
+    link.errors = errors;
+    link.run();
+    link.rx.snapshot();
+    bool last = iterations == 1;
+    check(link.count(last ? STOP_ITERATIONS : STOP_CLEAN) == 1, "stop reason", iterations);
+    check(link.rx.counter(CNT_UNCORR_INNER) == (last ? 1u : 0u), "inner count of the last inner half", iterations,
+          link.rx.counter(CNT_UNCORR_INNER));
+    check(link.rx.counter(CNT_UNCORR_OUTER) == 0, "outer count", iterations, link.rx.counter(CNT_UNCORR_OUTER));
+    check(link.rx.counter(CNT_CORR_ONES) + link.rx.counter(CNT_CORR_ZEROS) == 4, "corrected bits", iterations);
+    check(link.compare_admitted(0, nullptr) == 0, "output bit exact", iterations);
+  }
+}
+
+// ============================================================================
+// Parity corrections
+// ============================================================================
+
+// One block with payload and parity errors through the receive chain; every
+// error is corrected in the first iteration
+void parity_case(const std::vector<RowBit>& bits, int payload) {
+  Link link;
+  link.frames = 24;
+  for (const RowBit& bit : bits) link.errors.push_back({5, bit.row, bit.p});
+  link.run();
+  link.rx.snapshot();
+  int total = static_cast<int>(bits.size());
+
+  check(link.rx.counter(CNT_CORR_ONES) + link.rx.counter(CNT_CORR_ZEROS) == static_cast<uint32_t>(payload),
+        "ones and zeros count payload flips", link.rx.counter(CNT_CORR_ONES) + link.rx.counter(CNT_CORR_ZEROS),
+        payload);
+  check(link.rx.counter(CNT_CORR_ITER1) == static_cast<uint32_t>(total), "iteration count includes parity",
+        link.rx.counter(CNT_CORR_ITER1), total);
+
+  int decoded = 0;
+  for (const BlockRecord& record : link.rx.blocks()) {
+    if (record.flips.empty()) continue;
+    decoded++;
+    check(record.stop == STOP_CLEAN, "block stops clean", record.stop);
+    check(static_cast<int>(record.flips.size()) == total, "every flip recorded", static_cast<long>(record.flips.size()),
+          total);
+    check(record.payload_flips() == payload, "payload flips", record.payload_flips(), payload);
+    check(!record.repeated_flip, "no repeated flip");
+  }
+  check(decoded == 1, "one block with flips", decoded);
+  check(link.compare_admitted(0, nullptr) == 0, "output bit exact");
+}
+
+void test_parity_corrections() {
+  RowBit bit;
+  int cw;
+  int degree;
+
+  // Inner codeword 100: one inner parity error and two payload errors
+  std::vector<RowBit> inner;
+  for (int d : {5, 300, 700}) {
+    check(inner_to_row(100, d, bit, cw, degree) == (d >= IN_PAR), "inner parity position", d);
+    inner.push_back(bit);
+  }
+  check(inner[0].p >= INNER_PAR_P, "inner parity column", inner[0].p);
+  parity_case(inner, 2);
+
+  // Outer codeword 9: one outer parity error and two payload errors
+  std::vector<RowBit> outer;
+  for (int d : {10, 2000, 3000}) {
+    check(outer_to_row(9, d, bit, cw, degree) == (d >= OUT_PAR), "outer parity position", d);
+    outer.push_back(bit);
+  }
+  check(outer[0].p >= PAYLOAD_BITS && outer[0].p < INNER_PAR_P, "outer parity column", outer[0].p);
+  parity_case(outer, 2);
 }
 
 // ============================================================================
@@ -999,7 +1119,10 @@ void test_holding_bank() {
 // ============================================================================
 
 void test_flip_budget() {
-  // Twelve inner codewords with three errors each, all in macro class 0
+  // Inner codewords with three errors each, all in macro class 0, two more
+  // than the inner flip budget takes
+  const int fit = FLIP_BUDGET_IN / 3;
+  const size_t count = static_cast<size_t>(fit) + 2;
   const BlockMap& map = block_map();
   std::map<int, std::vector<RowBit>> in_class;
   for (int row = 0; row < BLOCK_ROWS; row++) {
@@ -1013,7 +1136,7 @@ void test_flip_budget() {
   std::vector<int> chosen;
   std::set<int> outer_used;
   for (auto& entry : in_class) {
-    if (chosen.size() == 12) break;
+    if (chosen.size() == count) break;
     std::vector<RowBit> picked;
     for (const RowBit& bit : entry.second) {
       int outer = map.outer_cw[BlockMap::index(bit.row, bit.p)];
@@ -1029,16 +1152,17 @@ void test_flip_budget() {
     }
     chosen.push_back(entry.first);
   }
-  check(chosen.size() == 12, "twelve codewords in class 0", static_cast<long>(chosen.size()));
+  check(chosen.size() == count, "codewords in class 0", static_cast<long>(chosen.size()));
 
   BlockDecoder decoder;
   block.load(decoder);
   HalfResult first = decoder.inner_half(1, Budgets(), block, nullptr);
-  check(first.corrections == 30, "ten decodes fit the budget of 32", first.corrections);
+  check(first.corrections == 3 * fit, "decodes that fit the inner flip budget", first.corrections);
   check(first.flip_defer == 2, "two decodes deferred", first.flip_defer);
-  check(first.class_flips[0] == 30, "class 0 flips", first.class_flips[0]);
+  check(first.class_flips[0] == 3 * fit, "class 0 flips", first.class_flips[0]);
   for (size_t k = 0; k < chosen.size(); k++) {
-    check(Bch::is_clean(decoder.inner[chosen[k]]) == (k < 10), "deferred codewords keep their syndromes", chosen[k]);
+    check(Bch::is_clean(decoder.inner[chosen[k]]) == (static_cast<int>(k) < fit), "deferred codewords keep their syndromes",
+          chosen[k]);
   }
 
   Link link;
@@ -1048,7 +1172,8 @@ void test_flip_budget() {
   link.rx.snapshot();
   check(link.rx.counter(CNT_FLIP_DEFER) == 2, "flip deferrals counted", link.rx.counter(CNT_FLIP_DEFER));
   // The outer half of the first iteration removes the six deferred errors
-  check(link.rx.counter(CNT_CORR_ITER1) == 36, "first iteration corrections", link.rx.counter(CNT_CORR_ITER1));
+  check(link.rx.counter(CNT_CORR_ITER1) == 3 * static_cast<long>(count), "first iteration corrections",
+        link.rx.counter(CNT_CORR_ITER1));
   check(link.rx.counter(CNT_CORR_ITER1 + 1) == 0, "second iteration corrections", link.rx.counter(CNT_CORR_ITER1 + 1));
   check(link.compare_admitted(0, nullptr) == 0, "output bit exact");
 }
@@ -1359,6 +1484,8 @@ int main(int argc, char** argv) {
   run("chien_unchanged_skip", test_chien_unchanged_skip);
   run("chien_split_first", test_chien_split_first);
   run("early_stop", test_early_stop);
+  run("parity_corrections", test_parity_corrections);
+  run("uncorrectable_counts", test_uncorrectable_counts);
   run("lock_offsets", test_lock_offsets);
   run("mfas_error_at_lock", test_mfas_error_at_lock);
   run("wrong_mfas_load", test_wrong_mfas_load);
