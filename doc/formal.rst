@@ -49,7 +49,11 @@ The files are listed in the next table.
    formal/zf_xupd_props.sv         Conservation properties at the ports
    formal/zf_xupd_bind.sv          Bind into zf_xupd
    formal/zf_xupd_fv_top.sv        Update harness and decoder rules
-   formal/zf_xupd_updates.sby      Update check
+   formal/zf_xupd_updates.sby      Update check, whole unit
+   formal/zf_xupd_group_props.sv   Conservation and order at one group port
+   formal/zf_xupd_group_bind.sv    Bind into every zf_xupd_group
+   formal/zf_xupd_group_fv_top.sv  Group port harness
+   formal/zf_xupd_group.sby        Group port proof tasks
    dv/unit/zf_formal_sva           Simulation of the same properties
    ==============================  ===============================================
 
@@ -157,34 +161,46 @@ largest bound of this kind at its size, and the full-size task uses
 3.1 Harness
 -----------
 
-The harness contains the whole zf_xupd with its queues, map and budget. The
-power units are cut, so the increment values are free. The properties read
-the ports of zf_xupd only and hold for any internal arrangement of the unit.
-The decoder and scheduler rules of the next table are assumed.
+The harness contains the whole zf_xupd with its maps, count rules, group
+FIFOs and flip stores. The power units are cut, so the increment values are
+free. The properties read the ports of zf_xupd only and hold for any internal
+arrangement of the unit. The decoder and scheduler rules of the next table
+are assumed.
+
+The drain task reads a copy with flip stores of 4 and 2 rows and group
+budgets of 4, cuts the position maps as well, so the class, group and
+crossing of every position are free, and adds the two rules marked drain in
+the table. Every input sequence then settles within a few cycles of its last
+result, so the balance properties are reached within the proof depth.
 
 .. table:: Rules of the update check
 
    ======================  ======================================================
    Input                   Rule
    ======================  ======================================================
-   Half start              Only on a lane that is idle, with no result of it in
-                           the same cycle. Base address and iteration of the lane
-                           stay fixed within the half.
+   Half start              Only when neither lane is busy, as at a slot boundary,
+                           with no result in the same cycle. Base address and
+                           iteration of the lane stay fixed within the half.
    Inner results           Only for a lane in an inner half, at most
                            ``SCHED_GROUPS`` groups a half, none after the last
                            group, at most ``IN_T`` positions a decode
    Outer results           Only for a lane in an outer half, at most one a
                            codeword, at most ``OUT_T`` positions a decode
    ``i_out_done``          Never with a decode of the other lane
+   ``i_flip_ready``        Free
+   Drain: results          Only in the first two cycles after reset
+   Drain: flip ready       High on every port from the eighth cycle after reset
    ======================  ======================================================
 
 3.2 Properties
 --------------
 
 A decode counts when its codeword was sent and the decoder accepted it, so a
-clean codeword or a rejected decode counts for nothing. The unit is settled
-when both lanes have shown ``o_busy`` low with no input for four cycles. The
-properties are listed in the next table.
+clean codeword or a rejected decode counts for nothing. A flip counts when it
+is taken. A position crosses when it is an inner payload position (degree 40
+or more) or an outer payload position (degree 96 or more). The unit is
+settled when both lanes have shown ``o_busy`` low, with no input and no flip
+on any port, for four cycles. The properties are listed in the next table.
 
 .. table:: Update properties
 
@@ -194,16 +210,17 @@ properties are listed in the next table.
    p_clears_lane0, 1        Clears of a lane never outnumber its decodes
    p_accepted_bound         Accepted positions on ``o_corr_iter`` never outnumber the
                             positions of the decodes
-   p_flips_bound            Flips never outnumber the positions of the decodes
+   p_flips_bound            Taken flips never outnumber the positions of the decodes
    p_increments_bound       Increments never outnumber the positions of the decodes
+   p_increments_crossings   Increments never outnumber the crossing positions of the
+                            decodes (not in the drain task, whose maps are cut)
    p_decodes_settled        Settled, clears and budget deferrals together equal the decodes
-   p_flips_settled          Settled, flips equal the accepted positions
+   p_flips_settled          Settled, taken flips equal the accepted positions
    p_increments_settled     Settled, increments never outnumber the flips
    =======================  ===============================================================
 
-The ports give no lane for a flip or a deferral, and merged increments do not
-show how many positions they carry, so these checks are by count over both
-lanes. The value of each merged increment is checked by the unit testbench
+The ports give no lane for a flip or a deferral, so these checks are by count
+over both lanes. A group port writes one crossing a cycle and merges none. The value of each merged increment is checked by the unit testbench
 of zf_xupd, as a sum per codeword.
 
 4. Results
@@ -227,8 +244,16 @@ measured on an 8-core machine with other jobs running.
                                        XUPD_TAIL 12                    cycles
    sched_outer_contract   abc bmc3     As sched_window, OUTER_SPAN 9   Bounded, 40       Fail at     14 s
                                                                        cycles            cycle 22
-   xupd_updates           abc bmc3     Full                            Bounded, 10       Pass        189 s
+   xupd_group_outer       abc pdr      Outer-bank port, budget 4       Unbounded         Pass        35 s
+   xupd_group_inner       abc pdr      Inner-bank port, budget 3       Unbounded         Pass        17 s
+   xupd_group_outer_bmc   abc bmc3     As xupd_group_outer             Bounded, 24       Pass        36 s
                                                                        cycles
+   xupd_group_inner_bmc   abc bmc3     As xupd_group_inner             Bounded, 24       Pass        10 s
+                                                                       cycles
+   xupd_drain             abc bmc3     Flip stores of 4 and 2 rows,    Bounded, 24       Time-out    2,400 s
+                                       budgets 4 and 4, maps cut       cycles            at 11
+   xupd_updates           abc bmc3     Full                            Bounded, 10       Time-out    600 s
+                                                                       cycles            in build
    =====================  ===========  ==============================  ================  ==========  ========
 
 The reduced sizes of sched_window keep one inner group and one solver pair
@@ -249,14 +274,28 @@ an outer half whose done comes that late cannot land and evaluate before the
 slot ends (section 2.3). The check stays in the list and fails until the
 bound of zf_outer and the landing time of zf_xupd fit the slot.
 
-xupd_updates covers every input sequence of 10 cycles from reset. A decode
-settles about 17 cycles after it arrives, so the two balance properties are
-not reached within this bound, and only the bounds of section 3.2 are
-checked. Each frame past the tenth took several minutes on the full unit.
-A copy with reduced queue sizes, and a drain check that took results only
-in the first four cycles to a depth of 24, stopped at the same frame. The balance is
-checked in simulation only, so the claim that zf_xupd loses and duplicates
-no update is not proved formally.
+The group port proofs take one port of each kind with all crossings of a
+result at its input, free in every cycle, and assume only what the group
+budget provides: the crossings owed to the port and those arriving never pass
+its FIFO depth. ``zf_xupd_group_props`` then proves that nothing leaves that
+is not owed, that a crossing picked by a free input leaves exactly once,
+after the crossings ahead of it, with its own lane and codeword, that every
+crossing has left ``budget + 3`` cycles after the last arrival, and that
+``o_busy`` is high while any crossing is owed. The reduced budgets leave the
+ring logic as it is, and the inner-bank ring of 3 is not a power of two like
+the full one of 12. A copy that names the wrong codeword on the port fails
+p_watched_leaves. The same properties are bound into every group port of
+the unit in simulation (section 5).
+
+xupd_drain takes the whole unit from reset with results in the first two
+cycles only, so each decode settles within a few cycles, and checks the
+balance properties of section 3.2 at every settled cycle of the depth. The
+first decode settles about 13 cycles after reset. With the maps cut, the run
+checked 11 cycles in 40 minutes on a loaded machine and did not finish, so the
+balance of the whole unit, clears and flips included, is checked in
+simulation only. xupd_updates, the whole unit with free inputs, did not finish
+building its model within the 600 seconds of ``make formal``. Both count as
+failed.
 
 5. Simulation
 =============
