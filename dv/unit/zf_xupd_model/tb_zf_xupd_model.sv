@@ -472,11 +472,19 @@ module tb_zf_xupd_model;
     return ($urandom_range(9) == 0) ? $urandom_range(OUT_PAR - 1) : $urandom_range(OUT_N - 1);
   endfunction
 
+  // The inner degrees of a cluster are distinct, or a decode that needs as
+  // many positions as the cluster holds would draw for ever.
   function automatic void make_cluster(bit inner);
     int centre;
+    int size;
+    int degree;
     cluster_degrees.delete();
     if (inner) begin
-      for (int k = 0; k < $urandom_range(5, 4); k++) cluster_degrees.push_back($urandom_range(IN_N - 1, IN_PAR));
+      size = $urandom_range(5, 4);
+      while (cluster_degrees.size() < size) begin
+        degree = $urandom_range(IN_N - 1, IN_PAR);
+        if (!(degree inside {cluster_degrees})) cluster_degrees.push_back(degree);
+      end
     end else begin
       centre = $urandom_range(OUT_N - 9, 0);
       for (int k = 0; k < 8; k++) cluster_degrees.push_back(centre + k);
