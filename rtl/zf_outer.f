@@ -1,6 +1,7 @@
 rtl/zf_pkg.sv
 rtl/zf_outer_tables_pkg.sv
 rtl/zf_outer_pkg.sv
+rtl/zf_clock_gate.sv
 rtl/zf_gf12_log.sv
 rtl/zf_outer_kes_step.sv
 rtl/zf_outer_kes.sv

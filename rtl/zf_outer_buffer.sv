@@ -190,26 +190,50 @@ module zf_outer_buffer
     end
   end
 
+  // Every entry is clocked through a gate of its own, opened by its write
+  // select, so a held bit needs no hold multiplexer.
   for (genvar l = 0; l < 2; l++) begin : g_lane
     for (genvar p = 0; p < PAIRS; p++) begin : g_pair
       for (genvar c = 0; c < 2; c++) begin : g_cw
-        always_ff @(posedge i_clk) begin
-          if (is_closed[c] && i_lane == lane_t'(l) && i_pair == PAIR_W'(p)) begin
-            closed_r[l][2*p+c] <= closed_in[c];
-          end
+        logic          closed_write;
+        logic          closed_clk;
+        closed_entry_t entry_r;
+
+        assign closed_write = is_closed[c] && i_lane == lane_t'(l) && i_pair == PAIR_W'(p);
+
+        zf_clock_gate u_gate (
+          .i_clk(i_clk),
+          .i_en (closed_write),
+          .o_clk(closed_clk)
+        );
+
+        always_ff @(posedge closed_clk) begin
+          entry_r <= closed_in[c];
         end
+
+        assign closed_r[l][2*p+c] = entry_r;
       end
     end
     for (genvar j = 0; j < CHIEN_BUDGET; j++) begin : g_job
-      always_ff @(posedge i_clk) begin
-        if (i_lane == lane_t'(l)) begin
-          if (job_write0 && job_slot0 == JOB_W'(j)) begin
-            jobs_r[l][j] <= job_in[0];
-          end else if (job_write1 && job_slot1 == JOB_W'(j)) begin
-            jobs_r[l][j] <= job_in[1];
-          end
-        end
+      logic       job_take0;
+      logic       job_take1;
+      logic       job_clk;
+      chien_job_t job_r;
+
+      assign job_take0 = i_lane == lane_t'(l) && job_write0 && job_slot0 == JOB_W'(j);
+      assign job_take1 = i_lane == lane_t'(l) && job_write1 && job_slot1 == JOB_W'(j);
+
+      zf_clock_gate u_gate (
+        .i_clk(i_clk),
+        .i_en (job_take0 || job_take1),
+        .o_clk(job_clk)
+      );
+
+      always_ff @(posedge job_clk) begin
+        job_r <= job_take0 ? job_in[0] : job_in[1];
       end
+
+      assign jobs_r[l][j] = job_r;
     end
   end
 

@@ -360,8 +360,21 @@ module zf_outer_chien
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (store_write) store_r[listed_index_r] <= listed;
+  for (genvar j = 0; j < CHIEN_BUDGET; j++) begin : g_store
+    logic       store_clk;
+    chien_dec_t entry_r;
+
+    zf_clock_gate u_gate (
+      .i_clk(i_clk),
+      .i_en (store_write && listed_index_r == (JOB_W - 1)'(j)),
+      .o_clk(store_clk)
+    );
+
+    always_ff @(posedge store_clk) begin
+      entry_r <= listed;
+    end
+
+    assign store_r[j] = entry_r;
   end
 
   // ==========================================================================

@@ -53,13 +53,22 @@ module zf_outer_chien_engine
     end
   end
 
+  logic load_clk;
+
+  zf_clock_gate u_load_gate (
+    .i_clk(i_clk),
+    .i_en (i_load),
+    .o_clk(load_clk)
+  );
+
   always_ff @(posedge i_clk) begin
     term_r <= term_nxt;
-    if (i_load) begin
-      lambda0_r <= i_job.lambda[0];
-      job_cw_r  <= i_job.cw;
-      job_len_r <= i_job.len;
-    end
+  end
+
+  always_ff @(posedge load_clk) begin
+    lambda0_r <= i_job.lambda[0];
+    job_cw_r  <= i_job.cw;
+    job_len_r <= i_job.len;
   end
 
   always_ff @(posedge i_clk) begin
@@ -194,6 +203,8 @@ module zf_outer_chien_engine
   logic                       overflow_r;
   logic                       overflow_nxt;
 
+  logic         [RECORDS-1:0] record_taken;
+
   always_comb begin
     logic [3:0] used_base;
     logic [4:0] groups_sum;
@@ -220,7 +231,8 @@ module zf_outer_chien_engine
           incoming = incoming | candidate;
         end
       end
-      if (taken) records_nxt[r] = incoming;
+      record_taken[r] = taken;
+      records_nxt[r]  = incoming;
     end
     for (int g = 0; g < GROUPS; g++) begin
       if (group_hit_q[g] && 5'(used_base) + 5'(group_below_q[g]) >= 5'(RECORDS)) begin
@@ -232,8 +244,22 @@ module zf_outer_chien_engine
     used_nxt   = (groups_sum > 5'(RECORDS)) ? 4'(RECORDS) : groups_sum[3:0];
   end
 
-  always_ff @(posedge i_clk) begin
-    if (sel_valid_q) records_r <= records_nxt;
+  // A record is clocked only when a group takes it
+  for (genvar r = 0; r < RECORDS; r++) begin : g_record
+    logic         record_clk;
+    root_record_t record_r;
+
+    zf_clock_gate u_gate (
+      .i_clk(i_clk),
+      .i_en (sel_valid_q && record_taken[r]),
+      .o_clk(record_clk)
+    );
+
+    always_ff @(posedge record_clk) begin
+      record_r <= records_nxt[r];
+    end
+
+    assign records_r[r] = record_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -272,22 +298,36 @@ module zf_outer_chien_engine
   logic                      rec_job_valid_r;
   chien_result_t             result_r;
 
-  always_ff @(posedge i_clk) begin
-    if (sel_first_q) begin
-      rec_job_valid_r <= job_valid_r;
-      rec_job_cw_r    <= job_cw_r;
-      rec_job_len_r   <= job_len_r;
-    end
-    if (i_capture) begin
-      result_r.valid    <= rec_job_valid_r;
-      result_r.cw       <= rec_job_cw_r;
-      result_r.len      <= rec_job_len_r;
-      result_r.used     <= used_r;
-      result_r.overflow <= overflow_r;
-      result_r.records  <= records_r;
-      result_r.base     <= record_base;
-      result_r.total    <= record_total;
-    end
+  logic                      first_clk;
+  logic                      capture_clk;
+
+  zf_clock_gate u_first_gate (
+    .i_clk(i_clk),
+    .i_en (sel_first_q),
+    .o_clk(first_clk)
+  );
+
+  zf_clock_gate u_capture_gate (
+    .i_clk(i_clk),
+    .i_en (i_capture),
+    .o_clk(capture_clk)
+  );
+
+  always_ff @(posedge first_clk) begin
+    rec_job_valid_r <= job_valid_r;
+    rec_job_cw_r    <= job_cw_r;
+    rec_job_len_r   <= job_len_r;
+  end
+
+  always_ff @(posedge capture_clk) begin
+    result_r.valid    <= rec_job_valid_r;
+    result_r.cw       <= rec_job_cw_r;
+    result_r.len      <= rec_job_len_r;
+    result_r.used     <= used_r;
+    result_r.overflow <= overflow_r;
+    result_r.records  <= records_r;
+    result_r.base     <= record_base;
+    result_r.total    <= record_total;
   end
 
   assign o_result = result_r;
