@@ -6,6 +6,7 @@
 module zf_gf12_log
   import zf_pkg::*;
   import zf_outer_pkg::*;
+  import zf_gf_pow_pkg::*;
   import zf_outer_tables_pkg::*;
 (
   input  logic  i_clk,
@@ -59,7 +60,7 @@ module zf_gf12_log
     for (int n = 0; n < GF12_LOG63_KEY; n++) key63[n] = power65_s[GF12_LOG63_BITS[n]];
     for (int n = 0; n < GF12_LOG65_KEY; n++) key65[n] = power63_s[GF12_LOG65_BITS[n]];
     sum = {1'b0, GF12_LOG63[key63]} + {1'b0, GF12_LOG65[key65]};
-    if (sum >= 13'(GF12_ORDER)) sum = sum - 13'(GF12_ORDER);
+    if (sum >= 13'(GF12_N)) sum = sum - 13'(GF12_N);
   end
 
   always_ff @(posedge i_clk) begin

@@ -1,4 +1,5 @@
 rtl/zf_pkg.sv
+rtl/zf_gf_pow_pkg.sv
 rtl/zf_outer_tables_pkg.sv
 rtl/zf_outer_pkg.sv
 rtl/zf_clock_gate.sv

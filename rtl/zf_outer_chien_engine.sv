@@ -6,6 +6,7 @@
 module zf_outer_chien_engine
   import zf_pkg::*;
   import zf_outer_pkg::*;
+  import zf_gf_pow_pkg::*;
   import zf_outer_tables_pkg::*;
 (
   input logic i_clk,
@@ -49,7 +50,7 @@ module zf_outer_chien_engine
 
   always_comb begin
     for (int j = 1; j <= COEFFS; j++) begin
-      term_nxt[j] = i_load ? i_job.lambda[j] : gf12_mul(term_r[j], CHIEN_STEP[j]);
+      term_nxt[j] = i_load ? i_job.lambda[j] : gf12_mul(term_r[j], gf12_alpha(-CHIEN_WIDTH * j));
     end
   end
 

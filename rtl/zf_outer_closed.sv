@@ -6,7 +6,7 @@
 module zf_outer_closed
   import zf_pkg::*;
   import zf_outer_pkg::*;
-  import zf_outer_tables_pkg::*;
+  import zf_gf_pow_pkg::*;
 (
   input  logic                           i_clk,
   input  logic                           i_rst_n,
@@ -113,10 +113,10 @@ module zf_outer_closed
       rows_nxt[k].affine = 1'b0;
       rows_nxt[k].tag    = gf12_t'(1) << k;
       if (len_cubic == 2'd3) begin
-        rows_nxt[k].image = GF12_POW[4*k] ^ gf12_mul(p_cubic, GF12_POW[2*k]) ^
-          gf12_mul(q_cubic, GF12_POW[k]);
+        rows_nxt[k].image = GF12_EXP[4*k] ^ gf12_mul(p_cubic, GF12_EXP[2*k]) ^
+          gf12_mul(q_cubic, GF12_EXP[k]);
       end else begin
-        rows_nxt[k].image = GF12_POW[2*k] ^ gf12_mul(lambda1_cubic, GF12_POW[k]);
+        rows_nxt[k].image = GF12_EXP[2*k] ^ gf12_mul(lambda1_cubic, GF12_EXP[k]);
       end
     end
     rows_nxt[OUT_M].affine = 1'b1;
@@ -300,7 +300,7 @@ module zf_outer_closed
     for (int i = 0; i < CLOSED_MAX; i++) begin
       logic [12:0] difference;
       difference = {1'b0, root_log_log[i]} - {1'b0, scale_log_log};
-      if (difference[12]) difference = difference + 13'(GF12_ORDER);
+      if (difference[12]) difference = difference + 13'(GF12_N);
       degree_nxt[i] = difference[11:0];
       if (2'(i) < len_log && difference[11:0] > LAST_DEGREE) in_range_nxt = 1'b0;
       if (2'(i) >= len_log) degree_nxt[i] = '1;

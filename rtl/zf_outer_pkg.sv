@@ -6,7 +6,7 @@
 package zf_outer_pkg;
 
   import zf_pkg::*;
-  import zf_outer_tables_pkg::*;
+  import zf_gf_pow_pkg::*;
 
   // ==========================================================================
   // Sizes
@@ -140,7 +140,7 @@ package zf_outer_pkg;
     gf12_t result;
     result = '0;
     for (int i = 0; i < OUT_M; i++) begin
-      if (a[i]) result ^= GF12_POW[2*i];
+      if (a[i]) result ^= GF12_EXP[2*i];
     end
     return result;
   endfunction
@@ -150,7 +150,7 @@ package zf_outer_pkg;
     gf12_t result;
     result = '0;
     for (int i = 0; i < OUT_M; i++) begin
-      if (a[i]) result ^= GF12_POW[i<<k];
+      if (a[i]) result ^= GF12_EXP[i<<k];
     end
     return result;
   endfunction
