@@ -12,6 +12,7 @@ TOOL_COMMANDS := $(POPPY) $(GATESYN)
 
 ASAP7_DIR  = $(FLOW_HOME)/platforms/asap7
 MACRO_HDL  = $(ASAP7_DIR)/verilog/fakeram_256x64.v
+SEQ_HDL    = $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_SEQ_RVT_TT_220101.v
 
 # ============================================================================
 # Simulation
@@ -28,8 +29,11 @@ sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 # ============================================================================
 
 # $(call elab_run,TOP,FILELIST)
+# The wrapper's integrated clock gate cell is declared by the platform's cell
+# model and kept as a black box, as is the wrapper itself.
 elab_run = $(GATESYN) lint --top $(1) --rules chip --no-latches --portable \
-           --ours $(MACRO_HDL) --blackbox fakeram_256x64 --blackbox zf_clock_gate -f $(2)
+           --ours $(MACRO_HDL) --blackbox fakeram_256x64 --blackbox zf_clock_gate \
+           --ours $(SEQ_HDL) --blackbox ICGx1_ASAP7_75t_R -f $(2)
 
 # $(call synth_run,TOP,FILELIST,SDC,OUTDIR)
 synth_run = $(GATESYN) tools/synth.tcl $(1) $(2) $(3) $(4)
