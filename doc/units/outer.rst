@@ -48,7 +48,11 @@ The unit is split into the modules listed in the next table.
    zf_outer_chien_engine   One engine of 128 positions per cycle
    zf_outer_expand         Root records to an ordered position list
    zf_outer_pkg            Types, Karatsuba multiplier and linear field maps
-   zf_outer_tables_pkg     Generated constant tables (scripts/gen_outer_tables.py)
+   zf_outer_tables_pkg     Generated Chien rows and logarithm tables
+                           (scripts/gen_outer_tables.py)
+   zf_gf_pow_pkg           Shared generated field powers, with the step
+                           ``a^(-128 j)`` of each Chien term
+   zf_clock_gate           Clock gate wrapper of the held entries
    ======================  ====================================================
 
 2. Ports
@@ -216,8 +220,10 @@ index of the highest nonzero coefficient.
 - Anything else is not decoded and not counted.
 
 Each lane has 64 closed-form slots of 50 bits, 16 job entries of 118 bits,
-a 64-bit pending mask, a job count and a deferral count. At commit, the
-pending mask of the lane is copied. Each cycle the scan takes the lowest
+a 64-bit pending mask, a job count and a deferral count. Every slot and job
+entry is clocked through its own zf_clock_gate, which its write select opens,
+so the held bits need no hold multiplexer. At commit, the pending mask of the
+lane is copied. Each cycle the scan takes the lowest
 codeword left in the copy, clears it there, and reads its slot one cycle
 later through a one-hot select.
 
@@ -326,7 +332,9 @@ with a job. A job is accepted when it did not overflow and its hit count
 equals ``L``. The listed result (accept, codeword, count and eight degrees,
 107 bits) is written into the store entry of its job. The store has one entry
 per job, 16 in all, and is emptied when a lane's round 0 loads and when a
-search is dropped.
+search is dropped. Each store entry, each engine record and each engine's
+round result and job fields are clocked through a zf_clock_gate of their own,
+opened by their write select.
 
 9. Output order, done and relock cut
 ====================================
@@ -358,25 +366,27 @@ listed in the next table. Slack is by ideal clocks, before any repair.
 
 .. table:: Synthesis results
 
-   ======================  ========  =========  ==========
-   Module                  Cells     Registers  Slack (ps)
-   ======================  ========  =========  ==========
-   zf_outer_kes              53,888      7,101        +456
-   zf_outer_chien            90,622      6,035        +146
-   zf_outer_chien_engine     19,852        987        +132
-   zf_outer_closed           17,635      2,642        +222
-   zf_outer_buffer           37,025     10,517         +42
-   zf_outer_expand            2,571        468        +863
-   zf_outer                 200,205     26,417         +44
-   ======================  ========  =========  ==========
+   ======================  ========  =========  ===========  ==========
+   Module                  Cells     Registers  Clock gates  Slack (ps)
+   ======================  ========  =========  ===========  ==========
+   zf_outer_kes              53,888      7,101            0        +456
+   zf_outer_chien            84,638      6,035           60        +139
+   zf_outer_chien_engine     19,200        987           11        +132
+   zf_outer_closed           17,635      2,642            0        +222
+   zf_outer_buffer           18,671     10,517          160        +528
+   zf_outer_expand            2,571        468            0        +863
+   zf_outer                 175,959     26,418          220        +106
+   ======================  ========  =========  ===========  ==========
 
-The unit is 70,205 cells over its share of 130,000 and 45,205 over the floor
-estimate of 155,000. The four Chien engines hold about 79,000 cells, most of
+The unit is 45,959 cells over its share of 130,000 and 20,959 over the floor
+estimate of 155,000. The four Chien engines hold about 77,000 cells, most of
 them in their position networks, and the KES holds 53,888. The per-lane
-locator stores take 37,025 cells for 10,176 bits. The worst path of the unit
-runs through one stage of the Gaussian elimination. The build before this one
-had eight engines of 64 positions and schoolbook multipliers, and gave
-224,742 cells with a worst slack of -23 ps.
+locator stores take 18,671 cells for 10,176 bits, because each held bit is a
+single flop behind its entry's clock gate, plus a two-way source select in the
+job entries. The synthesis times each gate enable as a clock-gating check. The
+worst path of the unit runs between two steps of the KES. Before the clock
+gates the unit gave 200,205 cells with a worst slack of +44 ps, and the locator
+stores alone 37,025 cells.
 
 11. Verification
 ================
@@ -406,8 +416,10 @@ The unit test ``dv/unit/zf_outer_model`` feeds 96 slots of random profiles,
 with random feed starts, gaps and cuts, and compares every decode with the
 reference model.
 
-Both testbenches pass in the event-driven simulator and in Verilator. The
-worst-case and full-rate degree-8 halves end 127 cycles after their commit,
+Both testbenches pass in the event-driven simulator and in Verilator, also
+from a random start state of zf_outer (the simulator's two-state random start
+on zf_outer, and Verilator's random reset values), which covers the enable
+latches of the clock gates. The worst-case and full-rate degree-8 halves end 127 cycles after their commit,
 at ``OUTER_DONE_LATENCY``, with the last root listed in the same cycle. The
 halves of ``dv/unit/zf_outer_model`` end at most 122 cycles after their
 commit, and no decode leaves earlier than cycle 20.
