@@ -212,12 +212,12 @@ $(TB_VLT): $(RTL_LIST) $(RTL_FILES) $(TB_SOURCES) dv/tb/files.f $(MODEL_DPI_SRCS
 	  -Mdir $(@D) -o Vtb_zf_top --top-module tb_zf_top -f $(@D)/files.f \
 	  > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 
-# Scenarios that start from a random state in the event-driven simulator
-RANDOM_STATE_TESTS := reset_mid_traffic apb_first_cycle
-
+# Every scenario starts from a random state of every flop and RAM model, in
+# the event-driven simulator from the scenario's seed and in Verilator from
+# its own.
 $(RESULT_DIR)/top.%.sim.res: $(TB_LIST) $(CHANNEL_DIR)/%.txt
 	$(call record,$@,PASS tb_zf_top,$(call sim_run,$(TB_LIST),tb_zf_top,$(call test_seed,$*),\
-	  $(if $(filter $*,$(RANDOM_STATE_TESTS)),$(call sim_random_state,$(call test_seed,$*),$(TOP))) \
+	  $(call sim_random_state,$(call test_seed,$*),$(TOP)) \
 	  +test=$* +seed=$(call test_seed,$*) +channel=$(CHANNEL_DIR)/$*.txt))
 
 $(RESULT_DIR)/top.%.verilator.res: $(TB_VLT) $(CHANNEL_DIR)/%.txt

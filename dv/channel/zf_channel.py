@@ -111,6 +111,38 @@ def on_intersection(rng, inner, outer, count):
     return rng.choice(bits, size=count, replace=False)
 
 
+def on_crossings(rng, crossings):
+    """One distinct bit on each (inner, outer) crossing of the list."""
+    bits = []
+    for inner, outer in crossings:
+        free = np.setdiff1d(intersection(int(inner), int(outer)), bits)
+        bits.append(int(rng.choice(free)))
+    return bits
+
+
+def in_codeword(rng, inner, where, count):
+    """count bits of one inner codeword that also satisfy the mask where."""
+    bits = np.flatnonzero(where & (MAP["inner"] == inner))
+    if count > len(bits):
+        sys.exit(f"inner codeword {inner} has only {len(bits)} bits in the chosen set")
+    return rng.choice(bits, size=count, replace=False)
+
+
+def outer_group(group):
+    return MAP["outer"] % 8 == group
+
+
+def inner_group_codewords(group):
+    return range(32 * group, 32 * group + 32)
+
+
+def spread(first, second, per_first):
+    """Crossings that give every codeword of first per_first crossings and
+    spread them evenly over the codewords of second."""
+    return [(node, second[(per_first * index + k) % len(second)])
+            for index, node in enumerate(first) for k in range(per_first)]
+
+
 # ============================================================================
 # Scenarios
 # ============================================================================
@@ -231,6 +263,114 @@ def scenario_worst_case(rng, pattern):
                 pattern.flip_payload(block, [choice])
 
 
+def scenario_inner_outer_group(rng, pattern):
+    # Every inner correction of the first half lands in outer group g: one,
+    # two or three errors in every inner codeword, on bits of that group only
+    for index, block in enumerate(blocks()):
+        where = outer_group(block % 8)
+        count = [2, 3, 1][index % 3]
+        for inner in range(IN_CW):
+            pattern.flip_payload(block, in_codeword(rng, inner, where, count))
+
+
+def scenario_outer_inner_group(rng, pattern):
+    # Every outer codeword gets two or three errors, all in the 32 inner
+    # codewords of group g, which then hold four to six errors each. The
+    # inner half refuses them and the outer half corrects them.
+    for index, block in enumerate(blocks()):
+        count = [3, 2][index % 2]
+        inners = list(inner_group_codewords(block % 8))
+        crossings = [(inner, outer) for outer, inner in spread(range(OUT_CW), inners, count)]
+        pattern.flip_payload(block, on_crossings(rng, crossings))
+
+
+def scenario_flip_classes(rng, pattern):
+    # Sixteen macro classes at the inner flip budget of 32 in the first half,
+    # two errors in each inner codeword, which is also the correction cap of
+    # 512. Every other block puts one error more into the first codeword of
+    # each class, so the last decode of every class is deferred.
+    for index, block in enumerate(blocks()):
+        classes = rng.choice(RX_MACROS, size=16, replace=False)
+        for inner in range(IN_CW):
+            where = MAP["class"] == classes[inner % 16]
+            count = 3 if index % 2 and inner < 16 else 2
+            pattern.flip_payload(block, in_codeword(rng, inner, where, count))
+
+
+def scenario_two_engine_outer(rng, pattern):
+    # One error in every inner codeword. In each group of four codewords that
+    # the four engines take together, two of them (every pair in turn) cross
+    # one outer codeword.
+    pairs = [(0, 1), (2, 3), (0, 2), (1, 3), (0, 3), (1, 2)]
+    for block in blocks():
+        crossings = []
+        for group in range(IN_CW // 4):
+            first, second = pairs[group % len(pairs)]
+            shared, *others = rng.choice(OUT_CW, size=3, replace=False)
+            rest = [engine for engine in range(4) if engine not in (first, second)]
+            crossings += [(4 * group + first, shared), (4 * group + second, shared)]
+            crossings += [(4 * group + engine, outer) for engine, outer in zip(rest, others)]
+        pattern.flip_payload(block, on_crossings(rng, crossings))
+
+
+def scenario_back_to_back(rng, pattern):
+    # Heavy blocks at the operating point with error-free blocks between,
+    # both on blocks that wait for their lane and on blocks that do not
+    heavy = [1, 1, 0, 1, 0, 0, 1, 1, 0, 1, 0, 1]
+    for index, block in enumerate(blocks()):
+        if heavy[index]:
+            start = block * BLOCK_WORDS * WORD_W
+            pattern.flip_stream(start + awgn_flips(rng, BLOCK_WORDS))
+
+
+def scenario_inner_tail_group(rng, pattern):
+    # Only inner codewords 240 to 255 carry errors, three or four each, all
+    # in four outer codewords of group g, which then hold 12 or 16 errors and
+    # stay beyond the outer code. Every correction of the inner half comes
+    # from its last 16 decodes and lands in one outer group.
+    for index, block in enumerate(blocks()):
+        group = block % 8
+        outers = [group + 8 * k for k in rng.choice(8, size=4, replace=False)]
+        count = [3, 4][index % 2]
+        pattern.flip_payload(block, on_crossings(rng, spread(range(240, 256), outers, count)))
+
+
+def chien_set(first, inners, errors):
+    """Outer codewords with errors each, spread over the given inner
+    codewords so that each of those holds as many."""
+    per_inner = errors * len(first) // len(inners)
+    return spread(inners, first, per_inner)
+
+
+def scenario_chien_round_group(rng, pattern):
+    # Sixteen Chien candidates with six or eight errors each. The eight with
+    # the highest indices, which take the second Chien round, have all their
+    # errors in eight inner codewords of group g and the first eight in eight
+    # of another group, so the inner half refuses both.
+    for index, block in enumerate(blocks()):
+        group = block % 8
+        errors = [6, 8][index % 2]
+        outers = np.sort(rng.choice(OUT_CW, size=16, replace=False))
+        second = rng.choice(list(inner_group_codewords(group)), size=8, replace=False)
+        first = rng.choice(list(inner_group_codewords((group + 3) % 8)), size=8, replace=False)
+        crossings = chien_set(outers[:8], first, errors) + chien_set(outers[8:], second, errors)
+        pattern.flip_payload(block, on_crossings(rng, crossings))
+
+
+def scenario_chien_degree8(rng, pattern):
+    # 32 outer codewords with eight errors each on 32 inner codewords, four
+    # in each inner group. The lower 16 take the Chien engines in the first
+    # outer half and the upper 16 in the second, each with a locator of
+    # degree 8. Every inner codeword holds four errors of each set, so it
+    # stays refused until both outer halves are done.
+    for block in blocks():
+        outers = np.sort(rng.choice(OUT_CW, size=32, replace=False))
+        inners = [32 * group + int(k) for group in range(8)
+                  for k in rng.choice(32, size=4, replace=False)]
+        crossings = chien_set(outers[:16], inners, 8) + chien_set(outers[16:], inners, 8)
+        pattern.flip_payload(block, on_crossings(rng, crossings))
+
+
 def scenario_none(rng, pattern):
     del rng, pattern
 
@@ -255,6 +395,17 @@ SCENARIOS = {
     "nonconverge_full_rate": scenario_nonconverge,
     "flip_class_adversarial": scenario_flip_class,
     "worst_case_budget": scenario_worst_case,
+    "inner_outer_group": scenario_inner_outer_group,
+    "outer_inner_group": scenario_outer_inner_group,
+    "flip_classes": scenario_flip_classes,
+    "two_engine_outer": scenario_two_engine_outer,
+    "back_to_back": scenario_back_to_back,
+    "inner_tail_group": scenario_inner_tail_group,
+    "chien_round_group": scenario_chien_round_group,
+    "chien_degree8": scenario_chien_degree8,
+    "reset_mid_decode": scenario_same_cycle_outer,
+    "reset_mid_apb": scenario_intersect_t_t1,
+    "reset_mid_tx": scenario_none,
 }
 
 

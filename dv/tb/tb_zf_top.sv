@@ -112,7 +112,9 @@ module tb_zf_top;
   int          slip_amount[$];
   longint      los_word[$];
   int          los_length[$];
-  longint      reset_word;
+  longint      reset_word;                                // stream word that starts a reset
+  longint      reset_client;                              // client word that starts a reset
+  bit          reset_in_apb;                              // that reset meets an APB write
   int          lof_time;
   int          decode_en;
   int          iterations;
@@ -127,6 +129,9 @@ module tb_zf_top;
 
   longint      cycle;
   bit          in_reset;
+  bit          release_reset;
+  int          out_of_reset;                              // edges since the last reset edge
+  bit          setup_after_reset;                         // APB setup phase in the first such edge
   bit          tx_on;
   bit          rx_on;
   int          offset;
@@ -154,6 +159,7 @@ module tb_zf_top;
   longint      tx_latency;
 
   int          hamming[longint];                          // per output word
+  bit          errored[longint];                          // channel error in the output word
   longint      map_stream;                                // stream word of the current output word
   bit          map_valid;
 
@@ -172,6 +178,113 @@ module tb_zf_top;
   int          compared_rx;
   int          compared_tx;
   int          failures;
+
+  // ==========================================================================
+  // Cover groups
+  // ==========================================================================
+
+  // Blocks as the model closed them
+  covergroup cg_block with function sample(int stop_reason, int halves, int flips, bit repeated);
+    reason: coverpoint stop_reason {
+      bins not_admitted       = {0};
+      bins clean_at_admission = {1};
+      bins clean              = {2};
+      bins iterations         = {3};
+      bins cut                = {4};
+    }
+    length: coverpoint halves {
+      bins one         = {1};
+      bins two         = {2};
+      bins three_four  = {[3 : 4]};
+      bins five_eleven = {[5 : 11]};
+      bins all_twelve  = {12};
+    }
+    corrections: coverpoint flips {
+      bins none   = {0};
+      bins few    = {[1 : 64]};
+      bins many   = {[65 : 511]};
+      bins capped = {[512 : 1_000_000]};
+    }
+    twice: coverpoint repeated;
+  endgroup
+
+  // Budgets, cuts and outcomes over one run, from the model's counters
+  covergroup cg_outcome with function sample(bit chien_defer, bit flip_defer, bit cut, bit undecoded,
+                                             bit uncorrectable, bit late_correction);
+    chien_budget_exhausted: coverpoint chien_defer {bins seen = {1};}
+    flip_budget_exhausted: coverpoint flip_defer {bins seen = {1};}
+    relock_cut: coverpoint cut {bins seen = {1};}
+    passed_undecoded: coverpoint undecoded {bins seen = {1};}
+    left_uncorrectable: coverpoint uncorrectable {bins seen = {1};}
+    corrected_after_iteration_2: coverpoint late_correction {bins seen = {1};}
+  endgroup
+
+  // Interrupt causes set over one run
+  covergroup cg_irq with function sample(logic [5:0] causes);
+    oof: coverpoint causes[0] {bins seen = {1};}
+    lof: coverpoint causes[1] {bins seen = {1};}
+    relock: coverpoint causes[2] {bins seen = {1};}
+    tx_sof_error: coverpoint causes[3] {bins seen = {1};}
+    uncorrectable: coverpoint causes[4] {bins seen = {1};}
+  endgroup
+
+  // Completed APB transfers
+  covergroup cg_apb with function sample(logic [11:0] addr, bit write, bit error, bit reset,
+                                         bit first_cycle);
+    register: coverpoint addr {
+      bins id         = {ADDR_ID};
+      bins ctrl       = {ADDR_CTRL};
+      bins lof_time   = {ADDR_LOF_TIME};
+      bins status     = {ADDR_STATUS};
+      bins irq_status = {ADDR_IRQ_STATUS};
+      bins irq_enable = {ADDR_IRQ_ENABLE};
+      bins snapshot   = {ADDR_SNAPSHOT};
+      bins counter    = {[ADDR_COUNTER : ADDR_COUNTER + 12'h3C]};
+      bins unmapped   = default;
+    }
+    direction: coverpoint write;
+    response: coverpoint error;
+    in_reset: coverpoint reset {bins seen = {1};}
+    after_reset: coverpoint first_cycle {bins seen = {1};}
+    register_x_direction: cross register, direction;
+  endgroup
+
+  // What is under way when reset is asserted, and what the DUT takes in its
+  // first cycle after it
+  covergroup cg_reset with function sample(bit entry, bit line_word, bit client_word, bit apb);
+    edge_kind: coverpoint entry {
+      bins asserted = {1};
+      bins released = {0};
+    }
+    line: coverpoint line_word;
+    client: coverpoint client_word;
+    transfer: coverpoint apb;
+    kind_x_line: cross edge_kind, line;
+    kind_x_client: cross edge_kind, client;
+    kind_x_transfer: cross edge_kind, transfer;
+  endgroup
+
+  // Line conditions of each run
+  covergroup cg_traffic with function sample(int bit_offset, bit with_gaps, bit looped, bit slips,
+                                             bit signal_loss);
+    offset_range: coverpoint bit_offset {
+      bins zero   = {0};
+      bins low    = {[1 : 159]};
+      bins high   = {[160 : 318]};
+      bins last   = {319};
+    }
+    rate: coverpoint with_gaps;
+    loopback_run: coverpoint looped;
+    slip_run: coverpoint slips {bins seen = {1};}
+    los_run: coverpoint signal_loss {bins seen = {1};}
+  endgroup
+
+  cg_block   block_cov   = new();
+  cg_outcome outcome_cov = new();
+  cg_irq     irq_cov     = new();
+  cg_apb     apb_cov     = new();
+  cg_reset   reset_cov   = new();
+  cg_traffic traffic_cov = new();
 
   // ==========================================================================
   // Checks
@@ -212,6 +325,22 @@ module tb_zf_top;
     zfm_rx_config(ctrl_shadow & 1, iter, (ctrl_shadow >> 4) & 1, lof_shadow);
   endfunction
 
+  typedef struct {
+    int admitted;
+    int stop_reason;
+    int halves;
+    int flips;
+    int repeated;
+    int first_word;
+  } block_info_t;
+
+  function automatic block_info_t model_block(int index);
+    block_info_t info;
+    void'(zfm_rx_block_info(index, info.admitted, info.stop_reason, info.halves, info.flips,
+                            info.repeated, info.first_word));
+    return info;
+  endfunction
+
   function automatic void restart_models();
     zfm_rx_reset();
     zfm_tx_reset();
@@ -224,6 +353,7 @@ module tb_zf_top;
     rx_accept.delete();
     tx_accept.delete();
     hamming.delete();
+    errored.delete();
     stream       = new();
     stream.slip(-offset);
     tx_pattern   = new(gaps);
@@ -300,6 +430,7 @@ module tb_zf_top;
         hamming[rx_out_count] = $countones(
             (clean_word(map_stream) ^ channel_mask(map_stream) ^ rx_data)
             & payload_mask(int'(map_stream % ROW_LENGTH)));
+        errored[rx_out_count] = channel_mask(map_stream) != '0;
       end
     end
     rx_out_count++;
@@ -349,6 +480,34 @@ module tb_zf_top;
       ADDR_SNAPSHOT: snapshot_pending = pwdata[0];
       default: ;
     endcase
+  endfunction
+
+  // Inputs as the DUT takes them in this edge
+  function automatic void cover_apb_and_reset();
+    out_of_reset = rst_n ? out_of_reset + 1 : 0;
+    if (psel && !penable) setup_after_reset = out_of_reset == 1;
+    if (psel && penable && pready === 1'b1) begin
+      apb_cov.sample(paddr, pwrite, pslverr === 1'b1, !rst_n, setup_after_reset);
+    end
+    if (!rst_n && !in_reset) reset_cov.sample(1'b1, line_rx_valid, tx_valid, psel);
+    if (rst_n && in_reset) reset_cov.sample(1'b0, line_rx_valid, tx_valid, psel);
+  endfunction
+
+  function automatic void cover_blocks();
+    block_info_t info;
+    for (int index = 0; index < zfm_rx_blocks(); index++) begin
+      info = model_block(index);
+      block_cov.sample(info.stop_reason, info.halves, info.flips, info.repeated != 0);
+    end
+  endfunction
+
+  function automatic void cover_outcome(int unsigned counters[CNT_NUM]);
+    int unsigned late;
+    late = 0;
+    for (int i = CNT_CORR_ITER1 + 2; i < CNT_CORR_ITER1 + MAX_ITER; i++) late += counters[i];
+    outcome_cov.sample(counters[CNT_CHIEN_DEFER] != 0, counters[CNT_FLIP_DEFER] != 0,
+                       counters[CNT_BLK_CUT] != 0, counters[CNT_BLK_UNDECODED] != 0,
+                       counters[CNT_UNCORR_INNER] + counters[CNT_UNCORR_OUTER] != 0, late != 0);
   endfunction
 
   // ==========================================================================
@@ -419,6 +578,8 @@ module tb_zf_top;
     cycle++;
     if (cycle > max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
 
+    cover_apb_and_reset();
+
     if (!rst_n) begin
       // Outputs are known from the second reset cycle, since reset is synchronous.
       if (in_reset && (rx_valid !== 1'b0 || line_tx_valid !== 1'b0)) fail("valid output during reset");
@@ -448,11 +609,15 @@ module tb_zf_top;
       if (snapshot_pending) zfm_rx_snapshot();
     end
 
-    if (in_reset) begin
+    if (in_reset && !release_reset) begin
       tx_valid      <= 1'b0;
       line_rx_valid <= 1'b0;
     end else begin
       drive_inputs();
+    end
+    if (release_reset) begin
+      rst_n         <= 1'b1;
+      release_reset  = 1'b0;
     end
 
     // Tasks wait on this event, not on the clock, so that they always run
@@ -515,6 +680,28 @@ module tb_zf_top;
     if (error !== 1'b1) fail($sformatf("%s of 0x%03x gave no error", write ? "write" : "read", addr));
   endtask
 
+  // A write whose setup phase is the last cycle before reset, so that its
+  // access phase ends in the first reset cycle. It must end with an error
+  // and change nothing. Reset then lasts length cycles in all.
+  task automatic apb_write_into_reset(input logic [11:0] addr, input logic [31:0] data, int length);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= addr;
+    pwdata  <= data;
+    @(tick);
+    penable <= 1'b1;
+    enter_reset();
+    @(tick);
+    if (sampled_pready !== 1'b1 || sampled_pslverr !== 1'b1) begin
+      fail($sformatf("write of 0x%03x into reset: pready %b pslverr %b", addr, sampled_pready,
+                     sampled_pslverr));
+    end
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    leave_reset(length - 1, 1'b1);
+  endtask
+
   // ==========================================================================
   // Phases
   // ==========================================================================
@@ -523,16 +710,30 @@ module tb_zf_top;
     repeat (count) @(tick);
   endtask
 
-  // Reset for a few cycles. The line and client start in the first cycle
+  task automatic enter_reset();
+    rx_on <= 1'b0;
+    tx_on <= 1'b0;
+    rst_n <= 1'b0;
+  endtask
+
+  // The bench cycle releases reset and drives the first line and client
+  // words in the same edge, so the DUT takes them in its first cycle out of
+  // reset. A task that starts an APB access after this one returns puts its
+  // setup phase into that cycle as well. Length counts the cycles from the
+  // last reset edge so far and must be at least 2.
+  task automatic leave_reset(int length, bit start);
+    wait_cycles(length - 1);
+    rx_on         <= start;
+    tx_on         <= start;
+    release_reset  = 1'b1;
+    @(tick);
+  endtask
+
+  // Reset for length cycles. The line and client start in the first cycle
   // after reset unless start is clear.
   task automatic do_reset(int length, bit start);
-    rx_on      <= 1'b0;
-    tx_on      <= 1'b0;
-    rst_n      <= 1'b0;
-    wait_cycles(length);
-    rst_n      <= 1'b1;
-    rx_on      <= start;
-    tx_on      <= start;
+    enter_reset();
+    leave_reset(length, start);
   endtask
 
   task automatic configure();
@@ -606,9 +807,12 @@ module tb_zf_top;
              counters[CNT_BLK_UNDECODED], counters[CNT_BLK_CUT], counters[CNT_BLK_CLEAN]);
 
     if (hamming_on) check_hamming(longint'(counters[CNT_CORR_ONES]) + longint'(counters[CNT_CORR_ZEROS]));
+    cover_blocks();
+    cover_outcome(counters);
 
     // Interrupt line against its registers
     apb_read(ADDR_IRQ_STATUS, value);
+    irq_cov.sample(value[5:0]);
     begin
       logic [31:0] enable;
       apb_read(ADDR_IRQ_ENABLE, enable);
@@ -620,14 +824,11 @@ module tb_zf_top;
   // Input-output distance against the flips of every block without a
   // repeated flip, and against the counters when no block has one
   task automatic check_hamming(longint counted);
-    int     admitted;
-    int     stop_reason;
-    int     halves;
-    int     flips;
-    int     repeated;
-    int     first_word;
+    block_info_t info;
+    longint      first_word;
     int     distance;
     bit     complete;
+    bit     received_clean;
     bit     exact;
     longint total;
     int     checked;
@@ -636,26 +837,33 @@ module tb_zf_top;
     total   = 0;
     checked = 0;
     for (int index = 0; index < zfm_rx_blocks(); index++) begin
-      void'(zfm_rx_block_info(index, admitted, stop_reason, halves, flips, repeated, first_word));
-      if (admitted == 0) continue;
-      complete = 1'b1;
-      distance = 0;
+      info = model_block(index);
+      if (info.admitted == 0) continue;
+      first_word     = longint'(info.first_word);
+      complete       = 1'b1;
+      received_clean = 1'b1;
+      distance       = 0;
       for (int k = 0; k < BLOCK_WORDS; k++) begin
-        if (!hamming.exists(longint'(first_word) + longint'(k))) begin
+        if (!hamming.exists(first_word + k)) begin
           complete = 1'b0;
           break;
         end
-        distance += hamming[longint'(first_word)+longint'(k)];
+        distance += hamming[first_word+k];
+        if (errored[first_word+k]) received_clean = 1'b0;
       end
-      if (!complete || repeated != 0) begin
+      // An error-free block passes unchanged, with zero corrections.
+      if (complete && received_clean && info.flips != 0) begin
+        fail($sformatf("block %0d arrived without errors and has %0d flips", index, info.flips));
+      end
+      if (!complete || info.repeated != 0) begin
         exact = 1'b0;
         continue;
       end
       checked++;
       total += longint'(distance);
-      if (distance != flips) begin
+      if (distance != info.flips) begin
         fail($sformatf("block %0d: output differs from input in %0d payload bits, %0d flips (stop %0d after %0d halves)",
-                       index, distance, flips, stop_reason, halves));
+                       index, distance, info.flips, info.stop_reason, info.halves));
       end
     end
     $display("hamming check on %0d blocks, %0d bits", checked, total);
@@ -711,6 +919,32 @@ module tb_zf_top;
   endtask
 
   // ==========================================================================
+  // Starts
+  // ==========================================================================
+
+  // Register checks from the first cycle after reset, then traffic
+  task automatic start_with_register_checks();
+    do_reset(4, 1'b0);
+    register_checks();
+    access_in_reset();
+    rx_on <= 1'b1;
+    tx_on <= 1'b1;
+  endtask
+
+  // Traffic, then a reset at the scenario's stream or client word, then a
+  // line word, a client word and an APB read in the first cycle after it.
+  // The traffic that is checked starts with that reset.
+  task automatic start_after_second_reset();
+    do_reset(3, 1'b1);
+    configure();
+    while (stream_words < reset_word && tx_index < reset_client) @(tick);
+    if (reset_in_apb) apb_write_into_reset(ADDR_CTRL, CTRL_RESET & ~32'h1, 5);
+    else do_reset(5, 1'b1);
+    apb_expect(ADDR_CTRL, CTRL_RESET);
+    configure();
+  endtask
+
+  // ==========================================================================
   // Scenarios
   // ==========================================================================
 
@@ -721,7 +955,9 @@ module tb_zf_top;
     cfg_every_slot = 1'b0;
     blocks         = 8;
     offsets        = '{37};
-    reset_word     = -1;
+    reset_word     = 64'h7FFF_FFFF_FFFF_FFFF;
+    reset_client   = 64'h7FFF_FFFF_FFFF_FFFF;
+    reset_in_apb   = 1'b0;
     lof_time       = LOF_TIME_RESET;
     decode_en      = 1;
     iterations     = 6;
@@ -770,7 +1006,9 @@ module tb_zf_top;
         decode_en = 0;
       end
       "awgn", "burst", "intersect_t_t1", "shortened_miscorrect", "same_cycle_outer",
-      "chien_budget", "flip_class_adversarial", "worst_case_budget": begin
+      "chien_budget", "flip_class_adversarial", "worst_case_budget", "inner_outer_group",
+      "outer_inner_group", "flip_classes", "two_engine_outer", "back_to_back",
+      "inner_tail_group", "chien_round_group", "chien_degree8": begin
         blocks = 12;
       end
       "nonconverge_full_rate": begin
@@ -783,6 +1021,19 @@ module tb_zf_top;
       "reset_mid_traffic": begin
         blocks     = 6;
         reset_word = 3 * TX_WORDS + 311;
+      end
+      "reset_mid_decode": begin
+        blocks     = 6;
+        reset_word = (FIRST_ERROR_BLOCK + 1) * TX_WORDS + 60;
+      end
+      "reset_mid_apb": begin
+        blocks       = 6;
+        reset_word   = (FIRST_ERROR_BLOCK + 1) * TX_WORDS + 400;
+        reset_in_apb = 1'b1;
+      end
+      "reset_mid_tx": begin
+        blocks       = 6;
+        reset_client = 3 * TX_WORDS + 500;
       end
       "apb_first_cycle": begin
         blocks = 3;
@@ -812,6 +1063,9 @@ module tb_zf_top;
     line_rx_data  = '0;
     cycle         = 0;
     in_reset      = 1'b0;
+    release_reset = 1'b0;
+    out_of_reset  = 0;
+    setup_after_reset = 1'b0;
     tx_on         = 1'b0;
     rx_on         = 1'b0;
     offset        = 0;
@@ -835,22 +1089,16 @@ module tb_zf_top;
     foreach (offsets[epoch]) begin
       offset = offsets[epoch];
 
-      if (test_name == "apb_first_cycle") begin
-        do_reset(4, 1'b0);
-        register_checks();
-        access_in_reset();
-        rx_on <= 1'b1;
-        tx_on <= 1'b1;
-      end else if (test_name == "reset_mid_traffic") begin
-        do_reset(3, 1'b1);
-        run_until_stream(reset_word);
-        do_reset(5, 1'b1);
-        apb_expect(ADDR_CTRL, CTRL_RESET);
-      end else begin
-        do_reset(3 + epoch, 1'b1);
-        configure();
-      end
+      case (test_name)
+        "apb_first_cycle": start_with_register_checks();
+        "reset_mid_traffic", "reset_mid_decode", "reset_mid_apb", "reset_mid_tx": start_after_second_reset();
+        default: begin
+          do_reset(3 + epoch, 1'b1);
+          configure();
+        end
+      endcase
 
+      traffic_cov.sample(offset, gaps, loopback, slip_word.size() != 0, los_word.size() != 0);
       traffic();
       drain_and_check();
       $display("offset %0d: %0d output words and %0d line words compared", offset, compared_rx,
