@@ -115,6 +115,8 @@ module tb_zf_top;
   longint      reset_word;                                // stream word that starts a reset
   longint      reset_client;                              // client word that starts a reset
   bit          reset_in_apb;                              // that reset meets an APB write
+  longint      stray_sof;                                 // client word with a misplaced start of frame
+  logic [5:0]  irq_expected;                              // interrupt causes that a run must set
   int          lof_time;
   int          decode_en;
   int          iterations;
@@ -312,11 +314,15 @@ module tb_zf_top;
       if (zfm_tx_pop(word) != 0) begin
         tx_ref[longint'(tx_ref.num())] = word;
       end else begin
-        zfm_tx_push(client_word(data_seed, model_tx_in), int'(client_sof(model_tx_in)));
+        zfm_tx_push(client_word(data_seed, model_tx_in), int'(sof_at(model_tx_in)));
         model_tx_in++;
       end
     end
     return tx_ref[index];
+  endfunction
+
+  function automatic bit sof_at(longint index);
+    return client_sof(index) || index == stray_sof;
   endfunction
 
   function automatic void apply_config();
@@ -544,7 +550,7 @@ module tb_zf_top;
     if (tx_on && tx_pattern.next()) begin
       tx_valid <= 1'b1;
       tx_data  <= client_word(data_seed, tx_index);
-      tx_sof   <= client_sof(tx_index);
+      tx_sof   <= sof_at(tx_index);
       tx_index++;
     end
 
@@ -810,15 +816,21 @@ module tb_zf_top;
     cover_blocks();
     cover_outcome(counters);
 
-    // Interrupt line against its registers
+    // Interrupt line against its registers, then every cause cleared by
+    // writing one to it. The line is quiet, so no cause can come back.
     apb_read(ADDR_IRQ_STATUS, value);
     irq_cov.sample(value[5:0]);
+    if ((value[5:0] & irq_expected) !== irq_expected) begin
+      fail($sformatf("IRQ_STATUS 0x%02x lacks the causes 0x%02x", value, irq_expected));
+    end
     begin
       logic [31:0] enable;
       apb_read(ADDR_IRQ_ENABLE, enable);
       wait_cycles(2);
       if (sampled_irq !== |(value & enable)) fail("o_irq disagrees with IRQ_STATUS and IRQ_ENABLE");
     end
+    apb_write(ADDR_IRQ_STATUS, value);
+    apb_expect(ADDR_IRQ_STATUS, 32'h0);
   endtask
 
   // Input-output distance against the flips of every block without a
@@ -958,6 +970,8 @@ module tb_zf_top;
     reset_word     = 64'h7FFF_FFFF_FFFF_FFFF;
     reset_client   = 64'h7FFF_FFFF_FFFF_FFFF;
     reset_in_apb   = 1'b0;
+    stray_sof      = -1;
+    irq_expected   = '0;
     lof_time       = LOF_TIME_RESET;
     decode_en      = 1;
     iterations     = 6;
@@ -1034,6 +1048,8 @@ module tb_zf_top;
       "reset_mid_tx": begin
         blocks       = 6;
         reset_client = 3 * TX_WORDS + 500;
+        stray_sof    = TX_WORDS + 184;
+        irq_expected = 6'b00_1000;
       end
       "apb_first_cycle": begin
         blocks = 3;
