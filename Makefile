@@ -11,6 +11,7 @@ RTL_LIST       := rtl/zf_top.f
 TOP            := zf_top
 PYTHON         ?= python3
 VERILATOR      ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
 SLANG          ?= slang
 TEST_TIMEOUT   ?= 900
 VERILATOR_JOBS ?= $(shell nproc)
@@ -19,6 +20,10 @@ UNIT_VLT_JOBS  ?= 2
 # The C++ of the whole design takes minutes at the default -Os. -O1 on the
 # evaluation code builds in less than half the time and runs about as fast.
 VERILATOR_OPT  ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# Every Verilator test build counts lines, branches and cover groups, and
+# every run leaves its counts beside its result for make coverage.
+VERILATOR_COV  ?= --coverage-line --coverage-user
 SYNTH_UNITS    := $(shell awk '!/^\#/ && NF >= 3 { print $$1 }' syn/units.txt)
 
 MODEL_PYTHON   ?= $(PYTHON)
@@ -40,7 +45,7 @@ endef
 
 .PHONY: check-tools
 check-tools:
-	@for command in $(VERILATOR) $(SLANG) $(PYTHON) $(TOOL_COMMANDS); do \
+	@for command in $(VERILATOR) $(VERILATOR_COVERAGE) $(SLANG) $(PYTHON) $(TOOL_COMMANDS); do \
 	  command -v $$command > /dev/null || { echo "error: $$command not found on PATH" >&2; exit 1; }; \
 	done
 
@@ -176,8 +181,8 @@ $(RESULT_DIR)/unit.%.verilator.res:
 	@mkdir -p $(UNIT_VLT_DIR)/$*/obj
 	$(call record,$@,PASS tb_$*,\
 	  $(VERILATOR) --binary --timing --assert -Wno-fatal -j $(UNIT_VLT_JOBS) $(VERILATOR_OPT) \
-	    -Mdir $(UNIT_VLT_DIR)/$*/obj -o Vtb_$* --top-module tb_$* -f dv/unit/$*/files.f \
-	  && $(UNIT_VLT_DIR)/$*/obj/Vtb_$* +verilator+seed+1)
+	    $(VERILATOR_COV) -Mdir $(UNIT_VLT_DIR)/$*/obj -o Vtb_$* --top-module tb_$* -f dv/unit/$*/files.f \
+	  && $(UNIT_VLT_DIR)/$*/obj/Vtb_$* +verilator+seed+1 +verilator+coverage+file+$(@:.res=.dat))
 
 # Top-level testbench
 TB_DIR     := $(BUILD)/tb
@@ -208,7 +213,7 @@ TB_VLT := $(TB_DIR)/verilator/Vtb_zf_top
 $(TB_VLT): $(RTL_LIST) $(RTL_FILES) $(TB_SOURCES) dv/tb/files.f $(MODEL_DPI_SRCS)
 	$(call write_tb_list,$(@D)/files.f)
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -j $(VERILATOR_JOBS) $(VERILATOR_OPT) \
-	  --x-assign unique --x-initial unique -CFLAGS -I$(CURDIR)/dv/model \
+	  $(VERILATOR_COV) --x-assign unique --x-initial unique -CFLAGS -I$(CURDIR)/dv/model \
 	  -Mdir $(@D) -o Vtb_zf_top --top-module tb_zf_top -f $(@D)/files.f \
 	  > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 
@@ -222,7 +227,8 @@ $(RESULT_DIR)/top.%.sim.res: $(TB_LIST) $(CHANNEL_DIR)/%.txt
 
 $(RESULT_DIR)/top.%.verilator.res: $(TB_VLT) $(CHANNEL_DIR)/%.txt
 	$(call record,$@,PASS tb_zf_top,$(TB_VLT) +verilator+seed+$(call test_seed,$*) \
-	  +verilator+rand+reset+2 +test=$* +seed=$(call test_seed,$*) +channel=$(CHANNEL_DIR)/$*.txt)
+	  +verilator+rand+reset+2 +verilator+coverage+file+$(@:.res=.dat) \
+	  +test=$* +seed=$(call test_seed,$*) +channel=$(CHANNEL_DIR)/$*.txt)
 
 # ============================================================================
 # Model targets
@@ -250,9 +256,39 @@ mutants:
 	@echo "error: dv/mutants/mutants.mk is missing, so mutants cannot run" >&2; exit 1
 endif
 
-.PHONY: coverage pnr
-coverage pnr:
+.PHONY: pnr
+pnr:
 	@echo "error: make $@ is not set up yet" >&2; exit 1
+
+# ============================================================================
+# Coverage
+# ============================================================================
+
+# Line, branch and cover group counts of every Verilator test run, unit and
+# top level, merged and reported per unit. A unit below the goal is reported
+# and does not fail the target. Counts that cannot be read, or a unit without
+# any, do.
+COVERAGE_DIR  := $(BUILD)/coverage
+VLT_RESULTS   := $(filter %.verilator.res,$(RESULTS))
+COVERAGE_DATS  = $(wildcard $(RESULT_DIR)/*.verilator.dat)
+
+.PHONY: coverage coverage-report
+coverage: check-tools
+	@rm -rf $(RESULT_DIR)
+	@$(MAKE) --no-print-directory -k $(TB_VLT) $(VLT_RESULTS) || true
+	@$(MAKE) --no-print-directory coverage-report
+
+coverage-report:
+	@test -n "$(COVERAGE_DATS)" || { echo "error: no coverage counts in $(RESULT_DIR)" >&2; exit 1; }
+	@rm -rf $(COVERAGE_DIR)
+	@mkdir -p $(COVERAGE_DIR)
+	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DATS)
+	$(VERILATOR_COVERAGE) --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat
+	$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat \
+	  > $(COVERAGE_DIR)/annotate.log
+	$(PYTHON) dv/coverage/zf_coverage.py --units syn/units.txt --runs $(words $(COVERAGE_DATS)) \
+	  $(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/report.txt; status=$$?; \
+	  cat $(COVERAGE_DIR)/report.txt; exit $$status
 
 # ============================================================================
 # CI
@@ -265,16 +301,21 @@ ci: check-tools
 	@rm -rf $(RESULT_DIR)
 	@$(MAKE) --no-print-directory -k ci-results || true
 	@sh dv/tests/summary.sh $(RESULT_DIR) dv/tests/known_failures.txt \
-	  $(RESULT_DIR)/lint.res $(RESULT_DIR)/elab.res $(RESULT_DIR)/mutants.res $(RESULTS)
+	  $(RESULT_DIR)/lint.res $(RESULT_DIR)/elab.res $(RESULT_DIR)/mutants.res $(RESULTS) \
+	  $(RESULT_DIR)/coverage.res
 
 ci-results: $(TB_VLT) $(RESULT_DIR)/lint.res $(RESULT_DIR)/elab.res $(RESULT_DIR)/mutants.res \
-  $(RESULTS)
+  $(RESULTS) $(RESULT_DIR)/coverage.res
 
 $(RESULT_DIR)/lint.res:
 	$(call record,$@,,$(MAKE) --no-print-directory lint)
 
 $(RESULT_DIR)/elab.res:
 	$(call record,$@,,$(MAKE) --no-print-directory elab)
+
+# The report of the counts that the Verilator runs above left
+$(RESULT_DIR)/coverage.res: $(VLT_RESULTS)
+	$(call record,$@,,$(MAKE) --no-print-directory coverage-report)
 
 # Mutants of the units whose own tests pass
 $(RESULT_DIR)/mutants.res:

@@ -1,0 +1,167 @@
+..
+   ==========================================================================
+   verification.rst
+   Top-level scenarios, cover groups and coverage
+   ==========================================================================
+
+###################################
+Verification
+###################################
+
+1. Testbench
+============
+
+The top-level testbench (``dv/tb``) drives zf_top through its ports only. An
+OTU4 source sends the transmit model's line stream at a bit offset, with bit
+slips, loss of signal and an error pattern added. A client source sends row
+words, and an APB master reads and writes the registers. The reference model
+(``dv/model``) is called through DPI-C. Every client output word, every line
+transmit word, both fixed latencies, the status and every counter are
+compared with the model. The output payload of every decoded block is also
+compared with the input, and the distance must equal the model's flips for
+every block without a repeated flip. A block that arrived without a channel
+error must have no flip.
+
+The error patterns are written by ``dv/channel/zf_channel.py`` from the bit
+map of the specification (section 4), with the seed of the scenario given in
+``dv/tests/tests.txt``. Errors start with the third block of the stream, and
+the decode-path scenarios send twelve errored blocks at full rate.
+
+Every scenario runs in both simulators from a random state of every flop and
+RAM model, with assertions on. The event-driven simulator draws the state
+from the scenario's seed, Verilator from its own seed and
+``--x-initial unique``.
+
+2. Scenarios
+============
+
+The scenarios that target the decode path are listed in the next table with
+the case they build. Outer group ``g`` is the outer codewords with index
+``mod 8 = g``, and inner group ``g`` is the inner codewords ``32g`` to
+``32g + 31``.
+
+.. table:: Decode-path scenarios
+
+   ========================  ================================================================
+   Scenario                  Case
+   ========================  ================================================================
+   intersect_t_t1            4, 5, 8 or 9 errors on the crossing of one inner and one outer
+                             codeword
+   shortened_miscorrect      Five errors in a quarter of the inner codewords
+   same_cycle_outer          The four codewords of each inner issue group cross one outer
+                             codeword
+   two_engine_outer          One error per inner codeword. Two codewords of each issue group,
+                             every pair of engines in turn, cross one outer codeword
+   chien_budget              24 Chien candidates in the first outer half
+   nonconverge_full_rate     Nine errors on one crossing in every block
+   flip_class_adversarial    Four errors per inner codeword in one macro class, and a
+                             640-bit burst in every other block
+   flip_classes              Sixteen macro classes at the inner flip budget, 32 flips each
+                             and 512 in all, which is the correction cap, and one flip over
+                             it in every other block
+   worst_case_budget         All 256 inner codewords in error, Chien candidates at outer
+                             codewords 48 to 63
+   inner_outer_group         Every inner correction of the first half on outer group
+                             ``block mod 8``, one to three per inner codeword
+   outer_inner_group         Every outer correction of the first outer half on inner group
+                             ``block mod 8``, two or three per outer codeword, which leaves
+                             four to six errors per inner codeword
+   inner_tail_group          Only inner codewords 240 to 255 in error, three or four each,
+                             all on four outer codewords of one outer group
+   chien_round_group         Sixteen Chien candidates with six or eight errors. The eight
+                             of the second round have all their errors in one inner group
+   chien_degree8             32 outer codewords with eight errors each. Sixteen Chien jobs
+                             of degree 8 in the first two outer halves of every block, on
+                             both lanes
+   back_to_back              Blocks at the operating point and error-free blocks in the order
+                             H H C H C C H H C H C H, so both kinds occur on blocks that wait
+                             for their lane and on blocks that do not
+   awgn                      BPSK over AWGN at the operating point on the whole stream
+   burst                     One burst of 16 to 1,000 bits per block
+   cfg_every_slot            AWGN, with a write of the decode settings in every slot
+   ========================  ================================================================
+
+All 52 macro classes cannot reach their flip budget in one half. The
+correction cap holds an inner half to 512 flips, 16 classes at 32, and an
+outer half corrects at most 272 bits (16 Chien decodes of 8 and 48
+closed-form decodes of 3), 22 classes at 12.
+
+The scenarios of the line side, the transmit path and the registers are
+``tx_loopback_clean``, ``tx_loopback_gaps`` (OTU4-rate gaps), ``offsets``,
+``bit_slip``, ``los_relock``, ``lof_mid_block``, ``decode_off`` and
+``apb_first_cycle``.
+
+3. Reset cases
+==============
+
+Each reset case runs traffic, asserts reset at the point that the next table
+gives, and releases it so that the DUT takes a line word, a client word with
+its start of frame and the setup phase of an APB read in its first cycle out
+of reset. The read must return the reset value of CTRL, and the traffic after
+the reset is compared with a restarted model.
+
+.. table:: Reset cases
+
+   ==================  =============================================================
+   Scenario            Reset asserted
+   ==================  =============================================================
+   reset_mid_traffic   At line word 2,759, in the fourth block, with no errors
+   reset_mid_decode    60 words into the first inner half of the first errored
+                       block, while its flips are queued (same_cycle_outer pattern)
+   reset_mid_apb       In the access phase of a CTRL write, 400 words after the
+                       first errored block. The write must end with an error and
+                       leave CTRL unchanged.
+   reset_mid_tx        At client word 2,948, in the middle of a transmit block
+   apb_first_cycle     Register checks from the first cycle after reset, a write
+                       while reset is asserted, and a write in the first cycle
+                       after a reset under traffic
+   ==================  =============================================================
+
+4. Cover groups
+===============
+
+The cover groups of the top-level testbench sample the model's record of every
+block, the model's counters and the interrupt causes at the end of every run,
+every completed APB transfer and every reset edge. They are listed in the
+next table.
+
+.. table:: Cover groups
+
+   ============  =====================================================================
+   Group         Cover points
+   ============  =====================================================================
+   cg_block      Stop reason (not admitted, clean at admission, clean, iterations,
+                 cut), halves run (1, 2, 3 to 4, 5 to 11, 12), flips (none, 1 to 64,
+                 65 to 511, 512 or more), a repeated flip
+   cg_outcome    Chien budget exhausted, flip budget exhausted, relock cut, a block
+                 passed undecoded, uncorrectable codewords, corrections after
+                 iteration 2
+   cg_irq        OOF, LOF, relock, transmit start-of-frame error, uncorrectable
+   cg_apb        Register (every register and an unmapped address) crossed with
+                 read or write, error response, a transfer that ends in reset, a
+                 setup phase in the first cycle after reset
+   cg_reset      Line word, client word and APB transfer at the edge where reset is
+                 asserted and at the first edge after it
+   cg_traffic    Bit offset (0, 1 to 159, 160 to 318, 319), OTU4-rate gaps, loopback,
+                 bit slips, loss of signal
+   ============  =====================================================================
+
+5. Coverage
+===========
+
+Every Verilator test build, unit and top level, counts lines, branches and
+cover group bins, and every run writes its counts beside its result. ``make
+coverage`` runs the Verilator tests, merges their counts and reports the line
+and branch figures of the RTL in ``rtl/`` per synthesis unit of
+``syn/units.txt``, against a goal of 90% of lines and of branches. A point
+counts for the unit whose instance holds it, so the unit tests and the top
+level add up, and a line or branch reached in any instance or run is covered.
+Branches are the arms of ``if``, ``else`` and ``case`` statements and of the
+conditional operator. A failed run leaves no counts, so its points are not
+covered. The report is ``build/coverage/report.txt``, with the annotated
+sources in ``build/coverage/annotated`` and an lcov file beside them. A unit
+below the goal is reported and does not fail the target. Counts that cannot
+be read, or a unit without points, fail it. ``make ci`` runs the report on
+the counts of its own Verilator runs.
+
+No line or branch is excluded.

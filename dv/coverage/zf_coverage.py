@@ -1,0 +1,222 @@
+#!/usr/bin/env python3
+# ============================================================================
+# zf_coverage.py
+# Line and branch figures per unit from merged counts
+# ============================================================================
+"""Reads the merged coverage counts that Verilator wrote and prints the line
+and branch figures of the shipped RTL per unit, and the bins of the cover
+groups. A unit is the synthesis unit (syn/units.txt) whose instance holds
+the point, so the unit and top-level runs add up. Lines and branches of one
+source line count once, however many instances or runs reach them. Exits 1
+when a line of the counts cannot be read or a unit has no points."""
+
+import argparse
+import collections
+import re
+import sys
+
+GOAL = 90.0
+RECORD = re.compile(r"^C '(.*)' (\d+)$")
+BRANCH_ARMS = {"if", "else", "elsif", "case"}
+
+
+# ============================================================================
+# Counts
+# ============================================================================
+
+def read_points(path):
+    """Yields (fields, count) for every point of a counts file."""
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if not line or line.startswith("#"):
+                continue
+            match = RECORD.match(line)
+            if not match:
+                sys.exit(f"error: {path}:{number}: unreadable coverage line")
+            fields = {}
+            for item in match.group(1).split("\x01"):
+                if not item:
+                    continue
+                key, separator, value = item.partition("\x02")
+                if not separator:
+                    sys.exit(f"error: {path}:{number}: field without a value")
+                fields[key] = value
+            for key in ("t", "f", "l", "page"):
+                if key not in fields:
+                    sys.exit(f"error: {path}:{number}: point without '{key}'")
+            yield fields, int(match.group(2))
+
+
+def span_lines(fields):
+    """Source lines of a point, from its span field (2,6 or 2-4)."""
+    lines = []
+    for part in fields.get("S", fields["l"]).split(","):
+        first, _, last = part.partition("-")
+        lines.extend(range(int(first), int(last or first) + 1))
+    return lines
+
+
+# ============================================================================
+# Units
+# ============================================================================
+
+def read_units(path):
+    units = []
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) >= 3 and not words[0].startswith("#"):
+                units.append(words[0])
+    return units
+
+
+def unit_of(hierarchy, modules, units, top):
+    """The first instance on the path whose module is a unit; the top
+    itself when none below it is."""
+    parts = hierarchy.split(".")
+    found = None
+    for depth in range(1, len(parts) + 1):
+        module = modules.get(".".join(parts[:depth]))
+        if module in units and module != top:
+            return module
+        if module == top:
+            found = top
+    return found
+
+
+# ============================================================================
+# Report
+# ============================================================================
+
+def ranges(numbers):
+    """2, 3, 4, 7 as "2-4, 7"."""
+    spans = []
+    for number in numbers:
+        if spans and number == spans[-1][1] + 1:
+            spans[-1][1] = number
+        else:
+            spans.append([number, number])
+    return ", ".join(str(a) if a == b else f"{a}-{b}" for a, b in spans)
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--units", required=True, help="syn/units.txt")
+    parser.add_argument("--top", default="zf_top")
+    parser.add_argument("--rtl", default="rtl/", help="path prefix of the shipped RTL")
+    parser.add_argument("--runs", type=int, required=True, help="runs merged into the counts")
+    parser.add_argument("counts", help="merged coverage counts")
+    args = parser.parse_args()
+
+    units = read_units(args.units)
+    points = list(read_points(args.counts))
+    if not points:
+        sys.exit(f"error: {args.counts} holds no points")
+
+    modules = {}
+    for fields, _ in points:
+        kind, _, module = fields["page"].partition("/")
+        if kind in ("v_line", "v_branch") and "h" in fields:
+            modules.setdefault(fields["h"], module)
+
+    lines = collections.defaultdict(int)
+    branches = collections.defaultdict(int)
+    bins = collections.defaultdict(int)
+    for fields, count in points:
+        kind = fields["t"]
+        if kind == "covergroup":
+            bins[fields.get("h", fields["page"])] += count
+            continue
+        if kind not in ("line", "branch"):
+            sys.exit(f"error: point of unknown type '{kind}' in {args.counts}")
+        source = re.sub(r"^.*?(?=" + re.escape(args.rtl) + ")", "", fields["f"])
+        if not source.startswith(args.rtl):
+            continue
+        unit = unit_of(fields.get("h", ""), modules, units, args.top)
+        if unit is None:
+            continue
+        for line in span_lines(fields):
+            lines[(unit, source, line)] = max(lines[(unit, source, line)], count)
+        if kind == "branch" or fields.get("o") in BRANCH_ARMS:
+            key = (unit, source, fields["l"], fields.get("n", ""), fields.get("o", ""))
+            branches[key] += count
+
+    # Per unit
+    table = collections.defaultdict(lambda: [0, 0, 0, 0])
+    for (unit, _, _), count in lines.items():
+        table[unit][0] += 1
+        table[unit][1] += count > 0
+    for (unit, *_), count in branches.items():
+        table[unit][2] += 1
+        table[unit][3] += count > 0
+
+    print(f"Line and branch coverage of {args.rtl} over {args.runs} runs (goal {GOAL:.0f}%)")
+    print()
+    print(f"{'Unit':<14}{'Lines':>8}{'Hit':>8}{'Line %':>9}{'Branches':>10}{'Hit':>8}{'Branch %':>10}  Goal")
+    status = 0
+    total = [0, 0, 0, 0]
+    distinct_lines = {}
+    distinct_branches = {}
+    for unit in units:
+        if unit not in table:
+            print(f"error: no coverage points for unit {unit}")
+            status = 1
+            continue
+        line_total, line_hit, branch_total, branch_hit = table[unit]
+        line_pct = percent(line_hit, line_total)
+        branch_pct = percent(branch_hit, branch_total)
+        mark = "met" if min(line_pct, branch_pct) >= GOAL else "below"
+        print(f"{unit:<14}{line_total:>8}{line_hit:>8}{line_pct:>8.1f}%{branch_total:>10}"
+              f"{branch_hit:>8}{branch_pct:>9.1f}%  {mark}")
+    for (_, source, line), count in lines.items():
+        distinct_lines[(source, line)] = max(distinct_lines.get((source, line), 0), count)
+    for (_, *key), count in branches.items():
+        distinct_branches[tuple(key)] = distinct_branches.get(tuple(key), 0) + count
+    total = [len(distinct_lines), sum(c > 0 for c in distinct_lines.values()),
+             len(distinct_branches), sum(c > 0 for c in distinct_branches.values())]
+    print(f"{'All RTL':<14}{total[0]:>8}{total[1]:>8}{percent(total[1], total[0]):>8.1f}%"
+          f"{total[2]:>10}{total[3]:>8}{percent(total[3], total[2]):>9.1f}%  "
+          f"{'met' if min(percent(total[1], total[0]), percent(total[3], total[2])) >= GOAL else 'below'}")
+
+    # Points not reached
+    print()
+    print("Lines and branches not reached")
+    print()
+    missed = collections.defaultdict(lambda: ([], []))
+    for (unit, source, line), count in lines.items():
+        if count == 0:
+            missed[(unit, source)][0].append(int(line))
+    for (unit, source, line, _, arm), count in branches.items():
+        if count == 0:
+            missed[(unit, source)][1].append(f"{line} {arm}")
+    for unit in units:
+        for (owner, source), (numbers, arms) in sorted(missed.items()):
+            if owner != unit:
+                continue
+            print(f"{unit:<14}{source}")
+            if numbers:
+                print(f"{'':<14}  lines {ranges(sorted(numbers))}")
+            if arms:
+                print(f"{'':<14}  branches {', '.join(sorted(arms, key=lambda arm: int(arm.split()[0])))}")
+
+    # Cover groups
+    print()
+    print("Cover group bins")
+    print()
+    if not bins:
+        print("error: no cover group bins in the counts")
+        status = 1
+    for name in sorted(bins):
+        print(f"{name:<60}{bins[name]:>12}{'' if bins[name] else '  not hit'}")
+    print()
+    print(f"bins hit: {sum(c > 0 for c in bins.values())} of {len(bins)}")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
