@@ -17,7 +17,9 @@ slips, loss of signal and an error pattern added. A client source sends row
 words, and an APB master reads and writes the registers. The reference model
 (``dv/model``) is called through DPI-C. Every client output word, every line
 transmit word, both fixed latencies, the status and every counter are
-compared with the model. The output payload of every decoded block is also
+compared with the model. At the end of every run each interrupt cause that
+is set must clear when one is written to it. The output payload of every
+decoded block is also
 compared with the input, and the distance must equal the model's flips for
 every block without a repeated flip. A block that arrived without a channel
 error must have no flip.
@@ -111,7 +113,9 @@ the reset is compared with a restarted model.
    reset_mid_apb       In the access phase of a CTRL write, 400 words after the
                        first errored block. The write must end with an error and
                        leave CTRL unchanged.
-   reset_mid_tx        At client word 2,948, in the middle of a transmit block
+   reset_mid_tx        At client word 2,948, in the middle of a transmit block. A
+                       start of frame on client word 1,000, which starts no frame,
+                       must be ignored and set TX_SOF_ERR.
    apb_first_cycle     Register checks from the first cycle after reset, a write
                        while reset is asserted, and a write in the first cycle
                        after a reset under traffic
