@@ -90,8 +90,10 @@ closed-form decodes of 3), 22 classes at 12.
 
 The scenarios of the line side, the transmit path and the registers are
 ``tx_loopback_clean``, ``tx_loopback_gaps`` (OTU4-rate gaps), ``offsets``,
-``bit_slip``, ``los_relock``, ``lof_mid_block``, ``decode_off`` and
-``apb_first_cycle``.
+``bit_slip``, ``los_relock``, ``lof_mid_block``, ``decode_off``,
+``plain_line`` and ``apb_first_cycle``. In ``plain_line`` the scrambler, the
+descrambler, the FEC area and decoding are switched off before the first word,
+so the line carries the client rows unscrambled with a zero FEC area.
 
 3. Reset cases
 ==============
@@ -161,7 +163,8 @@ and branch figures of the RTL in ``rtl/`` per synthesis unit of
 counts for the unit whose instance holds it, so the unit tests and the top
 level add up, and a line or branch reached in any instance or run is covered.
 Branches are the arms of ``if``, ``else`` and ``case`` statements and of the
-conditional operator. A failed run leaves no counts, so its points are not
+conditional operator. Lines are the source lines that Verilator gives a
+coverage point. A failed run leaves no counts, so its points are not
 covered. The report is ``build/coverage/report.txt``, with the annotated
 sources in ``build/coverage/annotated`` and an lcov file beside them. A unit
 below the goal is reported and does not fail the target. Counts that cannot

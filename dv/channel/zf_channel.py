@@ -406,6 +406,7 @@ SCENARIOS = {
     "reset_mid_decode": scenario_same_cycle_outer,
     "reset_mid_apb": scenario_intersect_t_t1,
     "reset_mid_tx": scenario_none,
+    "plain_line": scenario_none,
 }
 
 

@@ -119,6 +119,7 @@ module tb_zf_top;
   logic [5:0]  irq_expected;                              // interrupt causes that a run must set
   int          lof_time;
   int          decode_en;
+  bit          plain_line;                                // scrambler, descrambler and FEC area off
   int          iterations;
   longint      max_cycles;
 
@@ -304,6 +305,7 @@ module tb_zf_top;
   endfunction
 
   function automatic word_t clean_word(longint index);
+    if (plain_line) return model_line_word(index);
     return model_line_word(index) ^ scrambler[int'(index % FRAME_LENGTH)];
   endfunction
 
@@ -329,6 +331,7 @@ module tb_zf_top;
     int iter;
     iter = (ctrl_shadow >> 1) & 7;
     zfm_rx_config(ctrl_shadow & 1, iter, (ctrl_shadow >> 4) & 1, lof_shadow);
+    zfm_tx_config((ctrl_shadow >> 5) & 1, (ctrl_shadow >> 6) & 1);
   endfunction
 
   typedef struct {
@@ -743,8 +746,10 @@ module tb_zf_top;
   endtask
 
   task automatic configure();
+    logic [31:0] ctrl;
+    ctrl = (CTRL_RESET & ~32'h7F) | (plain_line ? 32'h0 : 32'h70) | (iterations << 1) | decode_en;
     if (lof_time != int'(LOF_TIME_RESET)) apb_write(ADDR_LOF_TIME, lof_time);
-    if (decode_en != 1 || iterations != 6) apb_write(ADDR_CTRL, (CTRL_RESET & ~32'hF) | (iterations << 1) | decode_en);
+    if (ctrl != CTRL_RESET) apb_write(ADDR_CTRL, ctrl);
   endtask
 
   task automatic run_until_stream(longint words);
@@ -943,6 +948,15 @@ module tb_zf_top;
     tx_on <= 1'b1;
   endtask
 
+  // Settings written before the first word, so that both paths take them
+  // from their first frame
+  task automatic start_configured();
+    do_reset(4, 1'b0);
+    configure();
+    rx_on <= 1'b1;
+    tx_on <= 1'b1;
+  endtask
+
   // Traffic, then a reset at the scenario's stream or client word, then a
   // line word, a client word and an APB read in the first cycle after it.
   // The traffic that is checked starts with that reset.
@@ -974,6 +988,7 @@ module tb_zf_top;
     irq_expected   = '0;
     lof_time       = LOF_TIME_RESET;
     decode_en      = 1;
+    plain_line     = 1'b0;
     iterations     = 6;
 
     case (test_name)
@@ -1018,6 +1033,11 @@ module tb_zf_top;
       end
       "decode_off": begin
         decode_en = 0;
+      end
+      "plain_line": begin
+        blocks     = 3;
+        decode_en  = 0;
+        plain_line = 1'b1;
       end
       "awgn", "burst", "intersect_t_t1", "shortened_miscorrect", "same_cycle_outer",
       "chien_budget", "flip_class_adversarial", "worst_case_budget", "inner_outer_group",
@@ -1108,6 +1128,7 @@ module tb_zf_top;
       case (test_name)
         "apb_first_cycle": start_with_register_checks();
         "reset_mid_traffic", "reset_mid_decode", "reset_mid_apb", "reset_mid_tx": start_after_second_reset();
+        "plain_line": start_configured();
         default: begin
           do_reset(3 + epoch, 1'b1);
           configure();
