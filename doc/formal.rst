@@ -61,9 +61,11 @@ The files are listed in the next table.
 
 The harness contains the real zf_sched, zf_sched_ctrl and zf_sched_lane. The
 syndrome bank module is replaced by a free-valued stand-in, so the bank heads,
-the zero flags and the solver dirty flags take any value, and every stop
-decision of a lane is free. No clears or increments are
-sent, because the banks behind them are free already.
+the zero flags and the solver dirty flags take any value. The outer count of
+each lane (``unsolved_sum`` of zf_sched_lane) is cut in the proof script, so
+it takes a free value in every cycle, and every stop decision of a lane is
+free. No clears or increments are sent, because the banks behind them are
+free already.
 
 The environment module ``zf_sched_fv_env`` produces only legal inputs from
 free choices. Its rules are listed in the next table.
@@ -73,8 +75,10 @@ free choices. Its rules are listed in the next table.
    ======================  ======================================================
    Input                   Rule
    ======================  ======================================================
-   Words                   Any pattern of valid and idle cycles
-   Relock                  Any word, which takes any place in the block grid
+   Words                   Any pattern of valid and idle cycles, or a word in
+                           every cycle with ``FULL_RATE``
+   Relock                  Any word, which takes any place in the block grid,
+                           or none with ``FULL_RATE``
    Block end               Every ``SLOTS_PER_BLOCK`` slots of words within one
                            alignment
    Admission               Only a block with no relock among its words, with
@@ -82,13 +86,29 @@ free choices. Its rules are listed in the next table.
                            the stream may be anywhere, and the first block may
                            be admitted.
    Clean block             Free
-   ``i_outer_done``        1 to ``OUTER_SPAN`` cycles after the commit of the lane
+   ``i_outer_done``        1 to ``OUTER_SPAN`` cycles after the commit of the
+                           lane. With ``OUTER_FLOOR`` below ``OUTER_SPAN``, each
+                           cycle by which the lane's last solver pair came more
+                           than ``OUTER_COMMIT_GAP`` cycles before the commit
+                           takes one cycle off, down to ``OUTER_FLOOR``.
    ``i_xupd_busy``         Free while the lane has inner results to come, up to
-                           ``INNER_LATENCY + XUPD_TAIL`` cycles after its last
-                           group, and from a commit up to ``XUPD_TAIL`` cycles
-                           after its done. Low otherwise.
+                           ``INNER_LATENCY + XUPD_IN_TAIL`` cycles after its
+                           last group, and from a commit up to ``XUPD_TAIL``
+                           cycles after its done. Low otherwise.
    Reset                   Asserted in the first cycle, free after it
    ======================  ======================================================
+
+The outer stand-in follows the port timing of zf_outer: ``o_done`` at most
+``OUTER_DONE_LATENCY`` = 127 cycles after the commit when the last pair came
+``OUTER_COMMIT_GAP`` = 16 cycles before it, one cycle less for each cycle of
+extra gap, down to what the closed-form decodes need. The Chien rounds that
+start before the commit fall inside this bound, so the stand-in does not model
+them. The closed-form decodes of a half leave one a cycle from
+``OUTER_FIRST_DEC`` = 20 cycles after the commit, which gives
+``OUTER_FLOOR`` = 84 for 64 codewords. The update stand-in drains a full group
+budget after the last result of a half: ``XUPD_INC_LATENCY`` + 15 = 22 cycles
+after an inner result and ``XUPD_INC_LATENCY`` + 11 = 18 cycles after the
+outer done. The values of each task are given in section 4.
 
 2.2 Properties
 --------------
@@ -148,12 +168,20 @@ At full rate, a lane reads its first inner group two cycles after the
 boundary cycle ``B`` and its last at ``B+65``. Once the landing check passes
 at cycle ``X``, the solver read takes 32 cycles and the evaluation one more,
 so the half ends in time when ``X <= B+101``. ``i_xupd_busy`` must therefore
-fall within 36 cycles of the last inner group. In an outer half, with
-``i_outer_done`` at ``B+d`` and ``i_xupd_busy`` low ``T`` cycles after it,
-the half ends at ``B+d+T+3``, which must not pass ``B+135``. The schedule
-therefore needs ``d + T <= SLOT_WORDS - 4`` = 132. The window task uses the
-largest bound of this kind at its size, and the full-size task uses
-``d <= 120`` and ``T <= 12``.
+fall within 36 cycles of the last inner group. The inner result comes 13
+cycles after the group and its drain takes 22, so busy falls after exactly
+36 cycles, with no cycle to spare.
+
+In an outer half, the lane sees ``i_outer_done`` at ``B+d``, waits
+``SCHED_DONE_WAIT`` = 1 cycle and evaluates in the cycle after busy is low,
+so it has evaluated by the end cycle ``B+135`` only when busy falls by
+``B+133``. With ``o_done`` at ``B+127`` and 18 cycles of drain, busy falls at
+``B+146`` and the half evaluates at ``B+147``, 12 cycles past the end cycle.
+The window task uses a bound that fits at its size.
+
+The solver read of an inner half whose updates land last ends at ``B+132``,
+4 cycles before the commit. That is less than ``OUTER_COMMIT_GAP``, and then
+zf_outer gives no bound at all. The gap rule is not checked by the proofs.
 
 3. Update conservation
 ======================
@@ -214,29 +242,34 @@ of zf_xupd, as a sum per codeword.
 ==========
 
 ``make formal`` runs the proofs of the next table in turn, each under a limit
-of 600 seconds, and closes with a line ``N passed, N failed``. A failure, an
-undecided result, an error or a time-out counts as failed. The times were
-measured on an 8-core machine with other jobs running. The two scheduler
-window runs were last made with sby directly, without the time limit:
-sched_window_full took 870 s of wall time and 320 s of process time, so under
-such load it would exceed the limit of ``make formal``.
+of 600 seconds (``FORMAL_TIMEOUT``), and closes with a line
+``N passed, N failed``. ``make formal-NAME`` runs one proof, and ``make ci``
+runs each as a test of its own, named ``formal.NAME``. A failure, an
+undecided result, an error or a time-out counts as failed. The times are wall
+times of ``make formal-NAME`` on an 8-core machine with other jobs running.
+An earlier run of sched_window_full with sby directly, under heavier load,
+took 431 s.
 
 .. table:: Proof runs
 
    =====================  ===========  ==============================  ================  ==========  ========
    Proof                  Engine       Sizes                           Mode              Result      Time
    =====================  ===========  ==============================  ================  ==========  ========
-   sched_window           abc pdr      4 inner and 2 outer codewords   Unbounded         Pass        208 s
+   sched_window           abc pdr      4 inner and 2 outer codewords   Unbounded         Pass        181 s
                                        in one update group,
                                        INNER_LATENCY 1, slot of 10
                                        words, both half bounds 10
                                        cycles, OUTER_SPAN 5,
-                                       XUPD_TAIL 1
-   sched_window_full      abc bmc3     Full, OUTER_SPAN 120,           Bounded, 140      Pass        870 s
-                                       XUPD_TAIL 12                    cycles
-   sched_outer_contract   abc bmc3     As sched_window, OUTER_SPAN 9   Bounded, 40       Fail at     14 s
-                                                                       cycles            cycle 22
-   xupd_updates           abc bmc3     Full                            Bounded, 10       Pass        189 s
+                                       XUPD_TAIL 1, XUPD_IN_TAIL 1
+   sched_window_full      abc bmc3     Full, OUTER_SPAN 127,           Bounded, 140      Pass        295 s
+                                       OUTER_FLOOR 84, XUPD_TAIL 18,   cycles
+                                       XUPD_IN_TAIL 23
+   sched_outer_contract   abc bmc3     Full slot, latencies and        Bounded, 290      Fail at     227 s
+                                       bounds, 4 inner and 2 outer     cycles            step 274
+                                       codewords in one update group,
+                                       FULL_RATE, OUTER_SPAN 127,
+                                       XUPD_TAIL 18, XUPD_IN_TAIL 23
+   xupd_updates           abc bmc3     Full                            Bounded, 10       Error       0 s
                                                                        cycles
    =====================  ===========  ==============================  ================  ==========  ========
 
@@ -245,18 +278,36 @@ a half, and leave one cycle of slack in the inner slot as the full budget
 leaves some. The window and admission properties count slots and do not
 depend on the sizes. The unbounded result covers every gap pattern, relock,
 admission, iteration setting and stop decision, and a reset at any time.
+p_half_bound is proved there with both half bounds at the slot length of 10
+cycles.
 
-sched_window_full checks the full-size unit from reset for 140 cycles, which
-covers an admission and the whole first inner slot at full rate, with the
-real slot, group, pair and latency counts. The later slots repeat the same
-timing.
+sched_window_full checks the full-size unit from reset for 140 cycles with
+the real slot, group, pair and latency counts and the update drain of a full
+group budget. A block admitted in the first cycle after reset reaches the end
+cycle of its first slot at step 137, so the bound covers the admission and
+the whole first inner slot at full rate, including p_half_in_slot and
+p_half_bound (136 cycles) at that slot end. No outer half is reached within
+the bound. With gaps in the stream the first slot ends later, and those runs
+are covered only up to step 139. Before the outer count was cut, a run of
+this task took 870 s.
 
-sched_outer_contract gives zf_outer the freedom that its own bound allows,
-``o_done`` up to ``OUTER_DONE_LATENCY`` = 135 cycles after a commit in a slot
-of 136 words, scaled to the reduced slot. p_half_in_slot then fails, because
-an outer half whose done comes that late cannot land and evaluate before the
-slot ends (section 2.3). The check stays in the list and fails until the
-bound of zf_outer and the landing time of zf_xupd fit the slot.
+sched_outer_contract checks the outer half against the port bounds of
+zf_outer and the drain of zf_xupd (section 2.1) at the full slot of 136
+cycles. Fewer codewords keep the inner half short, which moves the last
+solver pair far ahead of the commit, so the gap credit of the outer stand-in
+is not applied. ``FULL_RATE`` gives a word in every cycle, no relock and no
+reset after the first cycle, and admits the first block in the first cycle
+after reset, so the first outer slot ends at step 273. p_half_in_slot fails
+there: in the trace the commit comes at step 138, ``o_done`` 120 cycles later
+and busy falls 14 cycles after it, so the half cannot land and evaluate by the
+end cycle (section 2.3). The check stays in the list, and in
+``dv/tests/known_failures.txt``, until the outer half fits its slot or the
+scheduler carries an outer half across the boundary.
+
+xupd_updates no longer elaborates, because the rebuilt zf_xupd instantiates
+``zf_xupd_group``, which its file list and harness do not contain. It is
+listed in ``dv/tests/known_failures.txt``. The following describes its last
+run before the rebuild.
 
 xupd_updates covers every input sequence of 10 cycles from reset. A decode
 settles about 17 cycles after it arrives, so the two balance properties are
@@ -273,8 +324,8 @@ no update is not proved formally.
 The testbench ``dv/unit/zf_formal_sva`` binds the same property modules, in
 their concurrent form, into the real zf_sched and zf_xupd with all their
 submodules. zf_sched is driven by ``zf_sched_fv_env`` with random choices at
-full size (``OUTER_SPAN`` 120, ``XUPD_TAIL`` 12), 90 % word rate and rare
-relocks. zf_xupd receives random inner groups and outer decodes that keep
+full size (``OUTER_SPAN`` 120, ``XUPD_TAIL`` and ``XUPD_IN_TAIL`` 12, which
+fit the slot), 90 % word rate and rare relocks. zf_xupd receives random inner groups and outer decodes that keep
 the rules of section 3.1, including clean codewords, rejected decodes and
 budget deferrals. A reset in mid-traffic is applied. The assumption of a
 proof is an assertion in simulation. The results are listed in the next
@@ -283,8 +334,14 @@ table.
 .. table:: Simulation runs
 
    =================  ==========  ============================================
-   Simulator          Result      Traffic
+   Simulator          Result      First failure
    =================  ==========  ============================================
-   Event-driven       Pass        26 blocks decoded, 37,357 flips
-   Verilator          Pass        22 blocks decoded, 41,217 flips
+   Event-driven       Fail        p_flips_bound of zf_xupd at time 67
+   Verilator          Fail        p_flips_bound of zf_xupd at time 39
    =================  ==========  ============================================
+
+Both runs stop at that first failure, in the first cycles of traffic, so the
+scheduler properties ran only until then. The testbench is listed in
+``dv/tests/known_failures.txt``. The scheduler's own concurrent assertions,
+among them ``a_half_bound`` and ``a_half_in_slot``, run in the zf_sched unit
+testbench and in every top-level test.

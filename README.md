@@ -114,8 +114,9 @@ reduced sizes and bounded at full size (doc/formal.rst).
   half leaves the outer solver less than its 16-cycle gap before the commit
   (scenarios burst and flip_class_adversarial). A busy that covers only
   syndrome updates would remove this.
-- An outer half may still end up to 135 cycles after its commit in the worst
-  case, so the full-rate R8 case of the zf_sched unit test overruns the slot.
+- An outer half may still end up to 148 cycles after its commit in the worst
+  case (`o_done` 127 cycles after the commit and 18 cycles of group drain), so
+  the full-rate R8 case of the zf_sched unit test overruns the slot.
   The first Chien round now starts before the commit when the engines are
   free, which brought the last decode in awgn from about cycle 134 to about
   106. Mapping the roots during the search, as the architecture intends,
@@ -139,9 +140,10 @@ reduced sizes and bounded at full size (doc/formal.rst).
   again.
 - The formal proof that zf_xupd loses and duplicates no update reaches only
   10 cycles, too short for a decode to drain, so its balance half runs only in
-  simulation. The outer-contract proof of zf_sched fails on the slot overrun
-  above. `make formal` ends with 3 passed, 1 failed, and is not yet part of
-  CI. Coverage is not set up.
+  simulation. That proof no longer elaborates against the rebuilt zf_xupd.
+  The outer-contract check of zf_sched fails on the slot overrun above.
+  `make ci` runs every proof of `make formal` as a test of its own, and both
+  failures stand in `dv/tests/known_failures.txt`. Coverage is not set up.
 - The two transmit encoder reset mutants (m06, m14) are waived as equivalent
   by reasoning. No eqy or mcy proof was run.
 - The corrected-bit counters count a bit that is flipped twice (a
