@@ -104,13 +104,13 @@ module zf_sched_fv_env
   // commit. Every cycle of extra gap takes one cycle off the latest done, down
   // to OUTER_FLOOR. The Chien rounds that start before the commit are inside
   // this bound.
-  logic  [1:0]             active_r;
-  logic  [1:0][SPAN_W-1:0] span_r;
-  logic  [1:0][SPAN_W-1:0] latest_r;
-  logic  [1:0][SPAN_W-1:0] since_pair_r;
-  logic  [1:0]             done_lane;
-  lane_t                   done_pick;
-  logic  [  SPAN_W-1:0]    latest;
+  logic  [       1:0]             active_r;
+  logic  [       1:0][SPAN_W-1:0] span_r;
+  logic  [       1:0][SPAN_W-1:0] latest_r;
+  logic  [       1:0][SPAN_W-1:0] since_pair_r;
+  logic  [       1:0]             done_lane;
+  lane_t                          done_pick;
+  logic  [SPAN_W-1:0]             latest;
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
