@@ -95,7 +95,9 @@ free choices. Its rules are listed in the next table.
                            ``INNER_LATENCY + XUPD_IN_TAIL`` cycles after its
                            last group, and from a commit up to ``XUPD_TAIL``
                            cycles after its done. Low otherwise.
-   Reset                   Asserted in the first cycle, free after it
+   Reset                   Asserted in the first cycle, free after it, or
+                           released for good with ``FULL_RATE``, which also
+                           admits a block in the first cycle after reset
    ======================  ======================================================
 
 The outer stand-in follows the port timing of zf_outer: ``o_done`` at most
