@@ -31,17 +31,17 @@ The findings of the first review are listed in the next table.
    R1    High      With three syndrome banks, a block that waits one slot for    The waiting block is loaded into the banks of its lane, whose   ``nonconverge_full_rate``,
                    its lane and the next block's first word need four banks,     block runs a last half that writes neither bank                 unit test ``zf_sched``
                    so one block in two loses its syndromes                       (specification 8.2, 8.5)
-   R2    High      A ring of 26 rows restarted at relock lets a short row        A 2,652-word delay line on a free-running pointer              ``offsets``, ``bit_slip``
+   R2    High      A ring of 26 rows restarted at relock lets a short row        A 2,652-word delay line on a free-running pointer               ``offsets``, ``bit_slip``
                    overwrite data not yet read                                   (specification 6.2)
    R3    High      A free-running slot grid is misaligned after a relock, and    Grid aligned to each admitted block, cut at half boundaries     ``lof_mid_block``, model test
                    restarting it truncates blocks at random points               (specification 8.2, 8.4)                                        ``relock_cut``
-   R4    High      Flips concentrated on one macro stall the engines or land     Flip budget per macro class and half, queues sized to the      ``flip_class_adversarial``
+   R4    High      Flips concentrated on one macro stall the engines or land     Flip budget per macro class and half, queues sized to the       ``flip_class_adversarial``
                    after their word was read                                     budgets, pending-flip assertion (specification 7.3, 9)
    R5    Medium    A deadline guard that stops blocks at once depends on queue   No timing-dependent guard, cuts only at half boundaries         ``lof_mid_block``
                    fill, which the model cannot reproduce                        on relock
    R6    High      An exact FAS match fails in 21% of frames at the operating    At most 3 of 48 FAS bits wrong counts as good in frame, MFAS    model test ``false_oof``,
                    point, so false OOF events ruin the residual error target     from a flywheel (specification 5.1, 5.3)                        unit test ``zf_rx_align``
-   R7    Medium    A setting switched at a block boundary changes blocks in      Settings sampled with the block's last word and carried with   ``cfg_every_slot``
+   R7    Medium    A setting switched at a block boundary changes blocks in      Settings sampled with the block's last word and carried with    ``cfg_every_slot``
                    mid-decode                                                    it (specification 8.1, 12)
    R8    High      One lane's chain overruns its 272-cycle window at full rate   Four inner engines, Chien roots mapped during the search, a     ``worst_case_budget``
                    with three inner engines                                      written budget of 248 cycles
@@ -75,26 +75,176 @@ gives each case, its status and its cover.
    S4    Medium    Sixteen update ports per cycle cannot fit the cell limit      Eight update ports per bank, and a cap of 512 corrected bits    ``make synth``, unit test
                                                                                  per inner half (specification 7.3). The cell counts of          ``zf_xupd_model``
                                                                                  zf_xupd and zf_sched stay far over their shares (README).
-   S5    Medium    The storage total leaves out the transmit outer parity and    Outer parity is computed as rows leave the transmit store,     ``tx_loopback_clean``,
+   S5    Medium    The storage total leaves out the transmit outer parity and    Outer parity is computed as rows leave the transmit store,      ``tx_loopback_clean``,
                    the receive tags                                              and receive tags are regenerated at the output                  ``los_relock``
    ====  ========  ============================================================  ==============================================================  ===================================
 
 4. Area revision review
 =======================
 
-The area revision was reviewed in the same way. The next table gives each
-finding, its fix and its cover.
+The area revision of the plan was reviewed in the same way. The next table
+gives each finding, its fix and its cover.
 
-.. table:: Area revision review
+.. list-table:: Area revision review
+   :header-rows: 1
+   :widths: 4 8 34 34 20
 
-   ====  ========  ============================================================  ==============================================================  ===================================
-   Id    Severity  Failing case                                                  Fix or reason for none                                          Test or run
-   ====  ========  ============================================================  ==============================================================  ===================================
-   R11   High      The next block's first word adds to all inner accumulators    All syndromes of a block move into its lane's banks in the      unit test ``zf_sched`` (handoff
-                   one cycle after a block's last word, and group ports move     admission cycle. A last half writes neither bank, and the       case), ``nonconverge_full_rate``
-                   too few codewords a cycle to empty them in time               inner count is taken after the last inner half
-                                                                                 (specification 8.5)
-   R15   High      A bank bit with a gated increment and a clear costs at        Banks rotate for reading and sit behind a clock gate per        ``make synth``
-                   least three cells, so the banks alone nearly fill the share   codeword, so a bit is three cells with no read multiplexer.
-                                                                                 zf_sched stays over its share (README)
-   ====  ========  ============================================================  ==============================================================  ===================================
+   * - Id
+     - Severity
+     - Failing case
+     - Fix or reason for none
+     - Test or run
+   * - R11
+     - High
+     - The next block's first word adds to all inner accumulators one cycle
+       after a block's last word, and group ports move too few codewords a
+       cycle to empty them in time.
+     - All syndromes of a block move into its lane's banks in the admission
+       cycle. A last half writes neither bank, and the inner count is taken
+       after the last inner half (specification 8.5).
+     - Unit test ``zf_sched`` (handoff case), ``back_to_back``,
+       ``nonconverge_full_rate``
+   * - R12
+     - High
+     - With the Chien budget of 16, lowest index first, most Chien jobs of
+       iterations 1 and 2 at the operating point go to codewords with more
+       than eight errors, so the budgeted schedule leaves 840,206 payload
+       bit errors in 4.0 x 10^9 against fewer than 10.
+     - Budget and order unchanged. Skipping a failed codeword until an
+       increment reaches it leaves 316,045 errors. A split test ahead of the
+       budget leaves 8, but costs about 150,000 cells at the solver's rate.
+       Neither is adopted, and the target is listed as missed (model
+       description 7).
+     - ``make ber`` with and without ``--skip-unchanged`` and
+       ``--split-first``, model tests ``chien_unchanged_skip``,
+       ``chien_split_first``
+   * - R13
+     - High
+     - One power unit per group port drains one correction a cycle, so the
+       corrections of the last decodes of a half on one group land long
+       after the last decode and overrun the lane bound.
+     - Group budgets of 16 crossings per outer group in an inner half and
+       12 per inner group in an outer half, with the drain as a row of the
+       worst case of each half (specification 8.3, 8.6). The two worst cases
+       still do not fit one lane together, which is listed.
+     - ``inner_tail_group``, ``chien_round_group``, ``inner_outer_group``,
+       ``outer_inner_group``, proofs ``xupd_group_outer`` and
+       ``xupd_group_inner``
+   * - R14
+     - High
+     - The shares cannot hold the named structures, in particular the
+       key-equation solver at the rate that the lane bound needs.
+     - Each unit was estimated by structure before its rework
+       (specification 14), and the solver keeps two codewords a cycle, which
+       the lane bound needs at full rate (zf_outer description 4).
+     - ``make synth``
+   * - R15
+     - High
+     - A bank bit with a gated increment and a clear costs at least three
+       cells, so the banks alone nearly fill the share, and the shares left
+       nothing for the top level.
+     - Banks rotate for reading and sit behind a clock gate per codeword, so
+       a bit is three cells with no read multiplexer. ``make synth`` reports
+       the full-size design beside the sum of the units.
+     - ``make synth``
+
+5. Review of the revised specification
+======================================
+
+The specification of the decode-path rebuild (update groups and their
+budgets, elastic timing inside a half, the handoff at the block boundary,
+the flip deadline and the operating point) was given, with the requirements
+and the interface specification only, to one reviewer who had no part in it.
+Its findings are listed in the next table. Open findings stand in the
+README's known issues.
+
+.. list-table:: Review of the revised specification
+   :header-rows: 1
+   :widths: 4 8 40 30 18
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix or reason for none
+     - Test or run
+   * - T1
+     - High
+     - The residual-error target is missed at the operating point. The
+       group budgets of 16 and 12 raise the budgeted count from 840,206 to
+       2,975,321 payload bit errors in 4.0 x 10^9, and even without group
+       budgets the Chien budget of 16 leaves 840,206 (specification 7.6,
+       8.6).
+     - Open. The budgets are the largest that the lane bound allows at one
+       correction a cycle per group port. Sixteen groups a code would cut
+       the count at 16 and 12 to about a third at the cost of eight more
+       power units a bank (model description 7.6). The miss is listed.
+     - ``make ber``, ``make ber MODEL_BER_ARGS="--group 64"``
+   * - T2
+     - High
+     - When both halves of one iteration reach their worst cases, the inner
+       half of the retiring block reads outer syndromes until slot cycle
+       152, while a waiting block's syndromes move into the same lane's
+       banks at cycle 135 (specification 8.3, 8.5).
+     - Open. It needs the two worst cases in one lane, which do not fit the
+       lane bound today (T7). The move must wait for the solver read, or the
+       worst cases must fit.
+     - Not yet written: a full-rate directed test with both worst cases in
+       the waiting lane
+   * - T3
+     - High
+     - An outer half that follows an inner half held past its slot has no
+       stated start, and waiting would carry 17 cycles of slip into every
+       iteration, so the last half of a block could end after its first
+       word is read (specification 8.3, 9.2).
+     - Open, same cause as T2. The half bound assertions of zf_sched fire
+       in that case.
+     - Not yet written: every half of one waiting block at its worst case
+   * - T4
+     - High
+     - The flip deadline assumes that every flip of a slot is offered to
+       the receive store within 32 cycles of the slot end. Fixed port
+       priority lets the next slot's flips to one class go first, so the
+       last flips of a block can be offered after its first word is read
+       (specification 9.1, 9.2).
+     - Open. The pending-flip assertion at every output read catches a
+       late flip in simulation.
+     - Not yet written: a directed case with a next-slot burst on the class
+       of a retiring block's word 0
+   * - T5
+     - Medium
+     - Whether an admitted block enters the free lane or waits depends on
+       when the previous block's last half ends, which timing inside a
+       half leaves free. With a relock in the next slot, the block is
+       either cut after its first half or dropped (specification 8.2).
+     - Open. Lane freedom must be decided from slot-level events only.
+     - Not yet written
+   * - T6
+     - Medium
+     - The drain of one lane's outer half can meet the first updates of the
+       other lane's next outer half at one inner group port, and no
+       priority is stated (specification 8.6).
+     - Open. The ports must be stated per lane, or the priority and its
+       cost in the drain rows.
+     - Not yet written
+   * - T7
+     - Low
+     - The stated condition for the two worst cases to fit one lane was
+       wrong.
+     - Fixed. With ``OUTER_DONE_LATENCY`` = 127 the condition is
+       ``GROUP_BUDGET_IN`` + ``GROUP_BUDGET_OUT`` <= 19 (specification 8.3).
+       The budgets sum to 28, which is listed.
+     - Arithmetic of specification 8.3
+   * - T8
+     - Low
+     - A block's last half clears no syndromes and adds no increments, so
+       the stored syndromes differ from those of the held data after it.
+     - The banks of a block are never read again after its last half
+       begins, so the invariant holds for every syndrome that is read.
+       Specification 8.5 states the exception.
+     - Model tests ``uncorrectable_counts``, ``parity_corrections``
+   * - T9
+     - Low
+     - The counters of a waiting block that a relock drops were not stated.
+     - Open. A dropped block counts only in ``BLK_CUT`` in the model and
+       the RTL, and the specification does not yet say so.
+     - ``lof_mid_block`` covers a cut in a lane, not a dropped waiting block

@@ -450,28 +450,31 @@ table in cycles from the boundary cycle ``B`` of the half.
    ==========================================  ==================  ==================
    Step                                        Inner half          Outer half
    ==========================================  ==================  ==================
-   Last result at the crossing update unit     B+77                B+135
+   Last result at the crossing update unit     B+77                B+127
    Drain of one group (section 8.6)            22                  18
    Landing check                               1                   2
    Solver read of the 64 outer codewords       32                  0
    Evaluation                                  1                   1
-   End of the half                             B+133               B+156
+   End of the half                             B+133               B+148
    Bound                                       136                 160
    ==========================================  ==================  ==================
 
 The inner half takes its last result ``INNER_LATENCY`` + 1 cycles after its
 last read at B+64. The outer half takes its last result no later than
-``OUTER_DONE_LATENCY`` = 135 cycles after its commit in the boundary cycle.
+``OUTER_DONE_LATENCY`` = 127 cycles after its commit in the boundary cycle.
 The bounds are ``SCHED_INNER_BOUND`` and ``SCHED_OUTER_BOUND``, which an
 assertion checks at every half.
 
 Each kind of half meets its own bound, but the two worst cases do not fit one
 after the other in one lane, whose two slots give 272 cycles. An outer half
-that ends at B+156 holds the lane's next inner half until its updates have
-landed, 20 cycles into that slot, and the inner half would then end at slot
-cycle 153. Both worst cases together fit only when ``GROUP_BUDGET_IN`` +
-``GROUP_BUDGET_OUT`` is at most 13, or when the outer half's last result comes
-earlier. This stands in the known-issues list.
+that ends at B+148 holds the lane's next inner half until its updates have
+landed, 12 cycles into that slot, and the inner half would then end at slot
+cycle 145. In general the inner half ends at slot cycle 117 +
+``GROUP_BUDGET_IN`` + ``GROUP_BUDGET_OUT``, so both worst cases together fit
+only when the two budgets add up to at most 19, or when the outer half's last
+result comes earlier. The scheduler also evaluates a half only at the end
+cycle of its slot, so an outer half that runs past it is not evaluated. Both
+stand in the known-issues list.
 
 8.4 Relock cut
 --------------
@@ -777,3 +780,124 @@ word 0 of a frame, that is at the client word 816 words later than the first
 word of that frame. With ``fec_en`` clear, the FEC area is filled with zeros
 before scrambling. A start-of-frame flag on a word that is not frame word 0
 of the locked counter is counted and ignored.
+
+14. Area
+========
+
+14.1 Structure estimates
+------------------------
+
+The limit is 450,000 standard cells per instance, macros excluded. Each
+unit was estimated structure by structure before its rework, from the bits
+it holds and the cells that a bit or a small part costs in the ASAP7 slow
+corner library when synthesized alone. A held flip-flop costs three cells
+(flop, hold select, inverter) and one to two behind a clock gate of the
+``zf_clock_gate`` wrapper. A bank bit with an increment and a clear costs
+three cells behind a clock gate, and four without one. A general GF(2^12)
+product costs about 190 cells. The estimates are given in the next table.
+
+.. list-table:: Structure estimates
+   :header-rows: 1
+   :widths: 12 36 22 12
+
+   * - Unit
+     - Structure
+     - Size
+     - Estimate (cells)
+   * - zf_rx_align
+     - FAS search at 320 offsets, flywheel, descrambler
+     - 
+     - 16,600
+   * - zf_rx_map
+     - Inner syndrome ring, four cells a bit
+     - 10,240 bits
+     - 41,000
+   * - 
+     - Inner parity evaluation, slot placement, weights and control
+     - 
+     - 8,800
+   * - 
+     - Outer row registers and Horner accumulators behind 64 gates
+     - 6,144 bits
+     - 10,400
+   * - zf_sched
+     - Inner and outer lane banks, rotating behind a gate per codeword
+     - 32,768 bits
+     - 100,200
+   * - 
+     - Clean and zero tests, port decode, read heads, control
+     - 
+     - 17,700
+   * - zf_inner
+     - Four engines: Berlekamp-Massey, affine form, elimination, roots
+     - 
+     - 48,200
+   * - zf_outer
+     - Four Chien engines of 128 positions
+     - 6,144 value bits
+     - 76,800
+   * - 
+     - Key-equation solver, two paths
+     - 282 products
+     - 53,900
+   * - 
+     - Closed-form solver, locator and result stores behind gates, control
+     - 10,176 stored bits
+     - 45,200
+   * - zf_xupd
+     - Power units, eight GF(2^12) and eight GF(2^10)
+     - 16 units
+     - 27,400
+   * - 
+     - Group FIFOs, position maps, count rules of two fronts
+     - 224 entries
+     - 32,000
+   * - 
+     - Flip stores of 512 inner and 128 outer positions, port choice
+     - 13,440 bits
+     - 34,000
+   * - zf_bufctl
+     - Flip rings of 52 classes, depth 18, behind a gate per entry
+     - 14,040 bits
+     - 29,900
+   * - 
+     - Stream paths, 52 read-modify-write engines, merge, counters
+     - 
+     - 36,000
+   * - zf_rx_out, zf_regs
+     - Counters, snapshots, registers
+     - 
+     - 7,100
+   * - zf_tx
+     - Inner encoder states in two rings of 128 codewords
+     - 10,240 bits
+     - 34,700
+   * - 
+     - Held parity of the unsent half block behind 16 gates
+     - 5,120 bits
+     - 11,900
+   * - 
+     - Outer encoders, scrambler, store ports and control
+     - 
+     - 16,000
+   * - zf_top
+     - Wrappers and glue
+     - 
+     - 5,000
+   * - Sum
+     - 
+     - 
+     - 652,800
+
+14.2 Floor against the limit
+----------------------------
+
+The sum of the estimates misses the limit by about 203,000 cells. The
+structures that set the floor are the syndrome state (the lane banks of
+zf_sched and the accumulators of zf_rx_map, about 141,000 together at three
+to four cells a bit), the Chien engines and the two-path key-equation solver
+of zf_outer (about 131,000), which the lane bound requires at this rate, and
+the flip storage of zf_xupd and zf_bufctl (about 64,000), whose depth is set
+by the correction cap and the class budgets. The synthesized figures of each
+unit and of the full-size design are given in the README with the make target
+that measured them.
