@@ -345,9 +345,10 @@ placement of pieces from the formulas of section 3. Each port offers flips from
 its own queue and holds an offer until it is taken, and the testbench checks
 ``o_flip_ready`` against the rule of section 5.1 in every cycle. Random flips
 carry the payload mark three times in four, and the reference counts only
-marked flips. It runs in both
-simulators (``make build/test/results/unit.zf_bufctl.sim.res`` and
-``unit.zf_bufctl.verilator.res``). The cases are listed in the next table.
+marked flips. Random flips name no word that is overwritten within 300 words.
+It runs in both simulators (``make build/test/results/unit.zf_bufctl.sim.res``
+and ``unit.zf_bufctl.verilator.res``). The cases are listed in the next table,
+with the figures of the event-driven simulator run.
 
 .. table:: Unit test cases
 
@@ -363,13 +364,13 @@ simulators (``make build/test/results/unit.zf_bufctl.sim.res`` and
    Repeated flips of two bits of a word    Both bits land as often as requested
    All 52 classes given 33 flips, eight    No class beyond ``FLIP_DEPTH``, every flip landed
    at a time, offered every cycle
-   Ten flips on other rows, then twelve    At least four merged writes (measured 6), every
+   Ten flips on other rows, then twelve    At least four merged writes (measured 5), every
    on distinct bits and two on one bit of  flip landed, both flips of the one bit land
    one piece
    Marked and unmarked flips in turn, ten  At least two merged writes that pair a marked and
    on other rows and sixteen on distinct   an unmarked flip (measured 6), counters equal to
    bits of one piece                       the reference
-   600 cycles of random flips, all         Flips land (2,135), counters do not move
+   600 cycles of random flips, all         Flips land (2,140), counters do not move
    unmarked, at full rate
    Worst slots of one class: the flips of  Last landing before the first word of the block
    the slot before and of the slot as      is read, 71 cycles after the slot (measured 55),
