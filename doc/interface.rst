@@ -154,8 +154,8 @@ reads is consistent and covers the interval since the previous snapshot.
    =====  =======  ===================  ===================================================
    Index  Address  Name                 Counts
    =====  =======  ===================  ===================================================
-   0      0x100    CORR_ONES            Flipped bits that were one before the flip
-   1      0x104    CORR_ZEROS           Flipped bits that were zero before the flip
+   0      0x100    CORR_ONES            Flipped payload bits that were one before the flip
+   1      0x104    CORR_ZEROS           Flipped payload bits that were zero before the flip
    2      0x108    UNCORR_INNER         Inner codewords not clean when their block stopped,
                                         as specification section 8.5 takes them
    3      0x10C    UNCORR_OUTER         Outer codewords not clean when their block stopped,
