@@ -560,7 +560,8 @@ codewords tied to a sub-port by index, shorten no worst-case drain.
 
 Each macro class has its own flip storage, in request order, and its own
 read-modify-write engine. A flip names a macro, a macro row and a macro bit
-(``i_flip``). A class takes at most one flip every two cycles, the rate of its
+(``i_flip``), and its payload mark says whether the corrected-bit counters
+count it (section 11). A class takes at most one flip every two cycles, the rate of its
 engine. ``o_flip_ready`` of a port is therefore low while a lower-numbered port
 offers a flip to the same macro, while that macro's class took a flip in the
 cycle before, and during reset. A flip that is not taken is held by the
