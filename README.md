@@ -96,24 +96,15 @@ mutants of the units whose own tests pass. Tests that fail for a known cause
 are listed in `dv/tests/known_failures.txt` and reported as XFAIL. The line
 path (alignment at any offset, store, output, transmit loopback, decode
 disabled, reset under traffic, APB) is bit exact against the model. The
-decode path is bit exact in the scenarios `intersect_t_t1`,
-`same_cycle_outer`, `nonconverge_full_rate`, `chien_budget`, `bit_slip`,
-`lof_mid_block` and `los_relock`. `make formal` proves the scheduler window at
+decode path is bit exact in the scenarios `awgn`, `burst`,
+`intersect_t_t1`, `shortened_miscorrect`, `same_cycle_outer`,
+`chien_budget`, `cfg_every_slot`, `nonconverge_full_rate`,
+`flip_class_adversarial`, `worst_case_budget`, `bit_slip`, `lof_mid_block`
+and `los_relock`. `make formal` proves the scheduler window at
 reduced sizes and bounded at full size (doc/formal.rst).
 
 ## Known issues
 
-- In the scenarios awgn, shortened_miscorrect and cfg_every_slot the output
-  words match the model, but zf_xupd defers inner decodes that the model
-  accepts while outer decodes of the other lane overlap, so corrections move
-  to a later iteration and the per-iteration and flip deferral counters
-  differ. In worst_case_budget the corrected-bit count differs from the
-  Hamming distance on blocks without a repeated flip, and the cause is not yet
-  found. Both count as known faults of the decode path.
-- zf_xupd holds its busy signal until trailing flips leave, so a heavy inner
-  half leaves the outer solver less than its 16-cycle gap before the commit
-  (scenarios burst and flip_class_adversarial). A busy that covers only
-  syndrome updates would remove this.
 - An outer half may still end up to 135 cycles after its commit in the worst
   case, so the full-rate R8 case of the zf_sched unit test overruns the slot.
   The first Chien round now starts before the commit when the engines are
