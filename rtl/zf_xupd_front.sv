@@ -162,7 +162,6 @@ module zf_xupd_front
   logic        [ITEMS-1:0][ DECODES-1:0][MATCH_W-1:0] prior_match;
   logic signed [ITEMS-1:0][PATTERNS-1:0][ ROOM_W-1:0] item_room;
   drain_item_t [ITEMS-1:0]                            place_item_r;
-  logic signed [ITEMS-1:0][PATTERNS-1:0][ ROOM_W-1:0] item_room_r;
   logic        [ITEMS-1:0][ CLASS_W-1:0]              class_r;
 
   always_comb begin
@@ -225,7 +224,6 @@ module zf_xupd_front
   logic        [ITEMS-1:0][ MATCH_W-1:0]                    own_group_match;
   logic        [ITEMS-1:0][ DECODES-1:0][      MATCH_W-1:0] prior_group_match;
   logic signed [ITEMS-1:0][PATTERNS-1:0][GROUP_ROOM_W-1:0] group_room;
-  logic signed [ITEMS-1:0][PATTERNS-1:0][GROUP_ROOM_W-1:0] group_room_r;
   logic        [ITEMS-1:0][         2:0]                    group_r;
   logic        [ITEMS-1:0]                                  cross_r;
 
@@ -265,7 +263,6 @@ module zf_xupd_front
   // Positions that the half holds after decode e for each pattern of the
   // decodes before it, for the correction cap
   logic [DECODES-1:0][PATTERNS-1:0][NEED_W-1:0] cap_need;
-  logic [DECODES-1:0][PATTERNS-1:0][NEED_W-1:0] cap_need_r;
   logic [DECODES-1:0][ MATCH_W-1:0]             dec_items;
   logic [DECODES-1:0][ MATCH_W-1:0]             dec_items_r;
 
@@ -290,29 +287,37 @@ module zf_xupd_front
   end
 
   // Class and group matches between each item entering the budget stage and
-  // each item of the result leaving it, which is pending in the next cycle
-  logic [ITEMS-1:0][ITEMS-1:0] pend_match;
-  logic [ITEMS-1:0][ITEMS-1:0] pend_match_r;
-  logic [ITEMS-1:0][ITEMS-1:0] pend_group_match;
-  logic [ITEMS-1:0][ITEMS-1:0] pend_group_match_r;
+  // each item of the result leaving it, summed by decode of the leaving
+  // result. The sums are kept only when that result forwards to this one.
+  logic                                           forward_nxt;
+  logic [  ITEMS-1:0][DECODES-1:0][MATCH_W-1:0]   forward_match;
+  logic [  ITEMS-1:0][DECODES-1:0][MATCH_W-1:0]   forward_group_match;
+  logic [DECODES-1:0][ MATCH_W-1:0]               forward_items;
 
   always_comb begin
-    for (int x = 0; x < ITEMS; x++) begin
-      for (int y = 0; y < ITEMS; y++) begin
-        pend_match[x][y]       = (map_item[x].class_index == class_r[y]);
-        pend_group_match[x][y] = (map_item[x].target[GROUP_LSB+:3] == group_r[y]);
+    forward_nxt = ctx3_r.valid && (ctx3_r.lane == ctx2_r.lane) && (ctx3_r.epoch == ctx2_r.epoch);
+    forward_match       = '0;
+    forward_group_match = '0;
+    forward_items       = '0;
+    if (forward_nxt) begin
+      for (int x = 0; x < ITEMS; x++) begin
+        for (int y = 0; y < ITEMS; y++) begin
+          if (ctx3_r.item_valid[y] && (map_item[x].class_index == class_r[y])) begin
+            forward_match[x][y/POSITIONS] = forward_match[x][y/POSITIONS] + 1'b1;
+          end
+          if (ctx3_r.item_valid[y] && cross_r[y] &&
+              (map_item[x].target[GROUP_LSB+:3] == group_r[y])) begin
+            forward_group_match[x][y/POSITIONS] = forward_group_match[x][y/POSITIONS] + 1'b1;
+          end
+        end
       end
+      forward_items = dec_items_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     place_item_r <= place_item;
-    item_room_r  <= item_room;
-    cap_need_r   <= cap_need;
     dec_items_r  <= dec_items;
-    pend_match_r <= pend_match;
-    pend_group_match_r <= pend_group_match;
-    group_room_r <= group_room;
     for (int x = 0; x < ITEMS; x++) begin
       class_r[x] <= map_item[x].class_index;
       group_r[x] <= map_item[x].target[GROUP_LSB+:3];
@@ -324,10 +329,11 @@ module zf_xupd_front
   // Count rules
   // ==========================================================================
 
+  localparam int SLACK_W = ROOM_W + 2;
+  localparam int CAP_SLACK_W = CAP_W + 1;
+
   logic [DECODES-1:0]                             accept;
   logic [  ITEMS-1:0]                             accept_item;
-  logic [  ITEMS-1:0][BUDGET_W-1:0]               item_count;
-  logic [  ITEMS-1:0][ GROUP_W-1:0]               item_group_count;
   logic [  ITEMS-1:0][PATTERNS-1:0]               item_fits;
   logic [DECODES-1:0][PATTERNS-1:0]               cap_fits;
 
@@ -356,30 +362,58 @@ module zf_xupd_front
   logic  [ RX_MACROS-1:0][ITEM_CNT_W-1:0]               pend_add;
   logic  [UPD_GROUPS-1:0][ITEM_CNT_W-1:0]               pend_group_add;
   logic  [     CAP_W-1:0]                               pend_total;
-  logic                                                 forward;
   logic  [           1:0]                               count_epoch_r;
   logic  [           1:0][ RX_MACROS-1:0][BUDGET_W-1:0] count_r;
   logic  [           1:0][UPD_GROUPS-1:0][ GROUP_W-1:0] group_count_r;
   logic  [           1:0][     CAP_W-1:0]               cap_room_r;
-  logic  [     CAP_W-1:0]                               cap_room;
-  logic  [     CAP_W-1:0]                               cap_forward;
+  logic  [           1:0]                               count_epoch_nxt;
+  logic  [           1:0][ RX_MACROS-1:0][BUDGET_W-1:0] count_nxt;
+  logic  [           1:0][UPD_GROUPS-1:0][ GROUP_W-1:0] group_count_nxt;
+  logic  [           1:0][     CAP_W-1:0]               cap_room_nxt;
   logic  [   DECODES-1:0]                               pend_accept_r;
   logic  [   DECODES-1:0][   MATCH_W-1:0]               pend_items_r;
 
+  // Class and group sums of each decode of the result in the budget stage,
+  // so that its acceptance selects whole sums a cycle later
+  logic [DECODES-1:0][ RX_MACROS-1:0][MATCH_W-1:0] dec_add;
+  logic [DECODES-1:0][UPD_GROUPS-1:0][MATCH_W-1:0] dec_group_add;
+  logic [DECODES-1:0][ RX_MACROS-1:0][MATCH_W-1:0] pend_dec_add_r;
+  logic [DECODES-1:0][UPD_GROUPS-1:0][MATCH_W-1:0] pend_dec_group_add_r;
+  logic [  ITEMS-1:0]                              pend_present_r;
+
   always_comb begin
-    for (int c = 0; c < RX_MACROS; c++) begin
-      pend_add[c] = '0;
-      for (int x = 0; x < ITEMS; x++) begin
-        if (pend_item_r[x] && (pend_class_r[x] == CLASS_W'(c))) begin
-          pend_add[c] = pend_add[c] + 1'b1;
+    dec_add       = '0;
+    dec_group_add = '0;
+    for (int x = 0; x < ITEMS; x++) begin
+      for (int c = 0; c < RX_MACROS; c++) begin
+        if (ctx3_r.item_valid[x] && (class_r[x] == CLASS_W'(c))) begin
+          dec_add[x/POSITIONS][c] = dec_add[x/POSITIONS][c] + 1'b1;
+        end
+      end
+      for (int g = 0; g < UPD_GROUPS; g++) begin
+        if (ctx3_r.item_valid[x] && cross_r[x] && (group_r[x] == 3'(g))) begin
+          dec_group_add[x/POSITIONS][g] = dec_group_add[x/POSITIONS][g] + 1'b1;
         end
       end
     end
-    for (int g = 0; g < UPD_GROUPS; g++) begin
-      pend_group_add[g] = '0;
-      for (int x = 0; x < ITEMS; x++) begin
-        if (pend_item_r[x] && pend_cross_r[x] && (pend_group_r[x] == 3'(g))) begin
-          pend_group_add[g] = pend_group_add[g] + 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    pend_dec_add_r       <= dec_add;
+    pend_dec_group_add_r <= dec_group_add;
+    pend_present_r       <= ctx3_r.item_valid;
+  end
+
+  always_comb begin
+    pend_add       = '0;
+    pend_group_add = '0;
+    for (int e = 0; e < DECODES; e++) begin
+      if (pend_accept_r[e]) begin
+        for (int c = 0; c < RX_MACROS; c++) begin
+          pend_add[c] = pend_add[c] + ITEM_CNT_W'(pend_dec_add_r[e][c]);
+        end
+        for (int g = 0; g < UPD_GROUPS; g++) begin
+          pend_group_add[g] = pend_group_add[g] + ITEM_CNT_W'(pend_dec_group_add_r[e][g]);
         end
       end
     end
@@ -392,6 +426,37 @@ module zf_xupd_front
   // A half start marks the lane's counters as belonging to the half that
   // ends. Without it, a half that brings no result would leave counts that
   // the epoch bit takes for those of the half after next.
+  always_comb begin
+    count_epoch_nxt = count_epoch_r;
+    count_nxt       = count_r;
+    group_count_nxt = group_count_r;
+    cap_room_nxt    = cap_room_r;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (pend_valid_r && (pend_lane_r == lane_t'(lane))) begin
+        if (pend_epoch_r != count_epoch_r[lane]) begin
+          count_epoch_nxt[lane] = pend_epoch_r;
+          cap_room_nxt[lane]    = CAP_W'(INNER_CAP) - pend_total;
+          for (int c = 0; c < RX_MACROS; c++) begin
+            count_nxt[lane][c] = BUDGET_W'(pend_add[c]);
+          end
+          for (int g = 0; g < UPD_GROUPS; g++) begin
+            group_count_nxt[lane][g] = GROUP_W'(pend_group_add[g]);
+          end
+        end else begin
+          cap_room_nxt[lane] = cap_room_r[lane] - pend_total;
+          for (int c = 0; c < RX_MACROS; c++) begin
+            count_nxt[lane][c] = count_r[lane][c] + BUDGET_W'(pend_add[c]);
+          end
+          for (int g = 0; g < UPD_GROUPS; g++) begin
+            group_count_nxt[lane][g] = group_count_r[lane][g] + GROUP_W'(pend_group_add[g]);
+          end
+        end
+      end else if (i_half_start[lane]) begin
+        count_epoch_nxt[lane] = lane_epoch_r[lane];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r       <= '0;
@@ -399,81 +464,154 @@ module zf_xupd_front
       cap_room_r    <= {2{CAP_W'(INNER_CAP)}};
       count_epoch_r <= '0;
     end else begin
-      for (int lane = 0; lane < 2; lane++) begin
-        if (pend_valid_r && (pend_lane_r == lane_t'(lane))) begin
-          if (pend_epoch_r != count_epoch_r[lane]) begin
-            count_epoch_r[lane] <= pend_epoch_r;
-            cap_room_r[lane]    <= CAP_W'(INNER_CAP) - pend_total;
-            for (int c = 0; c < RX_MACROS; c++) begin
-              count_r[lane][c] <= BUDGET_W'(pend_add[c]);
-            end
-            for (int g = 0; g < UPD_GROUPS; g++) begin
-              group_count_r[lane][g] <= GROUP_W'(pend_group_add[g]);
-            end
-          end else begin
-            cap_room_r[lane] <= cap_room_r[lane] - pend_total;
-            for (int c = 0; c < RX_MACROS; c++) begin
-              count_r[lane][c] <= count_r[lane][c] + BUDGET_W'(pend_add[c]);
-            end
-            for (int g = 0; g < UPD_GROUPS; g++) begin
-              group_count_r[lane][g] <= group_count_r[lane][g] + GROUP_W'(pend_group_add[g]);
-            end
-          end
-        end else if (i_half_start[lane]) begin
-          count_epoch_r[lane] <= lane_epoch_r[lane];
+      count_r       <= count_nxt;
+      group_count_r <= group_count_nxt;
+      cap_room_r    <= cap_room_nxt;
+      count_epoch_r <= count_epoch_nxt;
+    end
+  end
+
+  // Room left for each item and pattern once the counters are known, taken
+  // a stage ahead of the check. The counters are read as they will stand
+  // when the result reaches the check: the registered count, by class decode
+  // to keep the unused codes 52..63 out of the arrays, plus the matches of
+  // the result that the counters take in this cycle. Only the forward of
+  // the result ahead is left for the check itself.
+  logic signed [ITEMS-1:0][PATTERNS-1:0][SLACK_W-1:0] item_slack;
+  logic signed [ITEMS-1:0][PATTERNS-1:0][SLACK_W-1:0] item_slack_r;
+  logic signed [ITEMS-1:0][PATTERNS-1:0][SLACK_W-1:0] group_slack;
+  logic signed [ITEMS-1:0][PATTERNS-1:0][SLACK_W-1:0] group_slack_r;
+  logic signed [DECODES-1:0][PATTERNS-1:0][CAP_SLACK_W-1:0] cap_slack;
+  logic signed [DECODES-1:0][PATTERNS-1:0][CAP_SLACK_W-1:0] cap_slack_r;
+  logic [ITEMS-1:0][DECODES-1:0][MATCH_W-1:0] forward_match_r;
+  logic [ITEMS-1:0][DECODES-1:0][MATCH_W-1:0] forward_group_match_r;
+  logic [DECODES-1:0][MATCH_W-1:0] forward_items_r;
+
+  // The lane's counters, and whether the result ahead of the one in this
+  // stage lands on them, are taken a cycle early, so that the lane select
+  // and its fan-out stay off the room path. The sums below assume that the
+  // epoch matches, and the epoch picks them or the bare room last.
+  logic [ RX_MACROS-1:0][BUDGET_W-1:0] lane_count_r;
+  logic [UPD_GROUPS-1:0][ GROUP_W-1:0] lane_group_count_r;
+  logic                                pend_hit_r;
+  logic                                pend_restart_r;
+
+  always_ff @(posedge i_clk) begin
+    lane_count_r       <= count_nxt[ctx1_r.lane];
+    lane_group_count_r <= group_count_nxt[ctx1_r.lane];
+    pend_hit_r         <= ctx3_r.valid && (ctx3_r.lane == ctx1_r.lane);
+    pend_restart_r     <= ctx3_r.valid && (ctx3_r.lane == ctx1_r.lane) &&
+        (ctx3_r.epoch != count_epoch_nxt[ctx1_r.lane]);
+  end
+
+  always_comb begin
+    logic                                epoch_match;
+    logic [  BUDGET_W-1:0]               base_count;
+    logic [   GROUP_W-1:0]               base_group_count;
+    logic [ITEM_CNT_W-1:0]               pend_count;
+    logic [ITEM_CNT_W-1:0]               pend_group_count;
+    logic [     CAP_W-1:0]               base_cap_room;
+    logic [   MATCH_W-1:0]               match;
+    logic [   MATCH_W-1:0]               group_match;
+    epoch_match      = (ctx2_r.epoch == count_epoch_nxt[ctx2_r.lane]);
+    base_cap_room    = epoch_match ? cap_room_nxt[ctx2_r.lane] : CAP_W'(INNER_CAP);
+    item_slack       = '0;
+    group_slack      = '0;
+    match            = '0;
+    group_match      = '0;
+    for (int x = 0; x < ITEMS; x++) begin
+      base_count       = '0;
+      base_group_count = '0;
+      pend_count       = '0;
+      pend_group_count = '0;
+      if (!pend_restart_r) begin
+        for (int c = 0; c < RX_MACROS; c++) begin
+          base_count = base_count |
+              (lane_count_r[c] & {BUDGET_W{map_item[x].class_index == CLASS_W'(c)}});
         end
+        base_group_count = lane_group_count_r[map_item[x].target[GROUP_LSB+:3]];
+      end
+      if (pend_hit_r) begin
+        for (int e = 0; e < DECODES; e++) begin
+          match       = '0;
+          group_match = '0;
+          for (int k = 0; k < POSITIONS; k++) begin
+            match = match + MATCH_W'(pend_present_r[e*POSITIONS+k] &&
+                (pend_class_r[e*POSITIONS+k] == map_item[x].class_index) &&
+                (map_item[x].class_index < CLASS_W'(RX_MACROS)));
+            group_match = group_match + MATCH_W'(pend_present_r[e*POSITIONS+k] &&
+                pend_cross_r[e*POSITIONS+k] &&
+                (pend_group_r[e*POSITIONS+k] == map_item[x].target[GROUP_LSB+:3]));
+          end
+          if (pend_accept_r[e]) begin
+            pend_count       = pend_count + ITEM_CNT_W'(match);
+            pend_group_count = pend_group_count + ITEM_CNT_W'(group_match);
+          end
+        end
+      end
+      for (int pattern = 0; pattern < (1 << (x / POSITIONS)); pattern++) begin
+        item_slack[x][pattern] = $signed(SLACK_W'(item_room[x][pattern])) -
+            $signed(SLACK_W'(base_count)) - $signed(SLACK_W'(pend_count));
+        group_slack[x][pattern] = $signed(SLACK_W'(group_room[x][pattern])) -
+            $signed(SLACK_W'(base_group_count)) - $signed(SLACK_W'(pend_group_count));
+        if (!epoch_match) begin
+          item_slack[x][pattern]  = $signed(SLACK_W'(item_room[x][pattern]));
+          group_slack[x][pattern] = $signed(SLACK_W'(group_room[x][pattern]));
+        end
+      end
+    end
+    cap_slack = '0;
+    for (int e = 0; e < DECODES; e++) begin
+      for (int pattern = 0; pattern < (1 << e); pattern++) begin
+        cap_slack[e][pattern] = $signed({1'b0, base_cap_room}) -
+            $signed(CAP_SLACK_W'(cap_need[e][pattern]));
       end
     end
   end
 
-  // Counters are read by class decode, which keeps the unused codes 52..63
-  // out of the arrays. The pending result is added item by item through the
-  // matches taken a stage earlier.
-  always_comb begin
-    forward = pend_valid_r && (pend_lane_r == ctx3_r.lane) && (pend_epoch_r == ctx3_r.epoch);
-    for (int x = 0; x < ITEMS; x++) begin
-      item_count[x]       = '0;
-      item_group_count[x] = '0;
-      if (ctx3_r.epoch == count_epoch_r[ctx3_r.lane]) begin
-        for (int c = 0; c < RX_MACROS; c++) begin
-          if (class_r[x] == CLASS_W'(c)) item_count[x] = count_r[ctx3_r.lane][c];
-        end
-        item_group_count[x] = group_count_r[ctx3_r.lane][group_r[x]];
-      end
-      if (forward) begin
-        for (int y = 0; y < ITEMS; y++) begin
-          item_count[x] = item_count[x] + BUDGET_W'(pend_match_r[x][y] && pend_item_r[y]);
-          item_group_count[x] = item_group_count[x] +
-              GROUP_W'(pend_group_match_r[x][y] && pend_item_r[y] && pend_cross_r[y]);
-        end
-      end
-    end
+  always_ff @(posedge i_clk) begin
+    item_slack_r          <= item_slack;
+    group_slack_r         <= group_slack;
+    cap_slack_r           <= cap_slack;
+    forward_match_r       <= forward_match;
+    forward_group_match_r <= forward_group_match;
+    forward_items_r       <= forward_items;
   end
 
   // Item x fits for a pattern of the decodes before it when its class, and
-  // its group if it crosses, stay within their limits.
+  // its group if it crosses, stay within their limits. The forward counts
+  // only the decodes of the result ahead that were accepted.
   always_comb begin
     item_fits = '1;
     for (int x = 0; x < ITEMS; x++) begin
+      logic [SLACK_W-1:0] forward_count;
+      logic [SLACK_W-1:0] forward_group_count;
+      forward_count       = '0;
+      forward_group_count = '0;
+      for (int e = 0; e < DECODES; e++) begin
+        if (pend_accept_r[e]) begin
+          forward_count       = forward_count + SLACK_W'(forward_match_r[x][e]);
+          forward_group_count = forward_group_count + SLACK_W'(forward_group_match_r[x][e]);
+        end
+      end
       for (int pattern = 0; pattern < (1 << (x / POSITIONS)); pattern++) begin
         item_fits[x][pattern] = !ctx3_r.item_valid[x] ||
-            (($signed({1'b0, item_count[x]}) <= item_room_r[x][pattern]) &&
-             (!cross_r[x] ||
-              ($signed({1'b0, item_group_count[x]}) <= group_room_r[x][pattern])));
+            (($signed(forward_count) <= $signed(item_slack_r[x][pattern])) &&
+             (!cross_r[x] || ($signed(forward_group_count) <= $signed(group_slack_r[x][pattern]))));
       end
     end
   end
 
-  // The cap is kept as the room left, so the check adds only the small
-  // pending total to the need of each pattern.
   always_comb begin
-    cap_room    = (ctx3_r.epoch == count_epoch_r[ctx3_r.lane]) ? cap_room_r[ctx3_r.lane] :
-        CAP_W'(INNER_CAP);
-    cap_forward = forward ? pend_total : '0;
+    logic [CAP_SLACK_W-1:0] cap_forward;
+    cap_forward = '0;
+    for (int e = 0; e < DECODES; e++) begin
+      if (pend_accept_r[e]) cap_forward = cap_forward + CAP_SLACK_W'(forward_items_r[e]);
+    end
     cap_fits = '1;
     for (int e = 0; e < DECODES; e++) begin
       for (int pattern = 0; pattern < (1 << e); pattern++) begin
-        cap_fits[e][pattern] = OUTER || (CAP_W'(cap_need_r[e][pattern]) + cap_forward <= cap_room);
+        cap_fits[e][pattern] = OUTER || ($signed(cap_forward) <= $signed(cap_slack_r[e][pattern]));
       end
     end
   end
