@@ -349,11 +349,30 @@ that is accepted under section 7.1 but would take a group past its budget is
 deferred and counted as a flip deferral, like a decode deferred by the flip
 budget.
 
-Correction cap. An inner half accepts at most ``INNER_CAP`` = 512 corrected
+Correction cap. An inner half accepts at most ``INNER_CAP`` = 160 corrected
 bits in all. A decode that would take the half past the cap is deferred and
 counted as a flip deferral in the same way. With the group budgets, the cap
-can only be reached with corrections on inner parity bits. It bounds the flips
-that an inner half can queue.
+can only be reached with corrections on inner parity bits. At the operating
+point the model gives the same residual errors for caps of 512, 192 and 160,
+with no decode deferred by the cap (``build/model/zf_ber --p 3.83e-3 --blocks
+4000 --budgeted-only --group-in 16 --group-out 12`` with ``--cap-in``).
+
+The cap sets the depth of the inner flip store of the crossing update unit,
+which is written by the inner halves of both lanes. Every slot holds one inner
+half, so the store receives at most ``INNER_CAP`` flips per slot. The inner
+half of a slot takes its first result no earlier than ``INNER_LATENCY`` + 1 =
+13 cycles after the boundary cycle ``B`` of the slot, and its first flips
+enter the store 4 cycles later, at ``B`` + 17. Under the lateness rule of
+section 9.2 every flip of a slot is taken by 32 cycles after the slot's last
+cycle, which is cycle ``B`` + 31 of the next slot. The flips of one inner half
+can therefore still be queued while the inner half of the next slot, which
+belongs to the other lane, writes its first flips. The next inner half of the
+same lane begins two slots later, and its first flips enter the store 122
+cycles after the earlier half's flips must all have been taken. The store thus
+holds the flips of at most two inner halves, 2 x ``INNER_CAP`` = 320, and it
+has 320 entries. The bound rests on the lateness rule, which the requester
+does not enforce by itself. An overflow fails the store's ``a_no_overwrite``
+assertion.
 
 A decode is accepted only when every one of these budgets holds after its own
 corrections and those of the accepted decodes before it in decode order. A

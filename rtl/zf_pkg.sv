@@ -96,7 +96,7 @@ package zf_pkg;
   localparam int CHIEN_BUDGET    = 16;
   localparam int FLIP_BUDGET_IN  = 20;
   localparam int FLIP_BUDGET_OUT = 13;
-  localparam int INNER_CAP       = 512;                   // corrected bits per inner half
+  localparam int INNER_CAP       = 160;                   // corrected bits per inner half
   localparam int INNER_ENGINES   = 4;
   localparam int CHIEN_ENGINES   = 4;
   localparam int CHIEN_WIDTH     = 128;                   // positions per cycle and engine

@@ -685,13 +685,17 @@ module zf_xupd_front
   // Position i of the store lives in bank i mod BANKS at row i / BANKS, so
   // the accepted positions of a result, packed behind the write pointer,
   // sit in distinct banks. Each bank is read on its own, because a flip may
-  // wait for its port or its macro.
+  // wait for its port or its macro. The pointers count positions modulo
+  // twice the store, which need not be a power of two, so that a full store
+  // and an empty one differ.
 
   localparam int BANK_W = $clog2(BANKS);
   localparam int STORE_ROW_W = $clog2(ROWS);
   localparam int RPTR_W = PTR_W - BANK_W;
   localparam int SLOT_W = $clog2(BANKS + ITEMS);
   localparam int SPAN = (BANKS + ITEMS - 2) / BANKS + 1;  // rows that one result can touch
+  localparam int WRAP = 2 * SIZE;
+  localparam int ROW_WRAP = 2 * ROWS;
   localparam int IN_W = $clog2(ITEMS + 1);
 
   logic      [ PTR_W-1:0]             write_r;
@@ -701,6 +705,11 @@ module zf_xupd_front
   logic      [  SPAN-1:0][ BANKS-1:0] fill_valid;
   flip_req_t [  SPAN-1:0][ BANKS-1:0] fill_item;
   flip_req_t [ BANKS-1:0][  ROWS-1:0] flip_store_r;
+  logic      [ BANKS-1:0][ PTR_W-1:0] ahead;
+
+  function automatic logic [STORE_ROW_W-1:0] store_row(logic [RPTR_W-1:0] row);
+    return STORE_ROW_W'((row >= RPTR_W'(ROWS)) ? row - RPTR_W'(ROWS) : row);
+  endfunction
 
   // Write. The positions of a decode are contiguous from its first, so the
   // slot of a position is its decode's offset plus its index, with offsets
@@ -732,24 +741,33 @@ module zf_xupd_front
 
   always_ff @(posedge i_clk) begin
     for (int offset = 0; offset < SPAN; offset++) begin
+      logic [STORE_ROW_W:0] row;
+      row = (STORE_ROW_W + 1)'(store_row(write_r[PTR_W-1:BANK_W])) + (STORE_ROW_W + 1)'(offset);
+      if (row >= (STORE_ROW_W + 1)'(ROWS)) row = row - (STORE_ROW_W + 1)'(ROWS);
       for (int bank = 0; bank < BANKS; bank++) begin
         if (fill_valid[offset][bank]) begin
-          flip_store_r[bank][STORE_ROW_W'(write_r[PTR_W-2:BANK_W]+RPTR_W'(offset))] <=
-              fill_item[offset][bank];
+          flip_store_r[bank][STORE_ROW_W'(row)] <= fill_item[offset][bank];
         end
       end
     end
   end
 
-  assign write_nxt = write_r + PTR_W'(pend_total);
+  always_comb begin
+    logic [PTR_W:0] write_sum;
+    write_sum = (PTR_W + 1)'(write_r) + (PTR_W + 1)'(pend_total);
+    if (write_sum >= (PTR_W + 1)'(WRAP)) write_sum = write_sum - (PTR_W + 1)'(WRAP);
+    write_nxt = PTR_W'(write_sum);
+  end
 
   // Flip heads
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      logic [PTR_W-1:0] ahead;
-      ahead = write_r - {flip_row_r[bank], BANK_W'(bank)};
-      o_head_valid[bank] = (ahead != '0) && (ahead <= PTR_W'(SIZE));
-      o_head_item[bank]  = flip_store_r[bank][flip_row_r[bank][STORE_ROW_W-1:0]];
+      logic [PTR_W-1:0] head;
+      head        = {flip_row_r[bank], BANK_W'(bank)};
+      ahead[bank] = write_r - head;
+      if (write_r < head) ahead[bank] = ahead[bank] + PTR_W'(WRAP);
+      o_head_valid[bank] = (ahead[bank] != '0) && (ahead[bank] <= PTR_W'(SIZE));
+      o_head_item[bank]  = flip_store_r[bank][store_row(flip_row_r[bank])];
     end
   end
 
@@ -760,7 +778,10 @@ module zf_xupd_front
     end else begin
       write_r <= write_nxt;
       for (int bank = 0; bank < BANKS; bank++) begin
-        flip_row_r[bank] <= flip_row_r[bank] + RPTR_W'(i_head_taken[bank]);
+        if (i_head_taken[bank]) begin
+          flip_row_r[bank] <= (flip_row_r[bank] == RPTR_W'(ROW_WRAP - 1)) ? '0 :
+              flip_row_r[bank] + 1'b1;
+        end
       end
     end
   end
@@ -769,9 +790,7 @@ module zf_xupd_front
   always_comb begin
     o_fill = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
-      if (o_head_valid[bank] && (write_r - {flip_row_r[bank], BANK_W'(bank)} > o_fill)) begin
-        o_fill = write_r - {flip_row_r[bank], BANK_W'(bank)};
-      end
+      if (o_head_valid[bank] && (ahead[bank] > o_fill)) o_fill = ahead[bank];
     end
   end
 
@@ -833,8 +852,8 @@ module zf_xupd_front
 
 `ifndef SYNTHESIS
   initial begin
-    assert (ROWS == (1 << STORE_ROW_W) && ROWS >= SPAN)
-    else $fatal(1, "zf_xupd_front: store rows must be a power of two of at least %0d", SPAN);
+    assert (ROWS >= SPAN)
+    else $fatal(1, "zf_xupd_front: the store needs at least %0d rows", SPAN);
   end
 
   a_no_overwrite :
@@ -847,9 +866,11 @@ module zf_xupd_front
                                         logic [RPTR_W-1:0] flip_row[BANKS],
                                         logic [BANKS-1:0] taken);
     for (int bank = 0; bank < BANKS; bank++) begin
-      logic [RPTR_W-1:0] written;
-      written = RPTR_W'((write_next + PTR_W'(BANKS - 1 - bank)) >> BANK_W);
-      if (RPTR_W'(written - flip_row[bank] - RPTR_W'(taken[bank])) > RPTR_W'(ROWS)) return 1'b0;
+      int owed;
+      owed = ((int'(write_next) + BANKS - 1 - bank) >> BANK_W) - int'(flip_row[bank]) -
+          int'(taken[bank]);
+      owed = (owed + 2 * ROW_WRAP) % ROW_WRAP;
+      if (owed > ROWS) return 1'b0;
     end
     return 1'b1;
   endfunction

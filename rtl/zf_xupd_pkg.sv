@@ -21,7 +21,7 @@ package zf_xupd_pkg;
   localparam int BUDGET_W = 6;  // per-class flip count, 0..32
   localparam int GROUP_W = 6;  // per-group crossing count, 0..GROUP_BUDGET_*
   localparam int BANKS = FLIP_PORTS;  // flip store banks, one per port
-  localparam int IN_QUEUE_ROWS = 64;  // flips, 512 positions, the correction cap
+  localparam int IN_QUEUE_ROWS = (2 * INNER_CAP + BANKS - 1) / BANKS;  // two inner halves
   localparam int OUT_QUEUE_ROWS = 16;  // flips, 128 positions
   localparam int OUT_INDEX_W = $clog2(OUT_GROUP_CW);  // outer codeword within its group
   localparam int IN_INDEX_W = $clog2(IN_GROUP_CW);  // inner codeword within its group
