@@ -160,7 +160,7 @@ module zf_xupd_front
   drain_item_t [ITEMS-1:0]                            place_item;
   logic        [ITEMS-1:0][ MATCH_W-1:0]              own_match;
   logic        [ITEMS-1:0][ DECODES-1:0][MATCH_W-1:0] prior_match;
-  logic signed [ITEMS-1:0][PATTERNS-1:0][ ROOM_W-1:0] item_room;
+  logic        [ITEMS-1:0][PATTERNS-1:0][ ROOM_W-1:0] item_used;
   drain_item_t [ITEMS-1:0]                            place_item_r;
   logic        [ITEMS-1:0][ CLASS_W-1:0]              class_r;
 
@@ -203,27 +203,27 @@ module zf_xupd_front
     end
   end
 
-  // Room left for item x in its class when the earlier decodes of the
-  // result are taken as in pattern, before the counter value is known. Only
-  // the patterns of the decodes before the item's own are formed.
+  // Positions of the result in the class of item x, up to its own decode,
+  // when the earlier decodes of the result are taken as in pattern. Only the
+  // patterns of the decodes before the item's own are formed.
   always_comb begin
-    item_room = '0;
+    item_used = '0;
     for (int x = 0; x < ITEMS; x++) begin
       for (int pattern = 0; pattern < (1 << (x / POSITIONS)); pattern++) begin
-        item_room[x][pattern] = $signed(ROOM_W'(LIMIT)) - $signed(ROOM_W'(own_match[x]));
+        item_used[x][pattern] = ROOM_W'(own_match[x]);
         for (int prior = 0; prior < DECODES - 1; prior++) begin
           if (pattern[prior] && (prior < x / POSITIONS)) begin
-            item_room[x][pattern] = item_room[x][pattern] - $signed(ROOM_W'(prior_match[x][prior]));
+            item_used[x][pattern] = item_used[x][pattern] + ROOM_W'(prior_match[x][prior]);
           end
         end
       end
     end
   end
 
-  // Same-group crossings and the room left in the group, as for the classes
+  // Same-group crossings of the result, as for the classes
   logic        [ITEMS-1:0][ MATCH_W-1:0]                    own_group_match;
   logic        [ITEMS-1:0][ DECODES-1:0][      MATCH_W-1:0] prior_group_match;
-  logic signed [ITEMS-1:0][PATTERNS-1:0][GROUP_ROOM_W-1:0] group_room;
+  logic        [ITEMS-1:0][PATTERNS-1:0][GROUP_ROOM_W-1:0] group_used;
   logic        [ITEMS-1:0][         2:0]                    group_r;
   logic        [ITEMS-1:0]                                  cross_r;
 
@@ -245,15 +245,14 @@ module zf_xupd_front
   end
 
   always_comb begin
-    group_room = '0;
+    group_used = '0;
     for (int x = 0; x < ITEMS; x++) begin
       for (int pattern = 0; pattern < (1 << (x / POSITIONS)); pattern++) begin
-        group_room[x][pattern] = $signed(GROUP_ROOM_W'(GROUP_LIMIT)) -
-            $signed(GROUP_ROOM_W'(own_group_match[x]));
+        group_used[x][pattern] = GROUP_ROOM_W'(own_group_match[x]);
         for (int prior = 0; prior < DECODES - 1; prior++) begin
           if (pattern[prior] && (prior < x / POSITIONS)) begin
-            group_room[x][pattern] = group_room[x][pattern] -
-                $signed(GROUP_ROOM_W'(prior_group_match[x][prior]));
+            group_used[x][pattern] = group_used[x][pattern] +
+                GROUP_ROOM_W'(prior_group_match[x][prior]);
           end
         end
       end
@@ -288,7 +287,7 @@ module zf_xupd_front
 
   // Class and group matches between each item entering the budget stage and
   // each item of the result leaving it, summed by decode of the leaving
-  // result. The sums are kept only when that result forwards to this one.
+  // result
   logic                                           forward_nxt;
   logic [  ITEMS-1:0][DECODES-1:0][MATCH_W-1:0]   forward_match;
   logic [  ITEMS-1:0][DECODES-1:0][MATCH_W-1:0]   forward_group_match;
@@ -298,21 +297,18 @@ module zf_xupd_front
     forward_nxt = ctx3_r.valid && (ctx3_r.lane == ctx2_r.lane) && (ctx3_r.epoch == ctx2_r.epoch);
     forward_match       = '0;
     forward_group_match = '0;
-    forward_items       = '0;
-    if (forward_nxt) begin
-      for (int x = 0; x < ITEMS; x++) begin
-        for (int y = 0; y < ITEMS; y++) begin
-          if (ctx3_r.item_valid[y] && (map_item[x].class_index == class_r[y])) begin
-            forward_match[x][y/POSITIONS] = forward_match[x][y/POSITIONS] + 1'b1;
-          end
-          if (ctx3_r.item_valid[y] && cross_r[y] &&
-              (map_item[x].target[GROUP_LSB+:3] == group_r[y])) begin
-            forward_group_match[x][y/POSITIONS] = forward_group_match[x][y/POSITIONS] + 1'b1;
-          end
+    for (int x = 0; x < ITEMS; x++) begin
+      for (int y = 0; y < ITEMS; y++) begin
+        if (ctx3_r.item_valid[y] && (map_item[x].class_index == class_r[y])) begin
+          forward_match[x][y/POSITIONS] = forward_match[x][y/POSITIONS] + 1'b1;
+        end
+        if (ctx3_r.item_valid[y] && cross_r[y] &&
+            (map_item[x].target[GROUP_LSB+:3] == group_r[y])) begin
+          forward_group_match[x][y/POSITIONS] = forward_group_match[x][y/POSITIONS] + 1'b1;
         end
       end
-      forward_items = dec_items_r;
     end
+    forward_items = dec_items_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -513,6 +509,8 @@ module zf_xupd_front
     logic [     CAP_W-1:0]               base_cap_room;
     logic [   MATCH_W-1:0]               match;
     logic [   MATCH_W-1:0]               group_match;
+    logic signed [SLACK_W-1:0]           counter_room;
+    logic signed [SLACK_W-1:0]           group_counter_room;
     epoch_match      = (ctx2_r.epoch == count_epoch_nxt[ctx2_r.lane]);
     base_cap_room    = epoch_match ? cap_room_nxt[ctx2_r.lane] : CAP_W'(INNER_CAP);
     item_slack       = '0;
@@ -549,14 +547,19 @@ module zf_xupd_front
           end
         end
       end
+      counter_room = $signed(SLACK_W'(LIMIT)) - $signed(SLACK_W'(base_count)) -
+          $signed(SLACK_W'(pend_count));
+      group_counter_room = $signed(SLACK_W'(GROUP_LIMIT)) - $signed(SLACK_W'(base_group_count)) -
+          $signed(SLACK_W'(pend_group_count));
       for (int pattern = 0; pattern < (1 << (x / POSITIONS)); pattern++) begin
-        item_slack[x][pattern] = $signed(SLACK_W'(item_room[x][pattern])) -
-            $signed(SLACK_W'(base_count)) - $signed(SLACK_W'(pend_count));
-        group_slack[x][pattern] = $signed(SLACK_W'(group_room[x][pattern])) -
-            $signed(SLACK_W'(base_group_count)) - $signed(SLACK_W'(pend_group_count));
+        item_slack[x][pattern] = counter_room - $signed(SLACK_W'(item_used[x][pattern]));
+        group_slack[x][pattern] = group_counter_room -
+            $signed(SLACK_W'(group_used[x][pattern]));
         if (!epoch_match) begin
-          item_slack[x][pattern]  = $signed(SLACK_W'(item_room[x][pattern]));
-          group_slack[x][pattern] = $signed(SLACK_W'(group_room[x][pattern]));
+          item_slack[x][pattern] = $signed(SLACK_W'(LIMIT)) -
+              $signed(SLACK_W'(item_used[x][pattern]));
+          group_slack[x][pattern] = $signed(SLACK_W'(GROUP_LIMIT)) -
+              $signed(SLACK_W'(group_used[x][pattern]));
         end
       end
     end
@@ -578,6 +581,19 @@ module zf_xupd_front
     forward_items_r       <= forward_items;
   end
 
+  // The check takes its own copy of the acceptance of the result ahead,
+  // cleared when that result does not forward, so that the wide fan-out of
+  // the pending acceptance stays off the check.
+  logic [DECODES-1:0] forward_accept_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      forward_accept_r <= '0;
+    end else begin
+      forward_accept_r <= forward_nxt ? accept : '0;
+    end
+  end
+
   // Item x fits for a pattern of the decodes before it when its class, and
   // its group if it crosses, stay within their limits. The forward counts
   // only the decodes of the result ahead that were accepted.
@@ -589,7 +605,7 @@ module zf_xupd_front
       forward_count       = '0;
       forward_group_count = '0;
       for (int e = 0; e < DECODES; e++) begin
-        if (pend_accept_r[e]) begin
+        if (forward_accept_r[e]) begin
           forward_count       = forward_count + SLACK_W'(forward_match_r[x][e]);
           forward_group_count = forward_group_count + SLACK_W'(forward_group_match_r[x][e]);
         end
@@ -606,7 +622,7 @@ module zf_xupd_front
     logic [CAP_SLACK_W-1:0] cap_forward;
     cap_forward = '0;
     for (int e = 0; e < DECODES; e++) begin
-      if (pend_accept_r[e]) cap_forward = cap_forward + CAP_SLACK_W'(forward_items_r[e]);
+      if (forward_accept_r[e]) cap_forward = cap_forward + CAP_SLACK_W'(forward_items_r[e]);
     end
     cap_fits = '1;
     for (int e = 0; e < DECODES; e++) begin
