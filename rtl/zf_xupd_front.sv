@@ -295,17 +295,21 @@ module zf_xupd_front
 
   always_comb begin
     forward_nxt = ctx3_r.valid && (ctx3_r.lane == ctx2_r.lane) && (ctx3_r.epoch == ctx2_r.epoch);
-    forward_match       = '0;
-    forward_group_match = '0;
     for (int x = 0; x < ITEMS; x++) begin
-      for (int y = 0; y < ITEMS; y++) begin
-        if (ctx3_r.item_valid[y] && (map_item[x].class_index == class_r[y])) begin
-          forward_match[x][y/POSITIONS] = forward_match[x][y/POSITIONS] + 1'b1;
+      for (int e = 0; e < DECODES; e++) begin
+        logic [MATCH_W-1:0] sum;
+        logic [MATCH_W-1:0] group_sum;
+        sum       = '0;
+        group_sum = '0;
+        for (int k = 0; k < POSITIONS; k++) begin
+          sum = sum + MATCH_W'(ctx3_r.item_valid[e*POSITIONS+k] &&
+              (map_item[x].class_index == class_r[e*POSITIONS+k]));
+          group_sum = group_sum + MATCH_W'(ctx3_r.item_valid[e*POSITIONS+k] &&
+              cross_r[e*POSITIONS+k] &&
+              (map_item[x].target[GROUP_LSB+:3] == group_r[e*POSITIONS+k]));
         end
-        if (ctx3_r.item_valid[y] && cross_r[y] &&
-            (map_item[x].target[GROUP_LSB+:3] == group_r[y])) begin
-          forward_group_match[x][y/POSITIONS] = forward_group_match[x][y/POSITIONS] + 1'b1;
-        end
+        forward_match[x][e]       = sum;
+        forward_group_match[x][e] = group_sum;
       end
     end
     forward_items = dec_items_r;
@@ -378,18 +382,24 @@ module zf_xupd_front
   logic [  ITEMS-1:0]                              pend_present_r;
 
   always_comb begin
-    dec_add       = '0;
-    dec_group_add = '0;
-    for (int x = 0; x < ITEMS; x++) begin
+    for (int e = 0; e < DECODES; e++) begin
       for (int c = 0; c < RX_MACROS; c++) begin
-        if (ctx3_r.item_valid[x] && (class_r[x] == CLASS_W'(c))) begin
-          dec_add[x/POSITIONS][c] = dec_add[x/POSITIONS][c] + 1'b1;
+        logic [MATCH_W-1:0] sum;
+        sum = '0;
+        for (int k = 0; k < POSITIONS; k++) begin
+          sum = sum + MATCH_W'(ctx3_r.item_valid[e*POSITIONS+k] &&
+              (class_r[e*POSITIONS+k] == CLASS_W'(c)));
         end
+        dec_add[e][c] = sum;
       end
       for (int g = 0; g < UPD_GROUPS; g++) begin
-        if (ctx3_r.item_valid[x] && cross_r[x] && (group_r[x] == 3'(g))) begin
-          dec_group_add[x/POSITIONS][g] = dec_group_add[x/POSITIONS][g] + 1'b1;
+        logic [MATCH_W-1:0] sum;
+        sum = '0;
+        for (int k = 0; k < POSITIONS; k++) begin
+          sum = sum + MATCH_W'(ctx3_r.item_valid[e*POSITIONS+k] && cross_r[e*POSITIONS+k] &&
+              (group_r[e*POSITIONS+k] == 3'(g)));
         end
+        dec_group_add[e][g] = sum;
       end
     end
   end
