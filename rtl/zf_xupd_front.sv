@@ -160,9 +160,8 @@ module zf_xupd_front
   drain_item_t [ITEMS-1:0]                            place_item;
   logic        [ITEMS-1:0][ MATCH_W-1:0]              own_match;
   logic        [ITEMS-1:0][ DECODES-1:0][MATCH_W-1:0] prior_match;
-  logic signed [ITEMS-1:0][PATTERNS-1:0][ ROOM_W-1:0] item_room;
+  logic        [ITEMS-1:0][PATTERNS-1:0][ ROOM_W-1:0] item_used;
   drain_item_t [ITEMS-1:0]                            place_item_r;
-  logic signed [ITEMS-1:0][PATTERNS-1:0][ ROOM_W-1:0] item_room_r;
   logic        [ITEMS-1:0][ CLASS_W-1:0]              class_r;
 
   always_comb begin
@@ -204,28 +203,27 @@ module zf_xupd_front
     end
   end
 
-  // Room left for item x in its class when the earlier decodes of the
-  // result are taken as in pattern, before the counter value is known. Only
-  // the patterns of the decodes before the item's own are formed.
+  // Positions of the result in the class of item x, up to its own decode,
+  // when the earlier decodes of the result are taken as in pattern. Only the
+  // patterns of the decodes before the item's own are formed.
   always_comb begin
-    item_room = '0;
+    item_used = '0;
     for (int x = 0; x < ITEMS; x++) begin
       for (int pattern = 0; pattern < (1 << (x / POSITIONS)); pattern++) begin
-        item_room[x][pattern] = $signed(ROOM_W'(LIMIT)) - $signed(ROOM_W'(own_match[x]));
+        item_used[x][pattern] = ROOM_W'(own_match[x]);
         for (int prior = 0; prior < DECODES - 1; prior++) begin
           if (pattern[prior] && (prior < x / POSITIONS)) begin
-            item_room[x][pattern] = item_room[x][pattern] - $signed(ROOM_W'(prior_match[x][prior]));
+            item_used[x][pattern] = item_used[x][pattern] + ROOM_W'(prior_match[x][prior]);
           end
         end
       end
     end
   end
 
-  // Same-group crossings and the room left in the group, as for the classes
+  // Same-group crossings of the result, as for the classes
   logic        [ITEMS-1:0][ MATCH_W-1:0]                    own_group_match;
   logic        [ITEMS-1:0][ DECODES-1:0][      MATCH_W-1:0] prior_group_match;
-  logic signed [ITEMS-1:0][PATTERNS-1:0][GROUP_ROOM_W-1:0] group_room;
-  logic signed [ITEMS-1:0][PATTERNS-1:0][GROUP_ROOM_W-1:0] group_room_r;
+  logic        [ITEMS-1:0][PATTERNS-1:0][GROUP_ROOM_W-1:0] group_used;
   logic        [ITEMS-1:0][         2:0]                    group_r;
   logic        [ITEMS-1:0]                                  cross_r;
 
@@ -247,15 +245,14 @@ module zf_xupd_front
   end
 
   always_comb begin
-    group_room = '0;
+    group_used = '0;
     for (int x = 0; x < ITEMS; x++) begin
       for (int pattern = 0; pattern < (1 << (x / POSITIONS)); pattern++) begin
-        group_room[x][pattern] = $signed(GROUP_ROOM_W'(GROUP_LIMIT)) -
-            $signed(GROUP_ROOM_W'(own_group_match[x]));
+        group_used[x][pattern] = GROUP_ROOM_W'(own_group_match[x]);
         for (int prior = 0; prior < DECODES - 1; prior++) begin
           if (pattern[prior] && (prior < x / POSITIONS)) begin
-            group_room[x][pattern] = group_room[x][pattern] -
-                $signed(GROUP_ROOM_W'(prior_group_match[x][prior]));
+            group_used[x][pattern] = group_used[x][pattern] +
+                GROUP_ROOM_W'(prior_group_match[x][prior]);
           end
         end
       end
@@ -265,7 +262,6 @@ module zf_xupd_front
   // Positions that the half holds after decode e for each pattern of the
   // decodes before it, for the correction cap
   logic [DECODES-1:0][PATTERNS-1:0][NEED_W-1:0] cap_need;
-  logic [DECODES-1:0][PATTERNS-1:0][NEED_W-1:0] cap_need_r;
   logic [DECODES-1:0][ MATCH_W-1:0]             dec_items;
   logic [DECODES-1:0][ MATCH_W-1:0]             dec_items_r;
 
@@ -290,29 +286,38 @@ module zf_xupd_front
   end
 
   // Class and group matches between each item entering the budget stage and
-  // each item of the result leaving it, which is pending in the next cycle
-  logic [ITEMS-1:0][ITEMS-1:0] pend_match;
-  logic [ITEMS-1:0][ITEMS-1:0] pend_match_r;
-  logic [ITEMS-1:0][ITEMS-1:0] pend_group_match;
-  logic [ITEMS-1:0][ITEMS-1:0] pend_group_match_r;
+  // each item of the result leaving it, summed by decode of the leaving
+  // result
+  logic                                           forward_nxt;
+  logic [  ITEMS-1:0][DECODES-1:0][MATCH_W-1:0]   forward_match;
+  logic [  ITEMS-1:0][DECODES-1:0][MATCH_W-1:0]   forward_group_match;
+  logic [DECODES-1:0][ MATCH_W-1:0]               forward_items;
 
   always_comb begin
+    forward_nxt = ctx3_r.valid && (ctx3_r.lane == ctx2_r.lane) && (ctx3_r.epoch == ctx2_r.epoch);
     for (int x = 0; x < ITEMS; x++) begin
-      for (int y = 0; y < ITEMS; y++) begin
-        pend_match[x][y]       = (map_item[x].class_index == class_r[y]);
-        pend_group_match[x][y] = (map_item[x].target[GROUP_LSB+:3] == group_r[y]);
+      for (int e = 0; e < DECODES; e++) begin
+        logic [MATCH_W-1:0] sum;
+        logic [MATCH_W-1:0] group_sum;
+        sum       = '0;
+        group_sum = '0;
+        for (int k = 0; k < POSITIONS; k++) begin
+          sum = sum + MATCH_W'(ctx3_r.item_valid[e*POSITIONS+k] &&
+              (map_item[x].class_index == class_r[e*POSITIONS+k]));
+          group_sum = group_sum + MATCH_W'(ctx3_r.item_valid[e*POSITIONS+k] &&
+              cross_r[e*POSITIONS+k] &&
+              (map_item[x].target[GROUP_LSB+:3] == group_r[e*POSITIONS+k]));
+        end
+        forward_match[x][e]       = sum;
+        forward_group_match[x][e] = group_sum;
       end
     end
+    forward_items = dec_items_r;
   end
 
   always_ff @(posedge i_clk) begin
     place_item_r <= place_item;
-    item_room_r  <= item_room;
-    cap_need_r   <= cap_need;
     dec_items_r  <= dec_items;
-    pend_match_r <= pend_match;
-    pend_group_match_r <= pend_group_match;
-    group_room_r <= group_room;
     for (int x = 0; x < ITEMS; x++) begin
       class_r[x] <= map_item[x].class_index;
       group_r[x] <= map_item[x].target[GROUP_LSB+:3];
@@ -324,10 +329,11 @@ module zf_xupd_front
   // Count rules
   // ==========================================================================
 
+  localparam int SLACK_W = ROOM_W + 2;
+  localparam int CAP_SLACK_W = CAP_W + 1;
+
   logic [DECODES-1:0]                             accept;
   logic [  ITEMS-1:0]                             accept_item;
-  logic [  ITEMS-1:0][BUDGET_W-1:0]               item_count;
-  logic [  ITEMS-1:0][ GROUP_W-1:0]               item_group_count;
   logic [  ITEMS-1:0][PATTERNS-1:0]               item_fits;
   logic [DECODES-1:0][PATTERNS-1:0]               cap_fits;
 
@@ -356,30 +362,64 @@ module zf_xupd_front
   logic  [ RX_MACROS-1:0][ITEM_CNT_W-1:0]               pend_add;
   logic  [UPD_GROUPS-1:0][ITEM_CNT_W-1:0]               pend_group_add;
   logic  [     CAP_W-1:0]                               pend_total;
-  logic                                                 forward;
   logic  [           1:0]                               count_epoch_r;
   logic  [           1:0][ RX_MACROS-1:0][BUDGET_W-1:0] count_r;
   logic  [           1:0][UPD_GROUPS-1:0][ GROUP_W-1:0] group_count_r;
   logic  [           1:0][     CAP_W-1:0]               cap_room_r;
-  logic  [     CAP_W-1:0]                               cap_room;
-  logic  [     CAP_W-1:0]                               cap_forward;
+  logic  [           1:0]                               count_epoch_nxt;
+  logic  [           1:0][ RX_MACROS-1:0][BUDGET_W-1:0] count_nxt;
+  logic  [           1:0][UPD_GROUPS-1:0][ GROUP_W-1:0] group_count_nxt;
+  logic  [           1:0][     CAP_W-1:0]               cap_room_nxt;
   logic  [   DECODES-1:0]                               pend_accept_r;
   logic  [   DECODES-1:0][   MATCH_W-1:0]               pend_items_r;
 
+  // Class and group sums of each decode of the result in the budget stage,
+  // so that its acceptance selects whole sums a cycle later
+  logic [DECODES-1:0][ RX_MACROS-1:0][MATCH_W-1:0] dec_add;
+  logic [DECODES-1:0][UPD_GROUPS-1:0][MATCH_W-1:0] dec_group_add;
+  logic [DECODES-1:0][ RX_MACROS-1:0][MATCH_W-1:0] pend_dec_add_r;
+  logic [DECODES-1:0][UPD_GROUPS-1:0][MATCH_W-1:0] pend_dec_group_add_r;
+  logic [  ITEMS-1:0]                              pend_present_r;
+
   always_comb begin
-    for (int c = 0; c < RX_MACROS; c++) begin
-      pend_add[c] = '0;
-      for (int x = 0; x < ITEMS; x++) begin
-        if (pend_item_r[x] && (pend_class_r[x] == CLASS_W'(c))) begin
-          pend_add[c] = pend_add[c] + 1'b1;
+    for (int e = 0; e < DECODES; e++) begin
+      for (int c = 0; c < RX_MACROS; c++) begin
+        logic [MATCH_W-1:0] sum;
+        sum = '0;
+        for (int k = 0; k < POSITIONS; k++) begin
+          sum = sum + MATCH_W'(ctx3_r.item_valid[e*POSITIONS+k] &&
+              (class_r[e*POSITIONS+k] == CLASS_W'(c)));
         end
+        dec_add[e][c] = sum;
+      end
+      for (int g = 0; g < UPD_GROUPS; g++) begin
+        logic [MATCH_W-1:0] sum;
+        sum = '0;
+        for (int k = 0; k < POSITIONS; k++) begin
+          sum = sum + MATCH_W'(ctx3_r.item_valid[e*POSITIONS+k] && cross_r[e*POSITIONS+k] &&
+              (group_r[e*POSITIONS+k] == 3'(g)));
+        end
+        dec_group_add[e][g] = sum;
       end
     end
-    for (int g = 0; g < UPD_GROUPS; g++) begin
-      pend_group_add[g] = '0;
-      for (int x = 0; x < ITEMS; x++) begin
-        if (pend_item_r[x] && pend_cross_r[x] && (pend_group_r[x] == 3'(g))) begin
-          pend_group_add[g] = pend_group_add[g] + 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    pend_dec_add_r       <= dec_add;
+    pend_dec_group_add_r <= dec_group_add;
+    pend_present_r       <= ctx3_r.item_valid;
+  end
+
+  always_comb begin
+    pend_add       = '0;
+    pend_group_add = '0;
+    for (int e = 0; e < DECODES; e++) begin
+      if (pend_accept_r[e]) begin
+        for (int c = 0; c < RX_MACROS; c++) begin
+          pend_add[c] = pend_add[c] + ITEM_CNT_W'(pend_dec_add_r[e][c]);
+        end
+        for (int g = 0; g < UPD_GROUPS; g++) begin
+          pend_group_add[g] = pend_group_add[g] + ITEM_CNT_W'(pend_dec_group_add_r[e][g]);
         end
       end
     end
@@ -392,6 +432,37 @@ module zf_xupd_front
   // A half start marks the lane's counters as belonging to the half that
   // ends. Without it, a half that brings no result would leave counts that
   // the epoch bit takes for those of the half after next.
+  always_comb begin
+    count_epoch_nxt = count_epoch_r;
+    count_nxt       = count_r;
+    group_count_nxt = group_count_r;
+    cap_room_nxt    = cap_room_r;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (pend_valid_r && (pend_lane_r == lane_t'(lane))) begin
+        if (pend_epoch_r != count_epoch_r[lane]) begin
+          count_epoch_nxt[lane] = pend_epoch_r;
+          cap_room_nxt[lane]    = CAP_W'(INNER_CAP) - pend_total;
+          for (int c = 0; c < RX_MACROS; c++) begin
+            count_nxt[lane][c] = BUDGET_W'(pend_add[c]);
+          end
+          for (int g = 0; g < UPD_GROUPS; g++) begin
+            group_count_nxt[lane][g] = GROUP_W'(pend_group_add[g]);
+          end
+        end else begin
+          cap_room_nxt[lane] = cap_room_r[lane] - pend_total;
+          for (int c = 0; c < RX_MACROS; c++) begin
+            count_nxt[lane][c] = count_r[lane][c] + BUDGET_W'(pend_add[c]);
+          end
+          for (int g = 0; g < UPD_GROUPS; g++) begin
+            group_count_nxt[lane][g] = group_count_r[lane][g] + GROUP_W'(pend_group_add[g]);
+          end
+        end
+      end else if (i_half_start[lane]) begin
+        count_epoch_nxt[lane] = lane_epoch_r[lane];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r       <= '0;
@@ -399,81 +470,174 @@ module zf_xupd_front
       cap_room_r    <= {2{CAP_W'(INNER_CAP)}};
       count_epoch_r <= '0;
     end else begin
-      for (int lane = 0; lane < 2; lane++) begin
-        if (pend_valid_r && (pend_lane_r == lane_t'(lane))) begin
-          if (pend_epoch_r != count_epoch_r[lane]) begin
-            count_epoch_r[lane] <= pend_epoch_r;
-            cap_room_r[lane]    <= CAP_W'(INNER_CAP) - pend_total;
-            for (int c = 0; c < RX_MACROS; c++) begin
-              count_r[lane][c] <= BUDGET_W'(pend_add[c]);
-            end
-            for (int g = 0; g < UPD_GROUPS; g++) begin
-              group_count_r[lane][g] <= GROUP_W'(pend_group_add[g]);
-            end
-          end else begin
-            cap_room_r[lane] <= cap_room_r[lane] - pend_total;
-            for (int c = 0; c < RX_MACROS; c++) begin
-              count_r[lane][c] <= count_r[lane][c] + BUDGET_W'(pend_add[c]);
-            end
-            for (int g = 0; g < UPD_GROUPS; g++) begin
-              group_count_r[lane][g] <= group_count_r[lane][g] + GROUP_W'(pend_group_add[g]);
-            end
-          end
-        end else if (i_half_start[lane]) begin
-          count_epoch_r[lane] <= lane_epoch_r[lane];
+      count_r       <= count_nxt;
+      group_count_r <= group_count_nxt;
+      cap_room_r    <= cap_room_nxt;
+      count_epoch_r <= count_epoch_nxt;
+    end
+  end
+
+  // Room left for each item and pattern once the counters are known, taken
+  // a stage ahead of the check. The counters are read as they will stand
+  // when the result reaches the check: the registered count, by class decode
+  // to keep the unused codes 52..63 out of the arrays, plus the matches of
+  // the result that the counters take in this cycle. Only the forward of
+  // the result ahead is left for the check itself.
+  logic signed [ITEMS-1:0][PATTERNS-1:0][SLACK_W-1:0] item_slack;
+  logic signed [ITEMS-1:0][PATTERNS-1:0][SLACK_W-1:0] item_slack_r;
+  logic signed [ITEMS-1:0][PATTERNS-1:0][SLACK_W-1:0] group_slack;
+  logic signed [ITEMS-1:0][PATTERNS-1:0][SLACK_W-1:0] group_slack_r;
+  logic signed [DECODES-1:0][PATTERNS-1:0][CAP_SLACK_W-1:0] cap_slack;
+  logic signed [DECODES-1:0][PATTERNS-1:0][CAP_SLACK_W-1:0] cap_slack_r;
+  logic [ITEMS-1:0][DECODES-1:0][MATCH_W-1:0] forward_match_r;
+  logic [ITEMS-1:0][DECODES-1:0][MATCH_W-1:0] forward_group_match_r;
+  logic [DECODES-1:0][MATCH_W-1:0] forward_items_r;
+
+  // The lane's counters, and whether the result ahead of the one in this
+  // stage lands on them, are taken a cycle early, so that the lane select
+  // and its fan-out stay off the room path. The sums below assume that the
+  // epoch matches, and the epoch picks them or the bare room last.
+  logic [ RX_MACROS-1:0][BUDGET_W-1:0] lane_count_r;
+  logic [UPD_GROUPS-1:0][ GROUP_W-1:0] lane_group_count_r;
+  logic                                pend_hit_r;
+  logic                                pend_restart_r;
+
+  always_ff @(posedge i_clk) begin
+    lane_count_r       <= count_nxt[ctx1_r.lane];
+    lane_group_count_r <= group_count_nxt[ctx1_r.lane];
+    pend_hit_r         <= ctx3_r.valid && (ctx3_r.lane == ctx1_r.lane);
+    pend_restart_r     <= ctx3_r.valid && (ctx3_r.lane == ctx1_r.lane) &&
+        (ctx3_r.epoch != count_epoch_nxt[ctx1_r.lane]);
+  end
+
+  always_comb begin
+    logic                                epoch_match;
+    logic [  BUDGET_W-1:0]               base_count;
+    logic [   GROUP_W-1:0]               base_group_count;
+    logic [ITEM_CNT_W-1:0]               pend_count;
+    logic [ITEM_CNT_W-1:0]               pend_group_count;
+    logic [     CAP_W-1:0]               base_cap_room;
+    logic [   MATCH_W-1:0]               match;
+    logic [   MATCH_W-1:0]               group_match;
+    logic signed [SLACK_W-1:0]           counter_room;
+    logic signed [SLACK_W-1:0]           group_counter_room;
+    epoch_match      = (ctx2_r.epoch == count_epoch_nxt[ctx2_r.lane]);
+    base_cap_room    = epoch_match ? cap_room_nxt[ctx2_r.lane] : CAP_W'(INNER_CAP);
+    item_slack       = '0;
+    group_slack      = '0;
+    match            = '0;
+    group_match      = '0;
+    for (int x = 0; x < ITEMS; x++) begin
+      base_count       = '0;
+      base_group_count = '0;
+      pend_count       = '0;
+      pend_group_count = '0;
+      if (!pend_restart_r) begin
+        for (int c = 0; c < RX_MACROS; c++) begin
+          base_count = base_count |
+              (lane_count_r[c] & {BUDGET_W{map_item[x].class_index == CLASS_W'(c)}});
         end
+        base_group_count = lane_group_count_r[map_item[x].target[GROUP_LSB+:3]];
+      end
+      if (pend_hit_r) begin
+        for (int e = 0; e < DECODES; e++) begin
+          match       = '0;
+          group_match = '0;
+          for (int k = 0; k < POSITIONS; k++) begin
+            match = match + MATCH_W'(pend_present_r[e*POSITIONS+k] &&
+                (pend_class_r[e*POSITIONS+k] == map_item[x].class_index) &&
+                (map_item[x].class_index < CLASS_W'(RX_MACROS)));
+            group_match = group_match + MATCH_W'(pend_present_r[e*POSITIONS+k] &&
+                pend_cross_r[e*POSITIONS+k] &&
+                (pend_group_r[e*POSITIONS+k] == map_item[x].target[GROUP_LSB+:3]));
+          end
+          if (pend_accept_r[e]) begin
+            pend_count       = pend_count + ITEM_CNT_W'(match);
+            pend_group_count = pend_group_count + ITEM_CNT_W'(group_match);
+          end
+        end
+      end
+      counter_room = $signed(SLACK_W'(LIMIT)) - $signed(SLACK_W'(base_count)) -
+          $signed(SLACK_W'(pend_count));
+      group_counter_room = $signed(SLACK_W'(GROUP_LIMIT)) - $signed(SLACK_W'(base_group_count)) -
+          $signed(SLACK_W'(pend_group_count));
+      for (int pattern = 0; pattern < (1 << (x / POSITIONS)); pattern++) begin
+        item_slack[x][pattern] = counter_room - $signed(SLACK_W'(item_used[x][pattern]));
+        group_slack[x][pattern] = group_counter_room -
+            $signed(SLACK_W'(group_used[x][pattern]));
+        if (!epoch_match) begin
+          item_slack[x][pattern] = $signed(SLACK_W'(LIMIT)) -
+              $signed(SLACK_W'(item_used[x][pattern]));
+          group_slack[x][pattern] = $signed(SLACK_W'(GROUP_LIMIT)) -
+              $signed(SLACK_W'(group_used[x][pattern]));
+        end
+      end
+    end
+    cap_slack = '0;
+    for (int e = 0; e < DECODES; e++) begin
+      for (int pattern = 0; pattern < (1 << e); pattern++) begin
+        cap_slack[e][pattern] = $signed({1'b0, base_cap_room}) -
+            $signed(CAP_SLACK_W'(cap_need[e][pattern]));
       end
     end
   end
 
-  // Counters are read by class decode, which keeps the unused codes 52..63
-  // out of the arrays. The pending result is added item by item through the
-  // matches taken a stage earlier.
-  always_comb begin
-    forward = pend_valid_r && (pend_lane_r == ctx3_r.lane) && (pend_epoch_r == ctx3_r.epoch);
-    for (int x = 0; x < ITEMS; x++) begin
-      item_count[x]       = '0;
-      item_group_count[x] = '0;
-      if (ctx3_r.epoch == count_epoch_r[ctx3_r.lane]) begin
-        for (int c = 0; c < RX_MACROS; c++) begin
-          if (class_r[x] == CLASS_W'(c)) item_count[x] = count_r[ctx3_r.lane][c];
-        end
-        item_group_count[x] = group_count_r[ctx3_r.lane][group_r[x]];
-      end
-      if (forward) begin
-        for (int y = 0; y < ITEMS; y++) begin
-          item_count[x] = item_count[x] + BUDGET_W'(pend_match_r[x][y] && pend_item_r[y]);
-          item_group_count[x] = item_group_count[x] +
-              GROUP_W'(pend_group_match_r[x][y] && pend_item_r[y] && pend_cross_r[y]);
-        end
-      end
+  always_ff @(posedge i_clk) begin
+    item_slack_r          <= item_slack;
+    group_slack_r         <= group_slack;
+    cap_slack_r           <= cap_slack;
+    forward_match_r       <= forward_match;
+    forward_group_match_r <= forward_group_match;
+    forward_items_r       <= forward_items;
+  end
+
+  // The check takes its own copy of the acceptance of the result ahead,
+  // cleared when that result does not forward, so that the wide fan-out of
+  // the pending acceptance stays off the check.
+  logic [DECODES-1:0] forward_accept_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      forward_accept_r <= '0;
+    end else begin
+      forward_accept_r <= forward_nxt ? accept : '0;
     end
   end
 
   // Item x fits for a pattern of the decodes before it when its class, and
-  // its group if it crosses, stay within their limits.
+  // its group if it crosses, stay within their limits. The forward counts
+  // only the decodes of the result ahead that were accepted.
   always_comb begin
     item_fits = '1;
     for (int x = 0; x < ITEMS; x++) begin
+      logic [SLACK_W-1:0] forward_count;
+      logic [SLACK_W-1:0] forward_group_count;
+      forward_count       = '0;
+      forward_group_count = '0;
+      for (int e = 0; e < DECODES; e++) begin
+        if (forward_accept_r[e]) begin
+          forward_count       = forward_count + SLACK_W'(forward_match_r[x][e]);
+          forward_group_count = forward_group_count + SLACK_W'(forward_group_match_r[x][e]);
+        end
+      end
       for (int pattern = 0; pattern < (1 << (x / POSITIONS)); pattern++) begin
         item_fits[x][pattern] = !ctx3_r.item_valid[x] ||
-            (($signed({1'b0, item_count[x]}) <= item_room_r[x][pattern]) &&
-             (!cross_r[x] ||
-              ($signed({1'b0, item_group_count[x]}) <= group_room_r[x][pattern])));
+            (($signed(forward_count) <= $signed(item_slack_r[x][pattern])) &&
+             (!cross_r[x] || ($signed(forward_group_count) <= $signed(group_slack_r[x][pattern]))));
       end
     end
   end
 
-  // The cap is kept as the room left, so the check adds only the small
-  // pending total to the need of each pattern.
   always_comb begin
-    cap_room    = (ctx3_r.epoch == count_epoch_r[ctx3_r.lane]) ? cap_room_r[ctx3_r.lane] :
-        CAP_W'(INNER_CAP);
-    cap_forward = forward ? pend_total : '0;
+    logic [CAP_SLACK_W-1:0] cap_forward;
+    cap_forward = '0;
+    for (int e = 0; e < DECODES; e++) begin
+      if (forward_accept_r[e]) cap_forward = cap_forward + CAP_SLACK_W'(forward_items_r[e]);
+    end
     cap_fits = '1;
     for (int e = 0; e < DECODES; e++) begin
       for (int pattern = 0; pattern < (1 << e); pattern++) begin
-        cap_fits[e][pattern] = OUTER || (CAP_W'(cap_need_r[e][pattern]) + cap_forward <= cap_room);
+        cap_fits[e][pattern] = OUTER || ($signed(cap_forward) <= $signed(cap_slack_r[e][pattern]));
       end
     end
   end
@@ -547,13 +711,17 @@ module zf_xupd_front
   // Position i of the store lives in bank i mod BANKS at row i / BANKS, so
   // the accepted positions of a result, packed behind the write pointer,
   // sit in distinct banks. Each bank is read on its own, because a flip may
-  // wait for its port or its macro.
+  // wait for its port or its macro. The pointers count positions modulo
+  // twice the store, which need not be a power of two, so that a full store
+  // and an empty one differ.
 
   localparam int BANK_W = $clog2(BANKS);
   localparam int STORE_ROW_W = $clog2(ROWS);
   localparam int RPTR_W = PTR_W - BANK_W;
   localparam int SLOT_W = $clog2(BANKS + ITEMS);
   localparam int SPAN = (BANKS + ITEMS - 2) / BANKS + 1;  // rows that one result can touch
+  localparam int WRAP = 2 * SIZE;
+  localparam int ROW_WRAP = 2 * ROWS;
   localparam int IN_W = $clog2(ITEMS + 1);
 
   logic      [ PTR_W-1:0]             write_r;
@@ -563,6 +731,11 @@ module zf_xupd_front
   logic      [  SPAN-1:0][ BANKS-1:0] fill_valid;
   flip_req_t [  SPAN-1:0][ BANKS-1:0] fill_item;
   flip_req_t [ BANKS-1:0][  ROWS-1:0] flip_store_r;
+  logic      [ BANKS-1:0][ PTR_W-1:0] ahead;
+
+  function automatic logic [STORE_ROW_W-1:0] store_row(logic [RPTR_W-1:0] row);
+    return STORE_ROW_W'((row >= RPTR_W'(ROWS)) ? row - RPTR_W'(ROWS) : row);
+  endfunction
 
   // Write. The positions of a decode are contiguous from its first, so the
   // slot of a position is its decode's offset plus its index, with offsets
@@ -594,24 +767,33 @@ module zf_xupd_front
 
   always_ff @(posedge i_clk) begin
     for (int offset = 0; offset < SPAN; offset++) begin
+      logic [STORE_ROW_W:0] row;
+      row = (STORE_ROW_W + 1)'(store_row(write_r[PTR_W-1:BANK_W])) + (STORE_ROW_W + 1)'(offset);
+      if (row >= (STORE_ROW_W + 1)'(ROWS)) row = row - (STORE_ROW_W + 1)'(ROWS);
       for (int bank = 0; bank < BANKS; bank++) begin
         if (fill_valid[offset][bank]) begin
-          flip_store_r[bank][STORE_ROW_W'(write_r[PTR_W-2:BANK_W]+RPTR_W'(offset))] <=
-              fill_item[offset][bank];
+          flip_store_r[bank][STORE_ROW_W'(row)] <= fill_item[offset][bank];
         end
       end
     end
   end
 
-  assign write_nxt = write_r + PTR_W'(pend_total);
+  always_comb begin
+    logic [PTR_W:0] write_sum;
+    write_sum = (PTR_W + 1)'(write_r) + (PTR_W + 1)'(pend_total);
+    if (write_sum >= (PTR_W + 1)'(WRAP)) write_sum = write_sum - (PTR_W + 1)'(WRAP);
+    write_nxt = PTR_W'(write_sum);
+  end
 
   // Flip heads
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      logic [PTR_W-1:0] ahead;
-      ahead = write_r - {flip_row_r[bank], BANK_W'(bank)};
-      o_head_valid[bank] = (ahead != '0) && (ahead <= PTR_W'(SIZE));
-      o_head_item[bank]  = flip_store_r[bank][flip_row_r[bank][STORE_ROW_W-1:0]];
+      logic [PTR_W-1:0] head;
+      head        = {flip_row_r[bank], BANK_W'(bank)};
+      ahead[bank] = write_r - head;
+      if (write_r < head) ahead[bank] = ahead[bank] + PTR_W'(WRAP);
+      o_head_valid[bank] = (ahead[bank] != '0) && (ahead[bank] <= PTR_W'(SIZE));
+      o_head_item[bank]  = flip_store_r[bank][store_row(flip_row_r[bank])];
     end
   end
 
@@ -622,7 +804,10 @@ module zf_xupd_front
     end else begin
       write_r <= write_nxt;
       for (int bank = 0; bank < BANKS; bank++) begin
-        flip_row_r[bank] <= flip_row_r[bank] + RPTR_W'(i_head_taken[bank]);
+        if (i_head_taken[bank]) begin
+          flip_row_r[bank] <= (flip_row_r[bank] == RPTR_W'(ROW_WRAP - 1)) ? '0 :
+              flip_row_r[bank] + 1'b1;
+        end
       end
     end
   end
@@ -631,9 +816,7 @@ module zf_xupd_front
   always_comb begin
     o_fill = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
-      if (o_head_valid[bank] && (write_r - {flip_row_r[bank], BANK_W'(bank)} > o_fill)) begin
-        o_fill = write_r - {flip_row_r[bank], BANK_W'(bank)};
-      end
+      if (o_head_valid[bank] && (ahead[bank] > o_fill)) o_fill = ahead[bank];
     end
   end
 
@@ -695,8 +878,8 @@ module zf_xupd_front
 
 `ifndef SYNTHESIS
   initial begin
-    assert (ROWS == (1 << STORE_ROW_W) && ROWS >= SPAN)
-    else $fatal(1, "zf_xupd_front: store rows must be a power of two of at least %0d", SPAN);
+    assert (ROWS >= SPAN)
+    else $fatal(1, "zf_xupd_front: the store needs at least %0d rows", SPAN);
   end
 
   a_no_overwrite :
@@ -709,9 +892,11 @@ module zf_xupd_front
                                         logic [RPTR_W-1:0] flip_row[BANKS],
                                         logic [BANKS-1:0] taken);
     for (int bank = 0; bank < BANKS; bank++) begin
-      logic [RPTR_W-1:0] written;
-      written = RPTR_W'((write_next + PTR_W'(BANKS - 1 - bank)) >> BANK_W);
-      if (RPTR_W'(written - flip_row[bank] - RPTR_W'(taken[bank])) > RPTR_W'(ROWS)) return 1'b0;
+      int owed;
+      owed = ((int'(write_next) + BANKS - 1 - bank) >> BANK_W) - int'(flip_row[bank]) -
+          int'(taken[bank]);
+      owed = (owed + 2 * ROW_WRAP) % ROW_WRAP;
+      if (owed > ROWS) return 1'b0;
     end
     return 1'b1;
   endfunction
