@@ -18,7 +18,6 @@ rtl/zf_inner_enc.sv
 rtl/zf_inner_engine.sv
 rtl/zf_inner_prep.sv
 rtl/zf_inner_roots.sv
-rtl/zf_inner_rot.sv
 rtl/zf_inner_slots.sv
 rtl/zf_inner_solve.sv
 rtl/zf_inner_syn.sv
