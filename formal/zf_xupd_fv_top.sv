@@ -8,8 +8,8 @@ module zf_xupd_fv_top
   import zf_xupd_pkg::*;
 #(
   parameter int OUTER_PER_HALF = OUT_CW,
-  parameter int INPUT_CYCLES   = 0,                    // results only this long after reset, 0 for always
-  parameter int READY_CYCLES   = 0                     // flip ready free this long after reset, 0 for always
+  parameter int INPUT_CYCLES   = 0,       // results only this long after reset, 0 for always
+  parameter int READY_CYCLES   = 0        // flip ready free this long after reset, 0 for always
 ) (
   input logic                         i_clk,
   input logic                         i_rst_n,
@@ -44,12 +44,12 @@ module zf_xupd_fv_top
   // Update unit
   // ==========================================================================
 
-  logic      [INNER_ENGINES-1:0]      in_clear_valid;
-  lane_t                              in_clear_lane;
-  in_cw_t    [INNER_ENGINES-1:0]      in_clear_cw;
-  logic                               out_clear_valid;
-  lane_t                              out_clear_lane;
-  out_cw_t                            out_clear_cw;
+  logic      [INNER_ENGINES-1:0]                                  in_clear_valid;
+  lane_t                                                          in_clear_lane;
+  in_cw_t    [INNER_ENGINES-1:0]                                  in_clear_cw;
+  logic                                                           out_clear_valid;
+  lane_t                                                          out_clear_lane;
+  out_cw_t                                                        out_clear_cw;
   logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc_valid;
   lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc_lane;
   logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][OUT_INDEX_W-1:0] out_inc_index;
@@ -58,11 +58,11 @@ module zf_xupd_fv_top
   lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc_lane;
   logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][ IN_INDEX_W-1:0] in_inc_index;
   in_syn_t   [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc;
-  logic      [              1:0]      busy;
-  logic      [   FLIP_PORTS-1:0]      flip_valid;
-  flip_req_t [   FLIP_PORTS-1:0]      flip;
-  logic      [     MAX_ITER-1:0][5:0] corr_iter;
-  logic      [              5:0]      flip_defer;
+  logic      [              1:0]                                  busy;
+  logic      [   FLIP_PORTS-1:0]                                  flip_valid;
+  flip_req_t [   FLIP_PORTS-1:0]                                  flip;
+  logic      [     MAX_ITER-1:0][           5:0]                  corr_iter;
+  logic      [              5:0]                                  flip_defer;
 
   zf_xupd u_dut (
     .i_clk            (i_clk),

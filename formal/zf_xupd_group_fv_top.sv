@@ -14,8 +14,8 @@ module zf_xupd_group_fv_top
 ) (
   input logic                            i_clk,
   input logic                            i_rst_n,
-  input logic        [ITEMS-1:0]         i_cross_valid,
-  input cross_item_t [ITEMS-1:0]         i_cross_item,
+  input logic        [        ITEMS-1:0] i_cross_valid,
+  input cross_item_t [        ITEMS-1:0] i_cross_item,
   input logic                            i_watch,
   input logic        [$clog2(ITEMS)-1:0] i_watch_slot
 );
@@ -36,11 +36,11 @@ module zf_xupd_group_fv_top
   // Group port of group 0 and its properties
   // ==========================================================================
 
-  logic  [GROUP_RATE-1:0]             inc_valid;
-  lane_t [GROUP_RATE-1:0]             inc_lane;
+  logic  [GROUP_RATE-1:0]              inc_valid;
+  lane_t [GROUP_RATE-1:0]              inc_lane;
   logic  [GROUP_RATE-1:0][INDEX_W-1:0] inc_index;
   logic  [GROUP_RATE-1:0][  SYN_W-1:0] inc;
-  logic  [           1:0]             busy;
+  logic  [           1:0]              busy;
 
   zf_xupd_group #(
     .OUTER_BANK(OUTER_BANK),

@@ -15,17 +15,17 @@ module zf_xupd_group_props
   localparam int DEPTH      = OUTER_BANK ? GROUP_BUDGET_IN : GROUP_BUDGET_OUT,
   localparam int INDEX_W    = OUTER_BANK ? OUT_INDEX_W : IN_INDEX_W
 ) (
-  input logic                                     i_clk,
-  input logic                                     i_rst_n,
-  input logic        [     ITEMS-1:0]             i_cross_valid,
-  input cross_item_t [     ITEMS-1:0]             i_cross_item,
-  input logic        [GROUP_RATE-1:0]             i_inc_valid,
-  input lane_t       [GROUP_RATE-1:0]             i_inc_lane,
-  input logic        [GROUP_RATE-1:0][INDEX_W-1:0] i_inc_index,
-  input logic        [           1:0]             i_busy,
+  input logic                                         i_clk,
+  input logic                                         i_rst_n,
+  input logic        [        ITEMS-1:0]              i_cross_valid,
+  input cross_item_t [        ITEMS-1:0]              i_cross_item,
+  input logic        [   GROUP_RATE-1:0]              i_inc_valid,
+  input lane_t       [   GROUP_RATE-1:0]              i_inc_lane,
+  input logic        [   GROUP_RATE-1:0][INDEX_W-1:0] i_inc_index,
+  input logic        [              1:0]              i_busy,
   // Crossing to follow, free in the proof and random in simulation
-  input logic                                     i_watch,
-  input logic        [$clog2(ITEMS)-1:0]          i_watch_slot
+  input logic                                         i_watch,
+  input logic        [$clog2(ITEMS)-1:0]              i_watch_slot
 );
 
   localparam int COUNT_W = $clog2(ITEMS + DEPTH + 4) + 1;
@@ -35,10 +35,10 @@ module zf_xupd_group_props
   // Crossings of the group and their ranks
   // ==========================================================================
 
-  logic [ITEMS-1:0]              match;
-  logic [ITEMS-1:0][COUNT_W-1:0] rank;
-  logic [COUNT_W-1:0]            arrivals;
-  logic [ITEMS-1:0][INDEX_W-1:0] item_index;
+  logic [  ITEMS-1:0]              match;
+  logic [  ITEMS-1:0][COUNT_W-1:0] rank;
+  logic [COUNT_W-1:0]              arrivals;
+  logic [  ITEMS-1:0][INDEX_W-1:0] item_index;
 
   always_comb begin
     arrivals = '0;
@@ -87,13 +87,13 @@ module zf_xupd_group_props
   // One crossing is followed to the port. Crossings of a group leave in
   // arrival order, so it is the one that leaves once all crossings owed ahead
   // of it have left.
-  logic               watching_r;
-  logic [COUNT_W-1:0] ahead_r;
-  lane_t              watch_lane_r;
-  logic [INDEX_W-1:0] watch_index_r;
-  logic               watch_start;
-  logic               watch;
-  logic [$clog2(ITEMS)-1:0] watch_slot;
+  logic                      watching_r;
+  logic  [      COUNT_W-1:0] ahead_r;
+  lane_t                     watch_lane_r;
+  logic  [      INDEX_W-1:0] watch_index_r;
+  logic                      watch_start;
+  logic                      watch;
+  logic  [$clog2(ITEMS)-1:0] watch_slot;
 
   // The proof picks the crossing through free inputs; simulation picks one
   // at random, since a bind has no free inputs to offer.

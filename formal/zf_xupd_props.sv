@@ -30,8 +30,8 @@ module zf_xupd_props
   input lane_t                          i_out_clear_lane,
   input logic  [        PORTS-1:0]      i_flip_valid,
   input logic  [        PORTS-1:0]      i_flip_ready,
-  input logic  [   INC_PORTS-1:0]      i_out_inc_valid,
-  input logic  [   INC_PORTS-1:0]      i_in_inc_valid,
+  input logic  [    INC_PORTS-1:0]      i_out_inc_valid,
+  input logic  [    INC_PORTS-1:0]      i_in_inc_valid,
   input logic  [              1:0]      i_busy,
   input logic  [     MAX_ITER-1:0][5:0] i_corr_iter,
   input logic  [              5:0]      i_flip_defer
@@ -145,14 +145,13 @@ module zf_xupd_props
       decodes[lane] = decodes_r[lane] + decodes_now[lane];
       clears[lane]  = clears_r[lane] + clears_now[lane];
     end
-    deferred   = deferred_r + TOTAL_W'(i_flip_defer);
-    positions  = positions_r + positions_now;
-    crossings  = crossings_r + crossings_now;
-    accepted   = accepted_r + accepted_now;
-    flips      = flips_r + flips_now;
+    deferred = deferred_r + TOTAL_W'(i_flip_defer);
+    positions = positions_r + positions_now;
+    crossings = crossings_r + crossings_now;
+    accepted = accepted_r + accepted_now;
+    flips = flips_r + flips_now;
     increments = increments_r + increments_now;
-    settled    = (quiet_r == QUIET_W'(QUIET)) && !input_now && (i_busy == '0) &&
-        (i_flip_valid == '0);
+    settled = (quiet_r == QUIET_W'(QUIET)) && !input_now && (i_busy == '0) && (i_flip_valid == '0);
   end
 
   // ==========================================================================

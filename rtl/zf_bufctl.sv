@@ -726,7 +726,7 @@ module zf_bufctl
           offer_wait_q[p]      <= 0;
           offer_contended_q[p] <= 1'b0;
         end else if (i_flip_valid[p]) begin
-          offer_wait_q[p] <= offer_wait_q[p] + 1;
+          offer_wait_q[p]      <= offer_wait_q[p] + 1;
           offer_contended_q[p] <= offer_contended_q[p] || lower_contends[p];
         end
       end

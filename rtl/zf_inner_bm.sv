@@ -7,10 +7,10 @@ module zf_inner_bm
   import zf_pkg::*;
   import zf_gf10_pkg::*;
 (
-    input  logic             i_clk,
-    input  in_syn_t          i_syn,
-    output gf10_t   [IN_T:0] o_locator,
-    output logic    [   2:0] o_length
+  input  logic             i_clk,
+  input  in_syn_t          i_syn,
+  output gf10_t   [IN_T:0] o_locator,
+  output logic    [   2:0] o_length
 );
 
   localparam int LEN_W = 3;
@@ -73,9 +73,9 @@ module zf_inner_bm
     if (syn1_nz) begin
       lambda2 = {gf10_t'(0), delta1, syn2};
       delta2 = gf10_product(s1_syn1_r, s1_syn5_r) ^ gf10_square(s1_cube_r) ^
-          gf10_product(delta1, s1_syn3_r);
+        gf10_product(delta1, s1_syn3_r);
       next_p = gf10_product(s1_syn1_r, s1_syn7_r) ^ gf10_square(syn13) ^
-          gf10_product(delta1, s1_syn5_r);
+        gf10_product(delta1, s1_syn5_r);
       if (delta1_nz) begin
         corr2   = 3'b011;
         gamma2  = delta1;
@@ -156,9 +156,9 @@ module zf_inner_bm
     lambda3[1] = gf10_product(s2_gamma_r, s2_lambda_r[1]);
     lambda3[2] = gf10_square(s2_lambda_r[2]) ^ (s2_corr_r[1] ? s2_delta_r : '0);
 
-    delta3 = gf10_product(s2_gamma_r, s2_p_r) ^ gf10_product(s2_delta_r, s2_q_r);
+    delta3     = gf10_product(s2_gamma_r, s2_p_r) ^ gf10_product(s2_delta_r, s2_q_r);
 
-    update2 = (s2_delta_r != '0) && (s2_len_r <= len_t'(2));
+    update2    = (s2_delta_r != '0) && (s2_len_r <= len_t'(2));
     if (update2) begin
       corr3[1] = lambda2_0;
       for (int i = 2; i < IN_T; i++) begin

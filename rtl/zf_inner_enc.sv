@@ -63,10 +63,10 @@ module zf_inner_enc
       logic upper;
       int   base;
       int   wrap;
-      upper = ((i_base >= 8'(SLOTS - s)) && (i_base <= 8'(2 * SLOTS - 1 - s))) ^ HALF;
-      base = PAD - PHASE_BITS * int'(i_phase);
-      wrap = (s == 0) ? 2 * SLOTS : 0;  // slot 0 takes column bit 255
-      first[s] = upper ? padded[base+s+SLOTS] : padded[base+s];
+      upper     = ((i_base >= 8'(SLOTS - s)) && (i_base <= 8'(2 * SLOTS - 1 - s))) ^ HALF;
+      base      = PAD - PHASE_BITS * int'(i_phase);
+      wrap      = (s == 0) ? 2 * SLOTS : 0;  // slot 0 takes column bit 255
+      first[s]  = upper ? padded[base+s+SLOTS] : padded[base+s];
       second[s] = upper ? padded[base+s+3*SLOTS-1] : padded[base+s+2*SLOTS-1+wrap];
     end
   end

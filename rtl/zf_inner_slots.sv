@@ -73,10 +73,10 @@ module zf_inner_slots
 
   // The eight codewords 8g to 8g + 7 of a parity word sit in the slots from
   // start = 8g - align on, modulo 256.
-  logic [SLOT_W-1:0] start;
+  logic [    SLOT_W-1:0] start;
   logic [PAR_GROUPS-1:0] group_at;
-  logic [PAR_CW-1:0] from_low;
-  logic [IN_CW-1:0] par_hit;
+  logic [    PAR_CW-1:0] from_low;
+  logic [     IN_CW-1:0] par_hit;
 
   assign start = {i_par_group, PAR_CW_W'(0)} - i_align;
 

@@ -7,8 +7,8 @@ module zf_inner_syn
   import zf_pkg::*;
   import zf_gf_pow_pkg::*;
 #(
-  localparam int STEPS = 3,  // the ring moves 0, 1 or 2 columns
-  localparam int PAR_CW = WORD_W / IN_PAR,  // parity codewords a word
+  localparam int STEPS    = 3,                // the ring moves 0, 1 or 2 columns
+  localparam int PAR_CW   = WORD_W / IN_PAR,  // parity codewords a word
   localparam int PAR_CW_W = 3
 ) (
   input  logic                   i_clk,
@@ -40,7 +40,7 @@ module zf_inner_syn
       for (int b = 0; b < IN_M; b++) begin
         for (int i = 0; i < IN_PAR; i++) begin
           gf10_t power;
-          power = gf10_alpha((2 * s + 1) * i);
+          power              = gf10_alpha((2 * s + 1) * i);
           eval_rows[s][b][i] = power[b];
         end
       end

@@ -7,36 +7,36 @@ module zf_outer_buffer
   import zf_pkg::*;
   import zf_outer_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-    // Solver results
-    input logic                             i_valid,
-    input logic     [       1:0]            i_cw_valid,
-    input lane_t                            i_lane,
-    input logic     [PAIR_W-1:0]            i_pair,
-    input logic                             i_first,
-    input logic                             i_last,
-    input locator_t [       1:0]            i_lambda,
-    input logic     [       1:0][LEN_W-1:0] i_len,
+  // Solver results
+  input logic                             i_valid,
+  input logic     [       1:0]            i_cw_valid,
+  input lane_t                            i_lane,
+  input logic     [PAIR_W-1:0]            i_pair,
+  input logic                             i_first,
+  input logic                             i_last,
+  input locator_t [       1:0]            i_lambda,
+  input logic     [       1:0][LEN_W-1:0] i_len,
 
-    // Relock cut
-    input logic  i_discard_valid,
-    input lane_t i_discard_lane,
+  // Relock cut
+  input logic  i_discard_valid,
+  input lane_t i_discard_lane,
 
-    // Closed-form scan of the committed lane
-    input  logic          i_scan_start,
-    input  lane_t         i_scan_lane,
-    output logic          o_scan_valid,
-    output out_cw_t       o_scan_cw,
-    output closed_entry_t o_scan_entry,
-    output logic          o_scan_busy,
+  // Closed-form scan of the committed lane
+  input  logic          i_scan_start,
+  input  lane_t         i_scan_lane,
+  output logic          o_scan_valid,
+  output out_cw_t       o_scan_cw,
+  output closed_entry_t o_scan_entry,
+  output logic          o_scan_busy,
 
-    // Chien jobs and deferrals per lane
-    output chien_job_t [1:0][CHIEN_BUDGET-1:0] o_jobs,
-    output logic       [1:0][       JOB_W-1:0] o_job_count,
-    output logic       [1:0][     DEFER_W-1:0] o_defer,
-    output logic       [1:0]                   o_complete
+  // Chien jobs and deferrals per lane
+  output chien_job_t [1:0][CHIEN_BUDGET-1:0] o_jobs,
+  output logic       [1:0][       JOB_W-1:0] o_job_count,
+  output logic       [1:0][     DEFER_W-1:0] o_defer,
+  output logic       [1:0]                   o_complete
 );
 
   // ==========================================================================
@@ -107,8 +107,8 @@ module zf_outer_buffer
     logic [OUT_CW-1:0] below;
     below[0] = 1'b0;
     for (int i = 1; i < OUT_CW; i++) below[i] = |(scan_mask_r & ((OUT_CW'(1) << i) - 1'b1));
-    scan_pick = scan_mask_r & ~below;
-    scan_take = scan_active_r && (scan_mask_r != '0);
+    scan_pick     = scan_mask_r & ~below;
+    scan_take     = scan_active_r && (scan_mask_r != '0);
     scan_mask_nxt = i_scan_start ? pending_r[i_scan_lane] : scan_mask_r & ~scan_pick;
   end
 

@@ -7,25 +7,25 @@ module zf_outer_kes
   import zf_pkg::*;
   import zf_outer_pkg::*;
 (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_valid,
-    input  logic     [       1:0]            i_cw_valid,
-    input  lane_t                            i_lane,
-    input  logic     [PAIR_W-1:0]            i_pair,
-    input  out_syn_t [       1:0]            i_syn,
-    input  logic                             i_first,
-    input  logic                             i_last,
-    input  logic                             i_kill_valid,
-    input  lane_t                            i_kill_lane,
-    output logic                             o_valid,
-    output logic     [       1:0]            o_cw_valid,
-    output lane_t                            o_lane,
-    output logic     [PAIR_W-1:0]            o_pair,
-    output logic                             o_first,
-    output logic                             o_last,
-    output locator_t [       1:0]            o_lambda,
-    output logic     [       1:0][LEN_W-1:0] o_len
+  input  logic                             i_clk,
+  input  logic                             i_rst_n,
+  input  logic                             i_valid,
+  input  logic     [       1:0]            i_cw_valid,
+  input  lane_t                            i_lane,
+  input  logic     [PAIR_W-1:0]            i_pair,
+  input  out_syn_t [       1:0]            i_syn,
+  input  logic                             i_first,
+  input  logic                             i_last,
+  input  logic                             i_kill_valid,
+  input  lane_t                            i_kill_lane,
+  output logic                             o_valid,
+  output logic     [       1:0]            o_cw_valid,
+  output lane_t                            o_lane,
+  output logic     [PAIR_W-1:0]            o_pair,
+  output logic                             o_first,
+  output logic                             o_last,
+  output locator_t [       1:0]            o_lambda,
+  output logic     [       1:0][LEN_W-1:0] o_len
 );
 
   localparam int STEPS = OUT_T - 1;  // iterations 1..7
@@ -44,17 +44,17 @@ module zf_outer_kes
     logic              last;
   } kes_meta_t;
 
-  kes_meta_t meta_in;
+  kes_meta_t               meta_in;
   kes_meta_t [LATENCY-1:0] meta_r;
 
   assign meta_in = '{
-          valid: i_valid,
-          cw_valid: i_valid ? i_cw_valid : 2'b00,
-          lane: i_lane,
-          pair: i_pair,
-          first: i_valid & i_first,
-          last: i_valid & i_last
-      };
+      valid: i_valid,
+      cw_valid: i_valid ? i_cw_valid : 2'b00,
+      lane: i_lane,
+      pair: i_pair,
+      first: i_valid & i_first,
+      last: i_valid & i_last
+    };
 
   // A relock cut of a lane removes its pairs still in flight
   function automatic kes_meta_t kill(kes_meta_t meta);
@@ -108,19 +108,19 @@ module zf_outer_kes
 
     for (genvar r = 1; r <= STEPS; r++) begin : g_step
       zf_outer_kes_step #(
-          .ITER(r)
+        .ITER(r)
       ) u_step (
-          .i_clk   (i_clk),
-          .i_lambda(lambda_s[r-1]),
-          .i_b     (b_s[r-1]),
-          .i_gamma (gamma_s[r-1]),
-          .i_len   (len_s[r-1]),
-          .i_syn   (syn_s[r-1]),
-          .o_lambda(lambda_s[r]),
-          .o_b     (b_s[r]),
-          .o_gamma (gamma_s[r]),
-          .o_len   (len_s[r]),
-          .o_syn   (syn_s[r])
+        .i_clk   (i_clk),
+        .i_lambda(lambda_s[r-1]),
+        .i_b     (b_s[r-1]),
+        .i_gamma (gamma_s[r-1]),
+        .i_len   (len_s[r-1]),
+        .i_syn   (syn_s[r-1]),
+        .o_lambda(lambda_s[r]),
+        .o_b     (b_s[r]),
+        .o_gamma (gamma_s[r]),
+        .o_len   (len_s[r]),
+        .o_syn   (syn_s[r])
       );
     end
 

@@ -4,16 +4,16 @@
 // ============================================================================
 
 module zf_ram_sp #(
-    parameter  int DEPTH  = 256,
-    parameter  int WIDTH  = 64,
-    localparam int ADDR_W = $clog2(DEPTH)
+  parameter  int DEPTH  = 256,
+  parameter  int WIDTH  = 64,
+  localparam int ADDR_W = $clog2(DEPTH)
 ) (
-    input  logic              i_clk,
-    input  logic              i_en,
-    input  logic              i_we,
-    input  logic [ADDR_W-1:0] i_addr,
-    input  logic [ WIDTH-1:0] i_wdata,
-    output logic [ WIDTH-1:0] o_rdata
+  input  logic              i_clk,
+  input  logic              i_en,
+  input  logic              i_we,
+  input  logic [ADDR_W-1:0] i_addr,
+  input  logic [ WIDTH-1:0] i_wdata,
+  output logic [ WIDTH-1:0] o_rdata
 );
 
 `ifdef SYNTHESIS
@@ -66,12 +66,12 @@ module zf_ram_sp #(
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         fakeram_256x64 u_macro (
-            .clk    (i_clk),
-            .ce_in  (bank_en[bank]),
-            .we_in  (i_we),
-            .addr_in(i_addr[MACRO_ADDR_W-1:0]),
-            .wd_in  (i_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
-            .rd_out (bank_rdata[bank][column*MACRO_WIDTH+:MACRO_WIDTH])
+          .clk    (i_clk),
+          .ce_in  (bank_en[bank]),
+          .we_in  (i_we),
+          .addr_in(i_addr[MACRO_ADDR_W-1:0]),
+          .wd_in  (i_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+          .rd_out (bank_rdata[bank][column*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end
     end
@@ -82,7 +82,7 @@ module zf_ram_sp #(
     // Flip-flop array
     // ========================================================================
 
-    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] mem     [DEPTH];
     logic [WIDTH-1:0] rdata_r;
 
     always_ff @(posedge i_clk) begin
@@ -104,7 +104,7 @@ module zf_ram_sp #(
   // Behavioral model
   // ==========================================================================
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] mem     [DEPTH];
   logic [WIDTH-1:0] rdata_r;
 
   always_ff @(posedge i_clk) begin

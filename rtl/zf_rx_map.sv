@@ -396,7 +396,7 @@ module zf_rx_map
 
   a_parity_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_par_valid_r |-> ($countones(
-      slot_first
+    slot_first
   ) == PAR_CW) && (slot_second == '0))
   else $error("zf_rx_map: parity word on %0d slots", $countones(slot_first));
 

@@ -186,38 +186,38 @@ module zf_top
   // Scheduler and decoders
   // ==========================================================================
 
-  logic                              in_req_valid;
-  logic     [INNER_ENGINES-1:0]      in_req_cw_valid;
-  in_tag_t                           in_req_tag;
-  in_syn_t  [INNER_ENGINES-1:0]      in_req_syn;
-  logic                              in_res_valid;
-  logic     [INNER_ENGINES-1:0]      in_res_cw_valid;
-  in_tag_t                           in_res_tag;
-  in_dec_t  [INNER_ENGINES-1:0]      in_res_dec;
+  logic                                                          in_req_valid;
+  logic     [INNER_ENGINES-1:0]                                  in_req_cw_valid;
+  in_tag_t                                                       in_req_tag;
+  in_syn_t  [INNER_ENGINES-1:0]                                  in_req_syn;
+  logic                                                          in_res_valid;
+  logic     [INNER_ENGINES-1:0]                                  in_res_cw_valid;
+  in_tag_t                                                       in_res_tag;
+  in_dec_t  [INNER_ENGINES-1:0]                                  in_res_dec;
 
-  logic                              kes_valid;
-  logic     [              1:0]      kes_cw_valid;
-  lane_t                             kes_lane;
-  logic     [              4:0]      kes_pair;
-  out_syn_t [              1:0]      kes_syn;
-  logic                              kes_first;
-  logic                              kes_last;
-  logic                              commit_start;
-  lane_t                             commit_lane;
-  logic                              discard_valid;
-  lane_t                             discard_lane;
-  logic                              outer_dec_valid;
-  out_dec_t                          outer_dec;
-  logic                              outer_done;
-  lane_t                             outer_done_lane;
-  logic     [              5:0]      chien_defer;
+  logic                                                          kes_valid;
+  logic     [              1:0]                                  kes_cw_valid;
+  lane_t                                                         kes_lane;
+  logic     [              4:0]                                  kes_pair;
+  out_syn_t [              1:0]                                  kes_syn;
+  logic                                                          kes_first;
+  logic                                                          kes_last;
+  logic                                                          commit_start;
+  lane_t                                                         commit_lane;
+  logic                                                          discard_valid;
+  lane_t                                                         discard_lane;
+  logic                                                          outer_dec_valid;
+  out_dec_t                                                      outer_dec;
+  logic                                                          outer_done;
+  lane_t                                                         outer_done_lane;
+  logic     [              5:0]                                  chien_defer;
 
-  logic     [INNER_ENGINES-1:0]      in_clear_valid;
-  lane_t                             in_clear_lane;
-  in_cw_t   [INNER_ENGINES-1:0]      in_clear_cw;
-  logic                              out_clear_valid;
-  lane_t                             out_clear_lane;
-  out_cw_t                           out_clear_cw;
+  logic     [INNER_ENGINES-1:0]                                  in_clear_valid;
+  lane_t                                                         in_clear_lane;
+  in_cw_t   [INNER_ENGINES-1:0]                                  in_clear_cw;
+  logic                                                          out_clear_valid;
+  lane_t                                                         out_clear_lane;
+  out_cw_t                                                       out_clear_cw;
   logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc_valid;
   lane_t    [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc_lane;
   logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0][OUT_INDEX_W-1:0] out_inc_index;
@@ -226,20 +226,20 @@ module zf_top
   lane_t    [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc_lane;
   logic     [   UPD_GROUPS-1:0][GROUP_RATE-1:0][ IN_INDEX_W-1:0] in_inc_index;
   in_syn_t  [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc;
-  logic     [              1:0]      xupd_busy;
-  rx_addr_t [              1:0]      lane_base;
-  iter_t    [              1:0]      lane_iter;
-  logic     [              1:0]      half_start;
-  logic     [              1:0]      half_inner;
+  logic     [              1:0]                                  xupd_busy;
+  rx_addr_t [              1:0]                                  lane_base;
+  iter_t    [              1:0]                                  lane_iter;
+  logic     [              1:0]                                  half_start;
+  logic     [              1:0]                                  half_inner;
 
-  logic                              blk_decoded;
-  logic                              blk_undecoded;
-  logic                              blk_cut;
-  logic                              blk_clean;
-  logic     [              8:0]      uncorr_inner;
-  logic     [              6:0]      uncorr_outer;
-  logic     [     MAX_ITER-1:0][5:0] corr_iter;
-  logic     [              5:0]      flip_defer;
+  logic                                                          blk_decoded;
+  logic                                                          blk_undecoded;
+  logic                                                          blk_cut;
+  logic                                                          blk_clean;
+  logic     [              8:0]                                  uncorr_inner;
+  logic     [              6:0]                                  uncorr_outer;
+  logic     [     MAX_ITER-1:0][           5:0]                  corr_iter;
+  logic     [              5:0]                                  flip_defer;
 
   zf_sched u_sched (
     .i_clk            (i_clk),

@@ -7,47 +7,47 @@ module zf_xupd
   import zf_pkg::*;
   import zf_xupd_pkg::*;
 (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    // Inner results
-    input  logic                               i_in_valid,
-    input  logic      [INNER_ENGINES-1:0]      i_in_cw_valid,
-    input  in_tag_t                            i_in_tag,
-    input  in_dec_t   [INNER_ENGINES-1:0]      i_in_dec,
-    // Outer results
-    input  logic                               i_out_dec_valid,
-    input  out_dec_t                           i_out_dec,
-    input  logic                               i_out_done,
-    input  lane_t                              i_out_done_lane,
-    // Lanes
-    input  rx_addr_t  [              1:0]      i_lane_base,
-    input  iter_t     [              1:0]      i_lane_iter,
-    input  logic      [              1:0]      i_half_start,
-    input  logic      [              1:0]      i_half_inner,
-    // Syndrome clears
-    output logic      [INNER_ENGINES-1:0]      o_in_clear_valid,
-    output lane_t                              o_in_clear_lane,
-    output in_cw_t    [INNER_ENGINES-1:0]      o_in_clear_cw,
-    output logic                               o_out_clear_valid,
-    output lane_t                              o_out_clear_lane,
-    output out_cw_t                            o_out_clear_cw,
-    // Syndrome increments, one port per group
-    output logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  o_out_inc_valid,
-    output lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  o_out_inc_lane,
-    output logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][OUT_INDEX_W-1:0] o_out_inc_index,
-    output out_syn_t  [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  o_out_inc,
-    output logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  o_in_inc_valid,
-    output lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  o_in_inc_lane,
-    output logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][ IN_INDEX_W-1:0] o_in_inc_index,
-    output in_syn_t   [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  o_in_inc,
-    output logic      [              1:0]                                  o_busy,
-    // Flips
-    output logic      [   FLIP_PORTS-1:0]                                  o_flip_valid,
-    output flip_req_t [   FLIP_PORTS-1:0]                                  o_flip,
-    input  logic      [   FLIP_PORTS-1:0]                                  i_flip_ready,
-    // Counter events
-    output logic      [     MAX_ITER-1:0][5:0] o_corr_iter,
-    output logic      [              5:0]      o_flip_defer
+  input  logic                                                           i_clk,
+  input  logic                                                           i_rst_n,
+  // Inner results
+  input  logic                                                           i_in_valid,
+  input  logic      [INNER_ENGINES-1:0]                                  i_in_cw_valid,
+  input  in_tag_t                                                        i_in_tag,
+  input  in_dec_t   [INNER_ENGINES-1:0]                                  i_in_dec,
+  // Outer results
+  input  logic                                                           i_out_dec_valid,
+  input  out_dec_t                                                       i_out_dec,
+  input  logic                                                           i_out_done,
+  input  lane_t                                                          i_out_done_lane,
+  // Lanes
+  input  rx_addr_t  [              1:0]                                  i_lane_base,
+  input  iter_t     [              1:0]                                  i_lane_iter,
+  input  logic      [              1:0]                                  i_half_start,
+  input  logic      [              1:0]                                  i_half_inner,
+  // Syndrome clears
+  output logic      [INNER_ENGINES-1:0]                                  o_in_clear_valid,
+  output lane_t                                                          o_in_clear_lane,
+  output in_cw_t    [INNER_ENGINES-1:0]                                  o_in_clear_cw,
+  output logic                                                           o_out_clear_valid,
+  output lane_t                                                          o_out_clear_lane,
+  output out_cw_t                                                        o_out_clear_cw,
+  // Syndrome increments, one port per group
+  output logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  o_out_inc_valid,
+  output lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  o_out_inc_lane,
+  output logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][OUT_INDEX_W-1:0] o_out_inc_index,
+  output out_syn_t  [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  o_out_inc,
+  output logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  o_in_inc_valid,
+  output lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  o_in_inc_lane,
+  output logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][ IN_INDEX_W-1:0] o_in_inc_index,
+  output in_syn_t   [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  o_in_inc,
+  output logic      [              1:0]                                  o_busy,
+  // Flips
+  output logic      [   FLIP_PORTS-1:0]                                  o_flip_valid,
+  output flip_req_t [   FLIP_PORTS-1:0]                                  o_flip,
+  input  logic      [   FLIP_PORTS-1:0]                                  i_flip_ready,
+  // Counter events
+  output logic      [     MAX_ITER-1:0][           5:0]                  o_corr_iter,
+  output logic      [              5:0]                                  o_flip_defer
 );
 
   localparam int PORTS = FLIP_PORTS;
@@ -95,7 +95,7 @@ module zf_xupd
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       logic [BASE5_W-1:0] remainder;
-      remainder = base_rem_r[lane];
+      remainder          = base_rem_r[lane];
       base_row_nxt[lane] = {base_quot_r[lane], 4'b0};
       for (int k = 3; k >= 0; k--) begin
         base_row_nxt[lane][k] = (remainder >= BASE5_W'(RX_MACROS << k));
@@ -119,18 +119,18 @@ module zf_xupd
   localparam int IN_FILL_W = $clog2(BANKS * IN_QUEUE_ROWS) + 1;
   localparam int OUT_FILL_W = $clog2(BANKS * OUT_QUEUE_ROWS) + 1;
 
-  logic        [    IN_ITEMS-1:0] in_cross_valid;
-  cross_item_t [    IN_ITEMS-1:0] in_cross_item;
-  logic        [       BANKS-1:0] in_head_valid;
-  flip_req_t   [       BANKS-1:0] in_head_item;
-  logic        [       BANKS-1:0] in_head_taken;
-  logic        [   IN_FILL_W-1:0] in_fill;
-  logic        [   OUT_ITEMS-1:0] out_cross_valid;
-  cross_item_t [   OUT_ITEMS-1:0] out_cross_item;
-  logic        [       BANKS-1:0] out_head_valid;
-  flip_req_t   [       BANKS-1:0] out_head_item;
-  logic        [       BANKS-1:0] out_head_taken;
-  logic        [  OUT_FILL_W-1:0] out_fill;
+  logic        [     IN_ITEMS-1:0]                                    in_cross_valid;
+  cross_item_t [     IN_ITEMS-1:0]                                    in_cross_item;
+  logic        [        BANKS-1:0]                                    in_head_valid;
+  flip_req_t   [        BANKS-1:0]                                    in_head_item;
+  logic        [        BANKS-1:0]                                    in_head_taken;
+  logic        [    IN_FILL_W-1:0]                                    in_fill;
+  logic        [    OUT_ITEMS-1:0]                                    out_cross_valid;
+  cross_item_t [    OUT_ITEMS-1:0]                                    out_cross_item;
+  logic        [        BANKS-1:0]                                    out_head_valid;
+  flip_req_t   [        BANKS-1:0]                                    out_head_item;
+  logic        [        BANKS-1:0]                                    out_head_taken;
+  logic        [   OUT_FILL_W-1:0]                                    out_fill;
 
   // ==========================================================================
   // Inner and outer front ends
@@ -140,15 +140,15 @@ module zf_xupd
   // drive them from registers. A half start applies to results from the
   // next cycle on.
 
-  logic                                                              in_push;
-  logic       [INNER_ENGINES-1:0]                                    in_dec_ok;
-  logic       [INNER_ENGINES-1:0][         3:0]                      in_dec_count;
-  logic       [INNER_ENGINES-1:0][  IN_POS-1:0][$bits(in_deg_t)-1:0] in_dec_pos;
-  logic       [INNER_ENGINES-1:0][TARGET_W-1:0]                      in_clear_cw;
-  iter_t                                                             in_corr_iter;
-  logic       [     IN_CNT_W-1:0]                                    in_corr_count;
-  logic       [              2:0]                                    in_defer_count;
-  logic       [              1:0]                                    in_front_busy;
+  logic                                                               in_push;
+  logic        [INNER_ENGINES-1:0]                                    in_dec_ok;
+  logic        [INNER_ENGINES-1:0][         3:0]                      in_dec_count;
+  logic        [INNER_ENGINES-1:0][  IN_POS-1:0][$bits(in_deg_t)-1:0] in_dec_pos;
+  logic        [INNER_ENGINES-1:0][TARGET_W-1:0]                      in_clear_cw;
+  iter_t                                                              in_corr_iter;
+  logic        [     IN_CNT_W-1:0]                                    in_corr_count;
+  logic        [              2:0]                                    in_defer_count;
+  logic        [              1:0]                                    in_front_busy;
 
   always_comb begin
     for (int e = 0; e < INNER_ENGINES; e++) begin
@@ -162,33 +162,33 @@ module zf_xupd
   end
 
   zf_xupd_front #(
-      .OUTER(1'b0)
+    .OUTER(1'b0)
   ) u_front_inner (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_valid      (in_push),
-      .i_lane       (i_in_tag.lane),
-      .i_iter       (i_in_tag.iter),
-      .i_cw_base    ({i_in_tag.group, 2'b00}),
-      .i_dec_valid  (in_dec_ok),
-      .i_dec_count  (in_dec_count),
-      .i_dec_pos    (in_dec_pos),
-      .i_base_macro (base_macro_r),
-      .i_base_row   (base_row_r),
-      .i_half_start (i_half_start & i_half_inner),
-      .o_cross_valid(in_cross_valid),
-      .o_cross_item (in_cross_item),
-      .o_head_valid (in_head_valid),
-      .o_head_item  (in_head_item),
-      .i_head_taken (in_head_taken),
-      .o_fill       (in_fill),
-      .o_clear_valid(o_in_clear_valid),
-      .o_clear_lane (o_in_clear_lane),
-      .o_clear_cw   (in_clear_cw),
-      .o_corr_iter  (in_corr_iter),
-      .o_corr_count (in_corr_count),
-      .o_defer_count(in_defer_count),
-      .o_busy       (in_front_busy)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_valid      (in_push),
+    .i_lane       (i_in_tag.lane),
+    .i_iter       (i_in_tag.iter),
+    .i_cw_base    ({i_in_tag.group, 2'b00}),
+    .i_dec_valid  (in_dec_ok),
+    .i_dec_count  (in_dec_count),
+    .i_dec_pos    (in_dec_pos),
+    .i_base_macro (base_macro_r),
+    .i_base_row   (base_row_r),
+    .i_half_start (i_half_start & i_half_inner),
+    .o_cross_valid(in_cross_valid),
+    .o_cross_item (in_cross_item),
+    .o_head_valid (in_head_valid),
+    .o_head_item  (in_head_item),
+    .i_head_taken (in_head_taken),
+    .o_fill       (in_fill),
+    .o_clear_valid(o_in_clear_valid),
+    .o_clear_lane (o_in_clear_lane),
+    .o_clear_cw   (in_clear_cw),
+    .o_corr_iter  (in_corr_iter),
+    .o_corr_count (in_corr_count),
+    .o_defer_count(in_defer_count),
+    .o_busy       (in_front_busy)
   );
 
   always_comb begin
@@ -214,33 +214,33 @@ module zf_xupd
   end
 
   zf_xupd_front #(
-      .OUTER(1'b1)
+    .OUTER(1'b1)
   ) u_front_outer (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_valid      (i_out_dec_valid),
-      .i_lane       (i_out_dec.lane),
-      .i_iter       (i_lane_iter[i_out_dec.lane]),
-      .i_cw_base    (TARGET_W'(i_out_dec.cw)),
-      .i_dec_valid  (1'b1),
-      .i_dec_count  (out_dec_count),
-      .i_dec_pos    (out_dec_pos),
-      .i_base_macro (base_macro_r),
-      .i_base_row   (base_row_r),
-      .i_half_start (i_half_start & ~i_half_inner),
-      .o_cross_valid(out_cross_valid),
-      .o_cross_item (out_cross_item),
-      .o_head_valid (out_head_valid),
-      .o_head_item  (out_head_item),
-      .i_head_taken (out_head_taken),
-      .o_fill       (out_fill),
-      .o_clear_valid(out_clear_valid),
-      .o_clear_lane (o_out_clear_lane),
-      .o_clear_cw   (out_clear_cw),
-      .o_corr_iter  (out_corr_iter),
-      .o_corr_count (out_corr_count),
-      .o_defer_count(out_defer_count),
-      .o_busy       (out_front_busy)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_valid      (i_out_dec_valid),
+    .i_lane       (i_out_dec.lane),
+    .i_iter       (i_lane_iter[i_out_dec.lane]),
+    .i_cw_base    (TARGET_W'(i_out_dec.cw)),
+    .i_dec_valid  (1'b1),
+    .i_dec_count  (out_dec_count),
+    .i_dec_pos    (out_dec_pos),
+    .i_base_macro (base_macro_r),
+    .i_base_row   (base_row_r),
+    .i_half_start (i_half_start & ~i_half_inner),
+    .o_cross_valid(out_cross_valid),
+    .o_cross_item (out_cross_item),
+    .o_head_valid (out_head_valid),
+    .o_head_item  (out_head_item),
+    .i_head_taken (out_head_taken),
+    .o_fill       (out_fill),
+    .o_clear_valid(out_clear_valid),
+    .o_clear_lane (o_out_clear_lane),
+    .o_clear_cw   (out_clear_cw),
+    .o_corr_iter  (out_corr_iter),
+    .o_corr_count (out_corr_count),
+    .o_defer_count(out_defer_count),
+    .o_busy       (out_front_busy)
   );
 
   assign o_out_clear_valid = out_clear_valid[0];
@@ -259,33 +259,33 @@ module zf_xupd
 
   for (genvar g = 0; g < UPD_GROUPS; g++) begin : g_group
     zf_xupd_group #(
-        .OUTER_BANK(1'b1),
-        .GROUP     (g)
+      .OUTER_BANK(1'b1),
+      .GROUP     (g)
     ) u_out_group (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_cross_valid(in_cross_valid),
-        .i_cross_item (in_cross_item),
-        .o_inc_valid  (o_out_inc_valid[g]),
-        .o_inc_lane   (o_out_inc_lane[g]),
-        .o_inc_index  (o_out_inc_index[g]),
-        .o_inc        (o_out_inc[g]),
-        .o_busy       (out_group_busy[g])
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cross_valid(in_cross_valid),
+      .i_cross_item (in_cross_item),
+      .o_inc_valid  (o_out_inc_valid[g]),
+      .o_inc_lane   (o_out_inc_lane[g]),
+      .o_inc_index  (o_out_inc_index[g]),
+      .o_inc        (o_out_inc[g]),
+      .o_busy       (out_group_busy[g])
     );
 
     zf_xupd_group #(
-        .OUTER_BANK(1'b0),
-        .GROUP     (g)
+      .OUTER_BANK(1'b0),
+      .GROUP     (g)
     ) u_in_group (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_cross_valid(out_cross_valid),
-        .i_cross_item (out_cross_item),
-        .o_inc_valid  (o_in_inc_valid[g]),
-        .o_inc_lane   (o_in_inc_lane[g]),
-        .o_inc_index  (o_in_inc_index[g]),
-        .o_inc        (o_in_inc[g]),
-        .o_busy       (in_group_busy[g])
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cross_valid(out_cross_valid),
+      .i_cross_item (out_cross_item),
+      .o_inc_valid  (o_in_inc_valid[g]),
+      .o_inc_lane   (o_in_inc_lane[g]),
+      .o_inc_index  (o_in_inc_index[g]),
+      .o_inc        (o_in_inc[g]),
+      .o_busy       (in_group_busy[g])
     );
   end
 
@@ -301,14 +301,14 @@ module zf_xupd
   // inner head goes if the outer head of its bank does not, and no outer
   // head that goes or earlier inner head that may go names its macro.
 
-  logic       [CANDIDATES-1:0] cand_valid;
-  flip_req_t  [CANDIDATES-1:0] cand_item;
-  logic       [CANDIDATES-1:0] port_free;
-  logic       [CANDIDATES-1:0] selected;
-  logic       [     PORTS-1:0] reg_free;
-  logic       [     PORTS-1:0] reg_held;
-  logic       [     PORTS-1:0] flip_valid_r;
-  flip_req_t  [     PORTS-1:0] flip_r;
+  logic      [CANDIDATES-1:0] cand_valid;
+  flip_req_t [CANDIDATES-1:0] cand_item;
+  logic      [CANDIDATES-1:0] port_free;
+  logic      [CANDIDATES-1:0] selected;
+  logic      [     PORTS-1:0] reg_free;
+  logic      [     PORTS-1:0] reg_held;
+  logic      [     PORTS-1:0] flip_valid_r;
+  flip_req_t [     PORTS-1:0] flip_r;
 
   assign cand_valid = {in_head_valid, out_head_valid};
   assign cand_item  = {in_head_item, out_head_item};
@@ -442,28 +442,27 @@ module zf_xupd
   // Every increment term is the previous one times the square of the first.
   a_odd_powers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) powers_chained(
-      o_out_inc_valid, o_out_inc, o_in_inc_valid, o_in_inc
+    o_out_inc_valid, o_out_inc, o_in_inc_valid, o_in_inc
   ))
   else $error("zf_xupd: increment terms are not consecutive odd powers");
 
-  function automatic logic powers_chained(
-      logic [UPD_GROUPS-1:0][GROUP_RATE-1:0] out_valid,
-      out_syn_t [UPD_GROUPS-1:0][GROUP_RATE-1:0] out_inc,
-      logic [UPD_GROUPS-1:0][GROUP_RATE-1:0] in_valid,
-      in_syn_t [UPD_GROUPS-1:0][GROUP_RATE-1:0] in_inc);
+  function automatic logic powers_chained(logic [UPD_GROUPS-1:0][GROUP_RATE-1:0] out_valid,
+                                          out_syn_t [UPD_GROUPS-1:0][GROUP_RATE-1:0] out_inc,
+                                          logic [UPD_GROUPS-1:0][GROUP_RATE-1:0] in_valid,
+                                          in_syn_t [UPD_GROUPS-1:0][GROUP_RATE-1:0] in_inc);
     for (int g = 0; g < UPD_GROUPS; g++) begin
       for (int k = 0; k < GROUP_RATE; k++) begin
         for (int s = 1; s < OUT_T; s++) begin
           if (out_valid[g][k] && (out_inc[g][k][s] != gf12_mul(
-                  out_inc[g][k][s-1], gf12_mul(out_inc[g][k][0], out_inc[g][k][0])
-              ))) begin
+              out_inc[g][k][s-1], gf12_mul(out_inc[g][k][0], out_inc[g][k][0])
+            ))) begin
             return 1'b0;
           end
         end
         for (int s = 1; s < IN_T; s++) begin
           if (in_valid[g][k] && (in_inc[g][k][s] != gf10_mul(
-                  in_inc[g][k][s-1], gf10_mul(in_inc[g][k][0], in_inc[g][k][0])
-              ))) begin
+              in_inc[g][k][s-1], gf10_mul(in_inc[g][k][0], in_inc[g][k][0])
+            ))) begin
             return 1'b0;
           end
         end
@@ -484,13 +483,15 @@ module zf_xupd
   for (genvar port = 0; port < PORTS; port++) begin : g_flip_hold
     a_flip_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_flip_valid[port] && !i_flip_ready[port]) |=> (o_flip_valid[port] && $stable(o_flip[port])))
+      (o_flip_valid[port] && !i_flip_ready[port]) |=> (o_flip_valid[port] && $stable(
+      o_flip[port]
+    )))
     else $error("zf_xupd: flip port %0d changed before it was taken", port);
   end
 
   a_inner_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_in_valid |-> inner_counts_legal(
-      i_in_cw_valid, i_in_dec
+    i_in_cw_valid, i_in_dec
   ))
   else $error("zf_xupd: inner decode with more than four positions");
 

@@ -7,16 +7,16 @@ module zf_xupd_budget
   import zf_pkg::*;
   import zf_xupd_pkg::*;
 #(
-    parameter  int DECODES   = INNER_ENGINES,
-    parameter  int POSITIONS = IN_POS,
-    localparam int ITEMS     = DECODES * POSITIONS,
-    localparam int PATTERNS  = 1 << (DECODES - 1),
-    localparam int TAKEN_W   = (DECODES > 1) ? DECODES - 1 : 1
+  parameter  int DECODES   = INNER_ENGINES,
+  parameter  int POSITIONS = IN_POS,
+  localparam int ITEMS     = DECODES * POSITIONS,
+  localparam int PATTERNS  = 1 << (DECODES - 1),
+  localparam int TAKEN_W   = (DECODES > 1) ? DECODES - 1 : 1
 ) (
-    input  logic [DECODES-1:0]               i_dec_valid,
-    input  logic [  ITEMS-1:0][PATTERNS-1:0] i_item_fits,
-    input  logic [DECODES-1:0][PATTERNS-1:0] i_cap_fits,
-    output logic [DECODES-1:0]               o_accept
+  input  logic [DECODES-1:0]               i_dec_valid,
+  input  logic [  ITEMS-1:0][PATTERNS-1:0] i_item_fits,
+  input  logic [DECODES-1:0][PATTERNS-1:0] i_cap_fits,
+  output logic [DECODES-1:0]               o_accept
 );
 
   // Decode e is checked against every pattern of acceptance of the decodes

@@ -7,49 +7,49 @@ module zf_xupd_front
   import zf_pkg::*;
   import zf_xupd_pkg::*;
 #(
-    parameter  bit OUTER      = 1'b0,
-    localparam int DECODES    = OUTER ? 1 : INNER_ENGINES,
-    localparam int POSITIONS  = OUTER ? OUT_POS : IN_POS,
-    localparam int ITEMS      = DECODES * POSITIONS,
-    localparam int POS_W      = OUTER ? $bits(out_deg_t) : $bits(in_deg_t),
-    localparam int COUNT_W    = 4,
-    localparam int ITEM_CNT_W = $clog2(ITEMS + 1),
-    localparam int ROWS       = OUTER ? OUT_QUEUE_ROWS : IN_QUEUE_ROWS,
-    localparam int SIZE       = BANKS * ROWS,
-    localparam int PTR_W      = $clog2(SIZE) + 1
+  parameter  bit OUTER      = 1'b0,
+  localparam int DECODES    = OUTER ? 1 : INNER_ENGINES,
+  localparam int POSITIONS  = OUTER ? OUT_POS : IN_POS,
+  localparam int ITEMS      = DECODES * POSITIONS,
+  localparam int POS_W      = OUTER ? $bits(out_deg_t) : $bits(in_deg_t),
+  localparam int COUNT_W    = 4,
+  localparam int ITEM_CNT_W = $clog2(ITEMS + 1),
+  localparam int ROWS       = OUTER ? OUT_QUEUE_ROWS : IN_QUEUE_ROWS,
+  localparam int SIZE       = BANKS * ROWS,
+  localparam int PTR_W      = $clog2(SIZE) + 1
 ) (
-    input  logic                                                  i_clk,
-    input  logic                                                  i_rst_n,
-    // Accepted decodes under the decode rules
-    input  logic                                                  i_valid,
-    input  lane_t                                                 i_lane,
-    input  iter_t                                                 i_iter,
-    input  logic       [  TARGET_W-1:0]                           i_cw_base,
-    input  logic       [   DECODES-1:0]                           i_dec_valid,
-    input  logic       [   DECODES-1:0][  COUNT_W-1:0]            i_dec_count,
-    input  logic       [   DECODES-1:0][POSITIONS-1:0][POS_W-1:0] i_dec_pos,
-    // Lane placement in the store
-    input  macro_t     [           1:0]                           i_base_macro,
-    input  macro_row_t [           1:0]                           i_base_row,
-    // Halves of this kind, for results from the next cycle on
-    input  logic       [           1:0]                           i_half_start,
-    // Accepted crossings, one slot per position
-    output logic       [     ITEMS-1:0]                           o_cross_valid,
-    output cross_item_t [    ITEMS-1:0]                           o_cross_item,
-    // Flip heads of the flip store, one per bank
-    output logic       [     BANKS-1:0]                           o_head_valid,
-    output flip_req_t  [     BANKS-1:0]                           o_head_item,
-    input  logic       [     BANKS-1:0]                           i_head_taken,
-    output logic       [     PTR_W-1:0]                           o_fill,
-    // Results of the count rules
-    output logic       [   DECODES-1:0]                           o_clear_valid,
-    output lane_t                                                 o_clear_lane,
-    output logic       [   DECODES-1:0][ TARGET_W-1:0]            o_clear_cw,
-    output iter_t                                                 o_corr_iter,
-    output logic       [ITEM_CNT_W-1:0]                           o_corr_count,
-    output logic       [           2:0]                           o_defer_count,
-    // Lane activity
-    output logic       [           1:0]                           o_busy
+  input  logic                                                   i_clk,
+  input  logic                                                   i_rst_n,
+  // Accepted decodes under the decode rules
+  input  logic                                                   i_valid,
+  input  lane_t                                                  i_lane,
+  input  iter_t                                                  i_iter,
+  input  logic        [  TARGET_W-1:0]                           i_cw_base,
+  input  logic        [   DECODES-1:0]                           i_dec_valid,
+  input  logic        [   DECODES-1:0][  COUNT_W-1:0]            i_dec_count,
+  input  logic        [   DECODES-1:0][POSITIONS-1:0][POS_W-1:0] i_dec_pos,
+  // Lane placement in the store
+  input  macro_t      [           1:0]                           i_base_macro,
+  input  macro_row_t  [           1:0]                           i_base_row,
+  // Halves of this kind, for results from the next cycle on
+  input  logic        [           1:0]                           i_half_start,
+  // Accepted crossings, one slot per position
+  output logic        [     ITEMS-1:0]                           o_cross_valid,
+  output cross_item_t [     ITEMS-1:0]                           o_cross_item,
+  // Flip heads of the flip store, one per bank
+  output logic        [     BANKS-1:0]                           o_head_valid,
+  output flip_req_t   [     BANKS-1:0]                           o_head_item,
+  input  logic        [     BANKS-1:0]                           i_head_taken,
+  output logic        [     PTR_W-1:0]                           o_fill,
+  // Results of the count rules
+  output logic        [   DECODES-1:0]                           o_clear_valid,
+  output lane_t                                                  o_clear_lane,
+  output logic        [   DECODES-1:0][ TARGET_W-1:0]            o_clear_cw,
+  output iter_t                                                  o_corr_iter,
+  output logic        [ITEM_CNT_W-1:0]                           o_corr_count,
+  output logic        [           2:0]                           o_defer_count,
+  // Lane activity
+  output logic        [           1:0]                           o_busy
 );
 
   localparam int MAP_CW_W = OUTER ? $bits(out_cw_t) : $bits(in_cw_t);
@@ -140,12 +140,12 @@ module zf_xupd_front
       assign map_cw = i_cw_base[MAP_CW_W-1:0] | MAP_CW_W'(e);
 
       zf_xupd_map #(
-          .OUTER(OUTER)
+        .OUTER(OUTER)
       ) u_map (
-          .i_clk (i_clk),
-          .i_cw  (map_cw),
-          .i_pos (i_dec_pos[e][k]),
-          .o_item(map_item[e*POSITIONS+k])
+        .i_clk (i_clk),
+        .i_cw  (map_cw),
+        .i_pos (i_dec_pos[e][k]),
+        .o_item(map_item[e*POSITIONS+k])
       );
     end
   end
@@ -221,11 +221,11 @@ module zf_xupd_front
   end
 
   // Same-group crossings of the result, as for the classes
-  logic        [ITEMS-1:0][ MATCH_W-1:0]                    own_group_match;
-  logic        [ITEMS-1:0][ DECODES-1:0][      MATCH_W-1:0] prior_group_match;
-  logic        [ITEMS-1:0][PATTERNS-1:0][GROUP_ROOM_W-1:0] group_used;
-  logic        [ITEMS-1:0][         2:0]                    group_r;
-  logic        [ITEMS-1:0]                                  cross_r;
+  logic [ITEMS-1:0][ MATCH_W-1:0]                   own_group_match;
+  logic [ITEMS-1:0][ DECODES-1:0][     MATCH_W-1:0] prior_group_match;
+  logic [ITEMS-1:0][PATTERNS-1:0][GROUP_ROOM_W-1:0] group_used;
+  logic [ITEMS-1:0][         2:0]                   group_r;
+  logic [ITEMS-1:0]                                 cross_r;
 
   always_comb begin
     for (int x = 0; x < ITEMS; x++) begin
@@ -288,10 +288,10 @@ module zf_xupd_front
   // Class and group matches between each item entering the budget stage and
   // each item of the result leaving it, summed by decode of the leaving
   // result
-  logic                                           forward_nxt;
-  logic [  ITEMS-1:0][DECODES-1:0][MATCH_W-1:0]   forward_match;
-  logic [  ITEMS-1:0][DECODES-1:0][MATCH_W-1:0]   forward_group_match;
-  logic [DECODES-1:0][ MATCH_W-1:0]               forward_items;
+  logic                                         forward_nxt;
+  logic [  ITEMS-1:0][DECODES-1:0][MATCH_W-1:0] forward_match;
+  logic [  ITEMS-1:0][DECODES-1:0][MATCH_W-1:0] forward_group_match;
+  logic [DECODES-1:0][MATCH_W-1:0]              forward_items;
 
   always_comb begin
     forward_nxt = ctx3_r.valid && (ctx3_r.lane == ctx2_r.lane) && (ctx3_r.epoch == ctx2_r.epoch);
@@ -332,19 +332,19 @@ module zf_xupd_front
   localparam int SLACK_W = ROOM_W + 2;
   localparam int CAP_SLACK_W = CAP_W + 1;
 
-  logic [DECODES-1:0]                             accept;
-  logic [  ITEMS-1:0]                             accept_item;
-  logic [  ITEMS-1:0][PATTERNS-1:0]               item_fits;
-  logic [DECODES-1:0][PATTERNS-1:0]               cap_fits;
+  logic [DECODES-1:0]               accept;
+  logic [  ITEMS-1:0]               accept_item;
+  logic [  ITEMS-1:0][PATTERNS-1:0] item_fits;
+  logic [DECODES-1:0][PATTERNS-1:0] cap_fits;
 
   zf_xupd_budget #(
-      .DECODES  (DECODES),
-      .POSITIONS(POSITIONS)
+    .DECODES  (DECODES),
+    .POSITIONS(POSITIONS)
   ) u_budget (
-      .i_dec_valid(ctx3_r.dec_valid),
-      .i_item_fits(item_fits),
-      .i_cap_fits (cap_fits),
-      .o_accept   (accept)
+    .i_dec_valid(ctx3_r.dec_valid),
+    .i_item_fits(item_fits),
+    .i_cap_fits (cap_fits),
+    .o_accept   (accept)
   );
 
   // The counters take a result's positions one cycle after its check, which
@@ -375,11 +375,11 @@ module zf_xupd_front
 
   // Class and group sums of each decode of the result in the budget stage,
   // so that its acceptance selects whole sums a cycle later
-  logic [DECODES-1:0][ RX_MACROS-1:0][MATCH_W-1:0] dec_add;
-  logic [DECODES-1:0][UPD_GROUPS-1:0][MATCH_W-1:0] dec_group_add;
-  logic [DECODES-1:0][ RX_MACROS-1:0][MATCH_W-1:0] pend_dec_add_r;
-  logic [DECODES-1:0][UPD_GROUPS-1:0][MATCH_W-1:0] pend_dec_group_add_r;
-  logic [  ITEMS-1:0]                              pend_present_r;
+  logic  [   DECODES-1:0][ RX_MACROS-1:0][ MATCH_W-1:0] dec_add;
+  logic  [   DECODES-1:0][UPD_GROUPS-1:0][ MATCH_W-1:0] dec_group_add;
+  logic  [   DECODES-1:0][ RX_MACROS-1:0][ MATCH_W-1:0] pend_dec_add_r;
+  logic  [   DECODES-1:0][UPD_GROUPS-1:0][ MATCH_W-1:0] pend_dec_group_add_r;
+  logic  [     ITEMS-1:0]                               pend_present_r;
 
   always_comb begin
     for (int e = 0; e < DECODES; e++) begin
@@ -483,50 +483,50 @@ module zf_xupd_front
   // to keep the unused codes 52..63 out of the arrays, plus the matches of
   // the result that the counters take in this cycle. Only the forward of
   // the result ahead is left for the check itself.
-  logic signed [ITEMS-1:0][PATTERNS-1:0][SLACK_W-1:0] item_slack;
-  logic signed [ITEMS-1:0][PATTERNS-1:0][SLACK_W-1:0] item_slack_r;
-  logic signed [ITEMS-1:0][PATTERNS-1:0][SLACK_W-1:0] group_slack;
-  logic signed [ITEMS-1:0][PATTERNS-1:0][SLACK_W-1:0] group_slack_r;
-  logic signed [DECODES-1:0][PATTERNS-1:0][CAP_SLACK_W-1:0] cap_slack;
-  logic signed [DECODES-1:0][PATTERNS-1:0][CAP_SLACK_W-1:0] cap_slack_r;
-  logic [ITEMS-1:0][DECODES-1:0][MATCH_W-1:0] forward_match_r;
-  logic [ITEMS-1:0][DECODES-1:0][MATCH_W-1:0] forward_group_match_r;
-  logic [DECODES-1:0][MATCH_W-1:0] forward_items_r;
+  logic signed [     ITEMS-1:0][PATTERNS-1:0][    SLACK_W-1:0] item_slack;
+  logic signed [     ITEMS-1:0][PATTERNS-1:0][    SLACK_W-1:0] item_slack_r;
+  logic signed [     ITEMS-1:0][PATTERNS-1:0][    SLACK_W-1:0] group_slack;
+  logic signed [     ITEMS-1:0][PATTERNS-1:0][    SLACK_W-1:0] group_slack_r;
+  logic signed [   DECODES-1:0][PATTERNS-1:0][CAP_SLACK_W-1:0] cap_slack;
+  logic signed [   DECODES-1:0][PATTERNS-1:0][CAP_SLACK_W-1:0] cap_slack_r;
+  logic        [     ITEMS-1:0][ DECODES-1:0][    MATCH_W-1:0] forward_match_r;
+  logic        [     ITEMS-1:0][ DECODES-1:0][    MATCH_W-1:0] forward_group_match_r;
+  logic        [   DECODES-1:0][ MATCH_W-1:0]                  forward_items_r;
 
   // The lane's counters, and whether the result ahead of the one in this
   // stage lands on them, are taken a cycle early, so that the lane select
   // and its fan-out stay off the room path. The sums below assume that the
   // epoch matches, and the epoch picks them or the bare room last.
-  logic [ RX_MACROS-1:0][BUDGET_W-1:0] lane_count_r;
-  logic [UPD_GROUPS-1:0][ GROUP_W-1:0] lane_group_count_r;
-  logic                                pend_hit_r;
-  logic                                pend_restart_r;
+  logic        [ RX_MACROS-1:0][BUDGET_W-1:0]                  lane_count_r;
+  logic        [UPD_GROUPS-1:0][ GROUP_W-1:0]                  lane_group_count_r;
+  logic                                                        pend_hit_r;
+  logic                                                        pend_restart_r;
 
   always_ff @(posedge i_clk) begin
-    lane_count_r       <= count_nxt[ctx1_r.lane];
+    lane_count_r <= count_nxt[ctx1_r.lane];
     lane_group_count_r <= group_count_nxt[ctx1_r.lane];
-    pend_hit_r         <= ctx3_r.valid && (ctx3_r.lane == ctx1_r.lane);
+    pend_hit_r <= ctx3_r.valid && (ctx3_r.lane == ctx1_r.lane);
     pend_restart_r     <= ctx3_r.valid && (ctx3_r.lane == ctx1_r.lane) &&
         (ctx3_r.epoch != count_epoch_nxt[ctx1_r.lane]);
   end
 
   always_comb begin
-    logic                                epoch_match;
-    logic [  BUDGET_W-1:0]               base_count;
-    logic [   GROUP_W-1:0]               base_group_count;
-    logic [ITEM_CNT_W-1:0]               pend_count;
-    logic [ITEM_CNT_W-1:0]               pend_group_count;
-    logic [     CAP_W-1:0]               base_cap_room;
-    logic [   MATCH_W-1:0]               match;
-    logic [   MATCH_W-1:0]               group_match;
-    logic signed [SLACK_W-1:0]           counter_room;
-    logic signed [SLACK_W-1:0]           group_counter_room;
-    epoch_match      = (ctx2_r.epoch == count_epoch_nxt[ctx2_r.lane]);
-    base_cap_room    = epoch_match ? cap_room_nxt[ctx2_r.lane] : CAP_W'(INNER_CAP);
-    item_slack       = '0;
-    group_slack      = '0;
-    match            = '0;
-    group_match      = '0;
+    logic                         epoch_match;
+    logic        [  BUDGET_W-1:0] base_count;
+    logic        [   GROUP_W-1:0] base_group_count;
+    logic        [ITEM_CNT_W-1:0] pend_count;
+    logic        [ITEM_CNT_W-1:0] pend_group_count;
+    logic        [     CAP_W-1:0] base_cap_room;
+    logic        [   MATCH_W-1:0] match;
+    logic        [   MATCH_W-1:0] group_match;
+    logic signed [   SLACK_W-1:0] counter_room;
+    logic signed [   SLACK_W-1:0] group_counter_room;
+    epoch_match   = (ctx2_r.epoch == count_epoch_nxt[ctx2_r.lane]);
+    base_cap_room = epoch_match ? cap_room_nxt[ctx2_r.lane] : CAP_W'(INNER_CAP);
+    item_slack    = '0;
+    group_slack   = '0;
+    match         = '0;
+    group_match   = '0;
     for (int x = 0; x < ITEMS; x++) begin
       base_count       = '0;
       base_group_count = '0;
@@ -558,18 +558,17 @@ module zf_xupd_front
         end
       end
       counter_room = $signed(SLACK_W'(LIMIT)) - $signed(SLACK_W'(base_count)) -
-          $signed(SLACK_W'(pend_count));
+        $signed(SLACK_W'(pend_count));
       group_counter_room = $signed(SLACK_W'(GROUP_LIMIT)) - $signed(SLACK_W'(base_group_count)) -
-          $signed(SLACK_W'(pend_group_count));
+        $signed(SLACK_W'(pend_group_count));
       for (int pattern = 0; pattern < (1 << (x / POSITIONS)); pattern++) begin
-        item_slack[x][pattern] = counter_room - $signed(SLACK_W'(item_used[x][pattern]));
-        group_slack[x][pattern] = group_counter_room -
-            $signed(SLACK_W'(group_used[x][pattern]));
+        item_slack[x][pattern]  = counter_room - $signed(SLACK_W'(item_used[x][pattern]));
+        group_slack[x][pattern] = group_counter_room - $signed(SLACK_W'(group_used[x][pattern]));
         if (!epoch_match) begin
           item_slack[x][pattern] = $signed(SLACK_W'(LIMIT)) -
-              $signed(SLACK_W'(item_used[x][pattern]));
+            $signed(SLACK_W'(item_used[x][pattern]));
           group_slack[x][pattern] = $signed(SLACK_W'(GROUP_LIMIT)) -
-              $signed(SLACK_W'(group_used[x][pattern]));
+            $signed(SLACK_W'(group_used[x][pattern]));
         end
       end
     end
@@ -577,7 +576,7 @@ module zf_xupd_front
     for (int e = 0; e < DECODES; e++) begin
       for (int pattern = 0; pattern < (1 << e); pattern++) begin
         cap_slack[e][pattern] = $signed({1'b0, base_cap_room}) -
-            $signed(CAP_SLACK_W'(cap_need[e][pattern]));
+          $signed(CAP_SLACK_W'(cap_need[e][pattern]));
       end
     end
   end
@@ -622,8 +621,8 @@ module zf_xupd_front
       end
       for (int pattern = 0; pattern < (1 << (x / POSITIONS)); pattern++) begin
         item_fits[x][pattern] = !ctx3_r.item_valid[x] ||
-            (($signed(forward_count) <= $signed(item_slack_r[x][pattern])) &&
-             (!cross_r[x] || ($signed(forward_group_count) <= $signed(group_slack_r[x][pattern]))));
+          (($signed(forward_count) <= $signed(item_slack_r[x][pattern])) &&
+           (!cross_r[x] || ($signed(forward_group_count) <= $signed(group_slack_r[x][pattern]))));
       end
     end
   end
@@ -884,13 +883,12 @@ module zf_xupd_front
 
   a_no_overwrite :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) no_overwrite(
-      write_nxt, flip_row_r, i_head_taken
+    write_nxt, flip_row_r, i_head_taken
   ))
   else $error("zf_xupd_front: a flip store write reached a flip still owed");
 
-  function automatic logic no_overwrite(logic [PTR_W-1:0] write_next,
-                                        logic [RPTR_W-1:0] flip_row[BANKS],
-                                        logic [BANKS-1:0] taken);
+  function automatic logic no_overwrite(
+    logic [PTR_W-1:0] write_next, logic [RPTR_W-1:0] flip_row[BANKS], logic [BANKS-1:0] taken);
     for (int bank = 0; bank < BANKS; bank++) begin
       int owed;
       owed = ((int'(write_next) + BANKS - 1 - bank) >> BANK_W) - int'(flip_row[bank]) -
@@ -942,7 +940,7 @@ module zf_xupd_front
 
   a_item_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ctx2_r.valid |-> items_in_range(
-      ctx2_r.item_valid, map_item
+    ctx2_r.item_valid, map_item
   ))
   else $error("zf_xupd_front: mapped position out of range");
 

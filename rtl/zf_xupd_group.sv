@@ -7,26 +7,26 @@ module zf_xupd_group
   import zf_pkg::*;
   import zf_xupd_pkg::*;
 #(
-    parameter  bit OUTER_BANK = 1'b1,
-    parameter  int GROUP      = 0,
-    localparam int ITEMS      = OUTER_BANK ? IN_ITEMS : OUT_ITEMS,
-    localparam int DEPTH      = OUTER_BANK ? GROUP_BUDGET_IN : GROUP_BUDGET_OUT,
-    localparam int INDEX_W    = OUTER_BANK ? OUT_INDEX_W : IN_INDEX_W,
-    localparam int DEG_W      = OUTER_BANK ? $bits(out_deg_t) : $bits(in_deg_t),
-    localparam int SYN_W      = OUTER_BANK ? $bits(out_syn_t) : $bits(in_syn_t)
+  parameter  bit OUTER_BANK = 1'b1,
+  parameter  int GROUP      = 0,
+  localparam int ITEMS      = OUTER_BANK ? IN_ITEMS : OUT_ITEMS,
+  localparam int DEPTH      = OUTER_BANK ? GROUP_BUDGET_IN : GROUP_BUDGET_OUT,
+  localparam int INDEX_W    = OUTER_BANK ? OUT_INDEX_W : IN_INDEX_W,
+  localparam int DEG_W      = OUTER_BANK ? $bits(out_deg_t) : $bits(in_deg_t),
+  localparam int SYN_W      = OUTER_BANK ? $bits(out_syn_t) : $bits(in_syn_t)
 ) (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
-    // Accepted crossings of one result, any group
-    input  logic        [     ITEMS-1:0]             i_cross_valid,
-    input  cross_item_t [     ITEMS-1:0]             i_cross_item,
-    // Group port
-    output logic        [GROUP_RATE-1:0]             o_inc_valid,
-    output lane_t       [GROUP_RATE-1:0]             o_inc_lane,
-    output logic        [GROUP_RATE-1:0][INDEX_W-1:0] o_inc_index,
-    output logic        [GROUP_RATE-1:0][  SYN_W-1:0] o_inc,
-    // Lane activity
-    output logic        [           1:0]             o_busy
+  input  logic                                      i_clk,
+  input  logic                                      i_rst_n,
+  // Accepted crossings of one result, any group
+  input  logic        [     ITEMS-1:0]              i_cross_valid,
+  input  cross_item_t [     ITEMS-1:0]              i_cross_item,
+  // Group port
+  output logic        [GROUP_RATE-1:0]              o_inc_valid,
+  output lane_t       [GROUP_RATE-1:0]              o_inc_lane,
+  output logic        [GROUP_RATE-1:0][INDEX_W-1:0] o_inc_index,
+  output logic        [GROUP_RATE-1:0][  SYN_W-1:0] o_inc,
+  // Lane activity
+  output logic        [           1:0]              o_busy
 );
 
   localparam int LEVEL_W = $clog2(DEPTH + 1);
@@ -38,9 +38,9 @@ module zf_xupd_group
 
   // Inner codewords 32g to 32g+31 take the index from the low bits, outer
   // codewords with cw mod 8 = g from the bits above the group.
-  logic [ITEMS-1:0]             match;
-  logic [ITEMS-1:0][RANK_W-1:0] rank;
-  logic [RANK_W-1:0]            arrivals;
+  logic [ ITEMS-1:0]             match;
+  logic [ ITEMS-1:0][RANK_W-1:0] rank;
+  logic [RANK_W-1:0]             arrivals;
 
   always_comb begin
     arrivals = '0;
@@ -74,7 +74,7 @@ module zf_xupd_group
   logic  [  DEPTH-1:0]              valid_r;
   logic  [  LEVEL_W:0]              level_nxt;
   logic                             pop;
-  logic  [  ITEMS-1:0][PTR_W-1:0]   slot;
+  logic  [  ITEMS-1:0][  PTR_W-1:0] slot;
   logic  [  DEPTH-1:0]              written;
   lane_t [  DEPTH-1:0]              lane_r;
   logic  [  DEPTH-1:0][INDEX_W-1:0] index_r;
@@ -196,26 +196,26 @@ module zf_xupd_group
   // Power unit and port register
   // ==========================================================================
 
-  logic               power_valid_r;
-  lane_t              power_lane_r;
-  logic [INDEX_W-1:0] power_index_r;
-  logic [  SYN_W-1:0] power;
-  logic               inc_valid_r;
-  lane_t              inc_lane_r;
-  logic [INDEX_W-1:0] inc_index_r;
-  logic [  SYN_W-1:0] inc_r;
+  logic                power_valid_r;
+  lane_t               power_lane_r;
+  logic  [INDEX_W-1:0] power_index_r;
+  logic  [  SYN_W-1:0] power;
+  logic                inc_valid_r;
+  lane_t               inc_lane_r;
+  logic  [INDEX_W-1:0] inc_index_r;
+  logic  [  SYN_W-1:0] inc_r;
 
   if (OUTER_BANK) begin : g_power12
     zf_xupd_power12 u_power (
-        .i_clk   (i_clk),
-        .i_degree(out_deg_t'(head_degree_r)),
-        .o_inc   (power)
+      .i_clk   (i_clk),
+      .i_degree(out_deg_t'(head_degree_r)),
+      .o_inc   (power)
     );
   end else begin : g_power10
     zf_xupd_power10 u_power (
-        .i_clk   (i_clk),
-        .i_degree(in_deg_t'(head_degree_r)),
-        .o_inc   (power)
+      .i_clk   (i_clk),
+      .i_degree(in_deg_t'(head_degree_r)),
+      .o_inc   (power)
     );
   end
 

@@ -7,14 +7,14 @@ module zf_xupd_map
   import zf_pkg::*;
   import zf_xupd_pkg::*;
 #(
-    parameter  bit OUTER = 1'b0,
-    localparam int CW_W  = OUTER ? $bits(out_cw_t) : $bits(in_cw_t),
-    localparam int POS_W = OUTER ? $bits(out_deg_t) : $bits(in_deg_t)
+  parameter  bit OUTER = 1'b0,
+  localparam int CW_W  = OUTER ? $bits(out_cw_t) : $bits(in_cw_t),
+  localparam int POS_W = OUTER ? $bits(out_deg_t) : $bits(in_deg_t)
 ) (
-    input  logic                  i_clk,
-    input  logic      [ CW_W-1:0] i_cw,
-    input  logic      [POS_W-1:0] i_pos,
-    output map_item_t             o_item
+  input  logic                  i_clk,
+  input  logic      [ CW_W-1:0] i_cw,
+  input  logic      [POS_W-1:0] i_pos,
+  output map_item_t             o_item
 );
 
   localparam int STRIDE = PAYLOAD_BITS;  // stream bits per row

@@ -72,9 +72,9 @@ package zf_xupd_pkg;
 
   // Entry of a group FIFO, the codeword given by its index within the group
   typedef struct packed {
-    lane_t               lane;
+    lane_t                 lane;
     logic [IN_INDEX_W-1:0] index;
-    logic [DEGREE_W-1:0] degree;
+    logic [DEGREE_W-1:0]   degree;
   } group_entry_t;
 
 endpackage

@@ -7,9 +7,9 @@ module zf_xupd_power10
   import zf_pkg::*;
   import zf_xupd_tables_pkg::*;
 (
-    input  logic    i_clk,
-    input  in_deg_t i_degree,
-    output in_syn_t o_inc
+  input  logic    i_clk,
+  input  in_deg_t i_degree,
+  output in_syn_t o_inc
 );
 
   // Squaring is linear, so it is written as a sum of constant columns
@@ -33,13 +33,13 @@ module zf_xupd_power10
   gf10_t gamma4_r;
 
   assign gamma = gf10_mul(
-      GF10_POW_HI[i_degree[IN_M-1:GF10_LO_BITS]], GF10_POW_LO[i_degree[GF10_LO_BITS-1:0]]
+    GF10_POW_HI[i_degree[IN_M-1:GF10_LO_BITS]], GF10_POW_LO[i_degree[GF10_LO_BITS-1:0]]
   );
 
   always_ff @(posedge i_clk) begin
     gamma_r <= gamma;
     gamma3_r <= gf10_mul(
-        GF10_POW3_HI[i_degree[IN_M-1:GF10_LO_BITS]], GF10_POW3_LO[i_degree[GF10_LO_BITS-1:0]]
+      GF10_POW3_HI[i_degree[IN_M-1:GF10_LO_BITS]], GF10_POW3_LO[i_degree[GF10_LO_BITS-1:0]]
     );
     gamma4_r <= square(square(gamma));
   end

@@ -7,9 +7,9 @@ module zf_xupd_power12
   import zf_pkg::*;
   import zf_xupd_tables_pkg::*;
 (
-    input  logic     i_clk,
-    input  out_deg_t i_degree,
-    output out_syn_t o_inc
+  input  logic     i_clk,
+  input  out_deg_t i_degree,
+  output out_syn_t o_inc
 );
 
   // Squaring is linear, so it is written as a sum of constant columns
@@ -39,10 +39,10 @@ module zf_xupd_power12
   gf12_t beta12_r;
 
   assign beta = gf12_mul(
-      GF12_POW_HI[i_degree[OUT_M-1:GF12_LO_BITS]], GF12_POW_LO[i_degree[GF12_LO_BITS-1:0]]
+    GF12_POW_HI[i_degree[OUT_M-1:GF12_LO_BITS]], GF12_POW_LO[i_degree[GF12_LO_BITS-1:0]]
   );
   assign beta3 = gf12_mul(
-      GF12_POW3_HI[i_degree[OUT_M-1:GF12_LO_BITS]], GF12_POW3_LO[i_degree[GF12_LO_BITS-1:0]]
+    GF12_POW3_HI[i_degree[OUT_M-1:GF12_LO_BITS]], GF12_POW3_LO[i_degree[GF12_LO_BITS-1:0]]
   );
 
   always_ff @(posedge i_clk) begin

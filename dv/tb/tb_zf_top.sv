@@ -17,53 +17,53 @@ module tb_zf_top;
   // ==========================================================================
 
   localparam longint FIRST_ERROR_BLOCK = 2;
-  localparam longint DRAIN_WORDS       = longint'(RX_DELAY + 13 * SLOT_WORDS + 2 * BLOCK_WORDS);
-  localparam longint DELAY_WORDS       = longint'(RX_DELAY);
-  localparam longint TX_WORDS          = longint'(BLOCK_WORDS);
-  localparam longint FRAME_LENGTH      = longint'(FRAME_WORDS);
-  localparam longint ROW_LENGTH        = longint'(ROW_WORDS);
-  localparam int  QUIET_CYCLES      = 400;
-  localparam int  HAMMING_LIMIT     = 64;
+  localparam longint DRAIN_WORDS = longint'(RX_DELAY + 13 * SLOT_WORDS + 2 * BLOCK_WORDS);
+  localparam longint DELAY_WORDS = longint'(RX_DELAY);
+  localparam longint TX_WORDS = longint'(BLOCK_WORDS);
+  localparam longint FRAME_LENGTH = longint'(FRAME_WORDS);
+  localparam longint ROW_LENGTH = longint'(ROW_WORDS);
+  localparam int QUIET_CYCLES = 400;
+  localparam int HAMMING_LIMIT = 64;
 
-  localparam logic [11:0] ADDR_ID         = 12'h000;
-  localparam logic [11:0] ADDR_CTRL       = 12'h004;
-  localparam logic [11:0] ADDR_LOF_TIME   = 12'h008;
-  localparam logic [11:0] ADDR_STATUS     = 12'h00C;
+  localparam logic [11:0] ADDR_ID = 12'h000;
+  localparam logic [11:0] ADDR_CTRL = 12'h004;
+  localparam logic [11:0] ADDR_LOF_TIME = 12'h008;
+  localparam logic [11:0] ADDR_STATUS = 12'h00C;
   localparam logic [11:0] ADDR_IRQ_STATUS = 12'h010;
   localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h014;
-  localparam logic [11:0] ADDR_SNAPSHOT   = 12'h018;
-  localparam logic [11:0] ADDR_COUNTER    = 12'h100;
+  localparam logic [11:0] ADDR_SNAPSHOT = 12'h018;
+  localparam logic [11:0] ADDR_COUNTER = 12'h100;
 
-  localparam logic [31:0] ID_VALUE        = 32'h5A46_0100;
-  localparam logic [31:0] CTRL_RESET      = 32'h0000_007D;
-  localparam logic [31:0] LOF_TIME_RESET  = 32'h0000_0A09;
+  localparam logic [31:0] ID_VALUE = 32'h5A46_0100;
+  localparam logic [31:0] CTRL_RESET = 32'h0000_007D;
+  localparam logic [31:0] LOF_TIME_RESET = 32'h0000_0A09;
 
   // ==========================================================================
   // DUT
   // ==========================================================================
 
-  logic                  clk;
-  logic                  rst_n;
-  logic                  line_rx_valid;
-  word_t                 line_rx_data;
-  logic                  rx_valid;
-  word_t                 rx_data;
-  logic                  rx_sof;
-  logic                  rx_in_frame;
-  logic                  tx_valid;
-  word_t                 tx_data;
-  logic                  tx_sof;
-  logic                  line_tx_valid;
-  word_t                 line_tx_data;
-  logic                  psel;
-  logic                  penable;
-  logic                  pwrite;
-  logic [11:0]           paddr;
-  logic [31:0]           pwdata;
-  logic [31:0]           prdata;
-  logic                  pready;
-  logic                  pslverr;
-  logic                  irq;
+  logic         clk;
+  logic         rst_n;
+  logic         line_rx_valid;
+  word_t        line_rx_data;
+  logic         rx_valid;
+  word_t        rx_data;
+  logic         rx_sof;
+  logic         rx_in_frame;
+  logic         tx_valid;
+  word_t        tx_data;
+  logic         tx_sof;
+  logic         line_tx_valid;
+  word_t        line_tx_data;
+  logic         psel;
+  logic         penable;
+  logic         pwrite;
+  logic  [11:0] paddr;
+  logic  [31:0] pwdata;
+  logic  [31:0] prdata;
+  logic         pready;
+  logic         pslverr;
+  logic         irq;
 
   zf_top dut (
     .i_clk          (clk),
@@ -97,123 +97,124 @@ module tb_zf_top;
   // Scenario settings
   // ==========================================================================
 
-  string       test_name;
-  string       channel_file;
+  string test_name;
+  string channel_file;
   int unsigned seed;
   int unsigned data_seed;
 
-  bit          loopback;
-  bit          gaps;
-  bit          hamming_on;
-  bit          cfg_every_slot;
-  int          blocks;
-  int          offsets[$];
-  longint      slip_word[$];
-  int          slip_amount[$];
-  longint      los_word[$];
-  int          los_length[$];
-  longint      reset_word;                                // stream word that starts a reset
-  longint      reset_client;                              // client word that starts a reset
-  bit          reset_in_apb;                              // that reset meets an APB write
-  longint      stray_sof;                                 // client word with a misplaced start of frame
-  logic [5:0]  irq_expected;                              // interrupt causes that a run must set
-  int          lof_time;
-  int          decode_en;
-  bit          plain_line;                                // scrambler, descrambler and FEC area off
-  int          iterations;
-  longint      max_cycles;
+  bit loopback;
+  bit gaps;
+  bit hamming_on;
+  bit cfg_every_slot;
+  int blocks;
+  int offsets[$];
+  longint slip_word[$];
+  int slip_amount[$];
+  longint los_word[$];
+  int los_length[$];
+  longint reset_word;  // stream word that starts a reset
+  longint reset_client;  // client word that starts a reset
+  bit reset_in_apb;  // that reset meets an APB write
+  longint stray_sof;  // client word with a misplaced start of frame
+  logic [5:0] irq_expected;  // interrupt causes that a run must set
+  int lof_time;
+  int decode_en;
+  bit plain_line;  // scrambler, descrambler and FEC area off
+  int iterations;
+  longint max_cycles;
 
-  channel      errors;
-  word_t       scrambler[FRAME_WORDS];
+  channel errors;
+  word_t scrambler[FRAME_WORDS];
 
   // ==========================================================================
   // Bench state
   // ==========================================================================
 
-  longint      cycle;
-  bit          in_reset;
-  bit          release_reset;
-  int          out_of_reset;                              // edges since the last reset edge
-  bit          setup_after_reset;                         // APB setup phase in the first such edge
-  bit          tx_on;
-  bit          rx_on;
-  int          offset;
+  longint cycle;
+  bit in_reset;
+  bit release_reset;
+  int out_of_reset;  // edges since the last reset edge
+  bit setup_after_reset;  // APB setup phase in the first such edge
+  bit tx_on;
+  bit rx_on;
+  int offset;
 
-  line_stream  stream;
+  line_stream stream;
   valid_pattern tx_pattern;
   valid_pattern rx_pattern;
 
-  longint      tx_index;                                  // client words driven
-  longint      stream_words;                              // framed words put on the line
-  longint      model_tx_in;                               // client words given to the model
-  word_t       tx_ref[longint];                           // model line words by index
-  word_t       loop_queue[$];
-  int          los_left;
-  longint      error_end;                                 // first stream word without errors
+  longint tx_index;  // client words driven
+  longint stream_words;  // framed words put on the line
+  longint model_tx_in;  // client words given to the model
+  word_t tx_ref[longint];  // model line words by index
+  word_t loop_queue[$];
+  int los_left;
+  longint error_end;  // first stream word without errors
 
-  longint      rx_in_count;
-  longint      rx_out_count;
-  longint      rx_accept[longint];
-  longint      rx_latency;
-  bit          tx_started;
-  longint      tx_in_count;
-  longint      tx_out_count;
-  longint      tx_accept[longint];
-  longint      tx_latency;
+  longint rx_in_count;
+  longint rx_out_count;
+  longint rx_accept[longint];
+  longint rx_latency;
+  bit tx_started;
+  longint tx_in_count;
+  longint tx_out_count;
+  longint tx_accept[longint];
+  longint tx_latency;
 
-  int          hamming[longint];                          // per output word
-  bit          errored[longint];                          // channel error in the output word
-  longint      map_stream;                                // stream word of the current output word
-  bit          map_valid;
+  int hamming[longint];  // per output word
+  bit errored[longint];  // channel error in the output word
+  longint map_stream;  // stream word of the current output word
+  bit map_valid;
 
-  int          ctrl_shadow;
-  int          lof_shadow;
-  bit          config_pending;
-  bit          snapshot_pending;
+  int ctrl_shadow;
+  int lof_shadow;
+  bit config_pending;
+  bit snapshot_pending;
 
   // DUT outputs as sampled by the bench cycle, for the sequential tasks
-  event        tick;
+  event tick;
   logic [31:0] sampled_prdata;
-  logic        sampled_pready;
-  logic        sampled_pslverr;
-  logic        sampled_irq;
+  logic sampled_pready;
+  logic sampled_pslverr;
+  logic sampled_irq;
 
-  int          compared_rx;
-  int          compared_tx;
-  int          failures;
+  int compared_rx;
+  int compared_tx;
+  int failures;
 
   // ==========================================================================
   // Cover groups
   // ==========================================================================
 
   // Blocks as the model closed them
-  covergroup cg_block with function sample(int stop_reason, int halves, int flips, bit repeated);
+  covergroup cg_block with function sample (int stop_reason, int halves, int flips, bit repeated);
     reason: coverpoint stop_reason {
-      bins not_admitted       = {0};
+      bins not_admitted = {0};
       bins clean_at_admission = {1};
-      bins clean              = {2};
-      bins iterations         = {3};
-      bins cut                = {4};
+      bins clean = {2};
+      bins iterations = {3};
+      bins cut = {4};
     }
     length: coverpoint halves {
-      bins one         = {1};
-      bins two         = {2};
-      bins three_four  = {[3 : 4]};
+      bins one = {1};
+      bins two = {2};
+      bins three_four = {[3 : 4]};
       bins five_eleven = {[5 : 11]};
-      bins all_twelve  = {12};
+      bins all_twelve = {12};
     }
     corrections: coverpoint flips {
-      bins none   = {0};
-      bins few    = {[1 : 64]};
-      bins many   = {[65 : 511]};
+      bins none = {0};
+      bins few = {[1 : 64]};
+      bins many = {[65 : 511]};
       bins capped = {[512 : 1_000_000]};
     }
     twice: coverpoint repeated;
   endgroup
 
   // Budgets, cuts and outcomes over one run, from the model's counters
-  covergroup cg_outcome with function sample(bit chien_defer, bit flip_defer, bit cut, bit undecoded,
-                                             bit uncorrectable, bit late_correction);
+  covergroup cg_outcome with function sample (
+    bit chien_defer, bit flip_defer, bit cut, bit undecoded, bit uncorrectable, bit late_correction
+  );
     chien_budget_exhausted: coverpoint chien_defer {bins seen = {1};}
     flip_budget_exhausted: coverpoint flip_defer {bins seen = {1};}
     relock_cut: coverpoint cut {bins seen = {1};}
@@ -223,7 +224,7 @@ module tb_zf_top;
   endgroup
 
   // Interrupt causes set over one run
-  covergroup cg_irq with function sample(logic [5:0] causes);
+  covergroup cg_irq with function sample (logic [5:0] causes);
     oof: coverpoint causes[0] {bins seen = {1};}
     lof: coverpoint causes[1] {bins seen = {1};}
     relock: coverpoint causes[2] {bins seen = {1};}
@@ -232,18 +233,19 @@ module tb_zf_top;
   endgroup
 
   // Completed APB transfers
-  covergroup cg_apb with function sample(logic [11:0] addr, bit write, bit error, bit reset,
-                                         bit first_cycle);
+  covergroup cg_apb with function sample (
+    logic [11:0] addr, bit write, bit error, bit reset, bit first_cycle
+  );
     register: coverpoint addr {
-      bins id         = {ADDR_ID};
-      bins ctrl       = {ADDR_CTRL};
-      bins lof_time   = {ADDR_LOF_TIME};
-      bins status     = {ADDR_STATUS};
+      bins id = {ADDR_ID};
+      bins ctrl = {ADDR_CTRL};
+      bins lof_time = {ADDR_LOF_TIME};
+      bins status = {ADDR_STATUS};
       bins irq_status = {ADDR_IRQ_STATUS};
       bins irq_enable = {ADDR_IRQ_ENABLE};
-      bins snapshot   = {ADDR_SNAPSHOT};
-      bins counter    = {[ADDR_COUNTER : ADDR_COUNTER + 12'h3C]};
-      bins unmapped   = default;
+      bins snapshot = {ADDR_SNAPSHOT};
+      bins counter = {[ADDR_COUNTER : ADDR_COUNTER + 12'h3C]};
+      bins unmapped = default;
     }
     direction: coverpoint write;
     response: coverpoint error;
@@ -254,11 +256,8 @@ module tb_zf_top;
 
   // What is under way when reset is asserted, and what the DUT takes in its
   // first cycle after it
-  covergroup cg_reset with function sample(bit entry, bit line_word, bit client_word, bit apb);
-    edge_kind: coverpoint entry {
-      bins asserted = {1};
-      bins released = {0};
-    }
+  covergroup cg_reset with function sample (bit entry, bit line_word, bit client_word, bit apb);
+    edge_kind: coverpoint entry {bins asserted = {1}; bins released = {0};}
     line: coverpoint line_word;
     client: coverpoint client_word;
     transfer: coverpoint apb;
@@ -268,13 +267,11 @@ module tb_zf_top;
   endgroup
 
   // Line conditions of each run
-  covergroup cg_traffic with function sample(int bit_offset, bit with_gaps, bit looped, bit slips,
-                                             bit signal_loss);
+  covergroup cg_traffic with function sample (
+    int bit_offset, bit with_gaps, bit looped, bit slips, bit signal_loss
+  );
     offset_range: coverpoint bit_offset {
-      bins zero   = {0};
-      bins low    = {[1 : 159]};
-      bins high   = {[160 : 318]};
-      bins last   = {319};
+      bins zero = {0}; bins low = {[1 : 159]}; bins high = {[160 : 318]}; bins last = {319};
     }
     rate: coverpoint with_gaps;
     loopback_run: coverpoint looped;
@@ -282,11 +279,11 @@ module tb_zf_top;
     los_run: coverpoint signal_loss {bins seen = {1};}
   endgroup
 
-  cg_block   block_cov   = new();
+  cg_block   block_cov = new();
   cg_outcome outcome_cov = new();
-  cg_irq     irq_cov     = new();
-  cg_apb     apb_cov     = new();
-  cg_reset   reset_cov   = new();
+  cg_irq     irq_cov = new();
+  cg_apb     apb_cov = new();
+  cg_reset   reset_cov = new();
   cg_traffic traffic_cov = new();
 
   // ==========================================================================
@@ -306,13 +303,15 @@ module tb_zf_top;
 
   function automatic word_t clean_word(longint index);
     if (plain_line) return model_line_word(index);
-    return model_line_word(index) ^ scrambler[int'(index % FRAME_LENGTH)];
+    return model_line_word(index) ^ scrambler[int'(index%FRAME_LENGTH)];
   endfunction
 
   // Model line word by index, pulling client words through the model as needed
   function automatic word_t model_line_word(longint index);
     word_t word;
-    while (!tx_ref.exists(index)) begin
+    while (!tx_ref.exists(
+      index
+    )) begin
       if (zfm_tx_pop(word) != 0) begin
         tx_ref[longint'(tx_ref.num())] = word;
       end else begin
@@ -345,8 +344,15 @@ module tb_zf_top;
 
   function automatic block_info_t model_block(int index);
     block_info_t info;
-    void'(zfm_rx_block_info(index, info.admitted, info.stop_reason, info.halves, info.flips,
-                            info.repeated, info.first_word));
+    void'(zfm_rx_block_info(
+      index,
+      info.admitted,
+      info.stop_reason,
+      info.halves,
+      info.flips,
+      info.repeated,
+      info.first_word
+    ));
     return info;
   endfunction
 
@@ -363,7 +369,7 @@ module tb_zf_top;
     tx_accept.delete();
     hamming.delete();
     errored.delete();
-    stream       = new();
+    stream = new();
     stream.slip(-offset);
     tx_pattern   = new(gaps);
     rx_pattern   = new(gaps);
@@ -387,7 +393,7 @@ module tb_zf_top;
     int     best;
     int     distance;
     longint frame;
-    best = HAMMING_LIMIT;
+    best      = HAMMING_LIMIT;
     map_valid = 1'b0;
     for (frame = 0; frame * FRAME_WORDS < stream_words; frame++) begin
       distance = $countones((clean_word(frame * FRAME_WORDS) ^ word) & payload_mask(0));
@@ -425,9 +431,17 @@ module tb_zf_top;
       return;
     end
     if (rx_data !== expected || rx_sof !== sof[0] || rx_in_frame !== in_frame[0]) begin
-      fail($sformatf("output word %0d: sof %b/%0d in_frame %b/%0d data differs in %0d bits",
-                     rx_out_count, rx_sof, sof, rx_in_frame, in_frame,
-                     $countones(rx_data ^ expected)));
+      fail($sformatf(
+           "output word %0d: sof %b/%0d in_frame %b/%0d data differs in %0d bits",
+           rx_out_count,
+           rx_sof,
+           sof,
+           rx_in_frame,
+           in_frame,
+           $countones(
+             rx_data ^ expected
+           )
+           ));
     end
     compared_rx++;
 
@@ -437,8 +451,14 @@ module tb_zf_top;
       else if (map_valid) map_stream++;
       if (map_valid && map_stream < stream_words) begin
         hamming[rx_out_count] = $countones(
-            (clean_word(map_stream) ^ channel_mask(map_stream) ^ rx_data)
-            & payload_mask(int'(map_stream % ROW_LENGTH)));
+          (clean_word(
+            map_stream
+          ) ^ channel_mask(
+            map_stream
+          ) ^ rx_data) & payload_mask(
+            int'(map_stream % ROW_LENGTH)
+          )
+        );
         errored[rx_out_count] = channel_mask(map_stream) != '0;
       end
     end
@@ -465,8 +485,8 @@ module tb_zf_top;
     end
     expected = model_line_word(tx_out_count);
     if (line_tx_data !== expected) begin
-      fail($sformatf("line word %0d differs in %0d bits", tx_out_count,
-                     $countones(line_tx_data ^ expected)));
+      fail($sformatf(
+           "line word %0d differs in %0d bits", tx_out_count, $countones(line_tx_data ^ expected)));
     end
     compared_tx++;
     if (loopback) loop_queue.push_back(line_tx_data);
@@ -487,7 +507,7 @@ module tb_zf_top;
         config_pending = 1'b1;
       end
       ADDR_SNAPSHOT: snapshot_pending = pwdata[0];
-      default: ;
+      default:       ;
     endcase
   endfunction
 
@@ -591,11 +611,12 @@ module tb_zf_top;
 
     if (!rst_n) begin
       // Outputs are known from the second reset cycle, since reset is synchronous.
-      if (in_reset && (rx_valid !== 1'b0 || line_tx_valid !== 1'b0)) fail("valid output during reset");
+      if (in_reset && (rx_valid !== 1'b0 || line_tx_valid !== 1'b0))
+        fail("valid output during reset");
       if (!in_reset) restart_models();
       in_reset = 1'b1;
     end else begin
-      in_reset = 1'b0;
+      in_reset         = 1'b0;
       config_pending   = 1'b0;
       snapshot_pending = 1'b0;
       watch_apb();
@@ -606,7 +627,7 @@ module tb_zf_top;
         rx_in_count++;
       end
       if (tx_valid && (tx_started || tx_sof)) begin
-        tx_started = 1'b1;
+        tx_started             = 1'b1;
         tx_accept[tx_in_count] = cycle;
         tx_in_count++;
       end
@@ -625,8 +646,8 @@ module tb_zf_top;
       drive_inputs();
     end
     if (release_reset) begin
-      rst_n         <= 1'b1;
-      release_reset  = 1'b0;
+      rst_n <= 1'b1;
+      release_reset = 1'b0;
     end
 
     // Tasks wait on this event, not on the clock, so that they always run
@@ -679,14 +700,16 @@ module tb_zf_top;
   task automatic apb_expect(input logic [11:0] addr, input logic [31:0] expected);
     logic [31:0] data;
     apb_read(addr, data);
-    if (data !== expected) fail($sformatf("0x%03x reads 0x%08x, expected 0x%08x", addr, data, expected));
+    if (data !== expected)
+      fail($sformatf("0x%03x reads 0x%08x, expected 0x%08x", addr, data, expected));
   endtask
 
   task automatic apb_expect_error(input bit write, input logic [11:0] addr);
     logic [31:0] data;
     logic        error;
     apb_access(write, addr, 32'hFFFF_FFFF, data, error);
-    if (error !== 1'b1) fail($sformatf("%s of 0x%03x gave no error", write ? "write" : "read", addr));
+    if (error !== 1'b1)
+      fail($sformatf("%s of 0x%03x gave no error", write ? "write" : "read", addr));
   endtask
 
   // A write whose setup phase is the last cycle before reset, so that its
@@ -703,8 +726,9 @@ module tb_zf_top;
     enter_reset();
     @(tick);
     if (sampled_pready !== 1'b1 || sampled_pslverr !== 1'b1) begin
-      fail($sformatf("write of 0x%03x into reset: pready %b pslverr %b", addr, sampled_pready,
-                     sampled_pslverr));
+      fail($sformatf(
+           "write of 0x%03x into reset: pready %b pslverr %b", addr, sampled_pready, sampled_pslverr
+           ));
     end
     psel    <= 1'b0;
     penable <= 1'b0;
@@ -732,9 +756,9 @@ module tb_zf_top;
   // last reset edge so far and must be at least 2.
   task automatic leave_reset(int length, bit start);
     wait_cycles(length - 1);
-    rx_on         <= start;
-    tx_on         <= start;
-    release_reset  = 1'b1;
+    rx_on <= start;
+    tx_on <= start;
+    release_reset = 1'b1;
     @(tick);
   endtask
 
@@ -781,12 +805,12 @@ module tb_zf_top;
 
   // Clean line until every admitted block is out, then quiet, then compare
   task automatic drain_and_check();
-    int unsigned counters[CNT_NUM];
-    logic [31:0] value;
-    int          in_frame;
-    int          oof;
-    int          lof;
-    int          mfas_lock;
+    int unsigned        counters  [CNT_NUM];
+    logic        [31:0] value;
+    int                 in_frame;
+    int                 oof;
+    int                 lof;
+    int                 mfas_lock;
 
     error_end = stream_words;
     wait_cycles(int'(DRAIN_WORDS));
@@ -798,8 +822,14 @@ module tb_zf_top;
     void'(zfm_rx_status(in_frame, oof, lof, mfas_lock));
     apb_read(ADDR_STATUS, value);
     if (value[3:0] !== {mfas_lock[0], lof[0], oof[0], in_frame[0]}) begin
-      fail($sformatf("STATUS 0x%02x, model in_frame %0d oof %0d lof %0d mfas_lock %0d",
-                     value, in_frame, oof, lof, mfas_lock));
+      fail($sformatf(
+           "STATUS 0x%02x, model in_frame %0d oof %0d lof %0d mfas_lock %0d",
+           value,
+           in_frame,
+           oof,
+           lof,
+           mfas_lock
+           ));
     end
     if (value[4] !== 1'b1) fail("transmit not locked");
 
@@ -817,7 +847,8 @@ module tb_zf_top;
              counters[CNT_CORR_ONES], counters[CNT_CORR_ZEROS], counters[CNT_BLK_DECODED],
              counters[CNT_BLK_UNDECODED], counters[CNT_BLK_CUT], counters[CNT_BLK_CLEAN]);
 
-    if (hamming_on) check_hamming(longint'(counters[CNT_CORR_ONES]) + longint'(counters[CNT_CORR_ZEROS]));
+    if (hamming_on)
+      check_hamming(longint'(counters[CNT_CORR_ONES]) + longint'(counters[CNT_CORR_ZEROS]));
     cover_blocks();
     cover_outcome(counters);
 
@@ -843,12 +874,12 @@ module tb_zf_top;
   task automatic check_hamming(longint counted);
     block_info_t info;
     longint      first_word;
-    int     distance;
-    bit     complete;
-    bit     received_clean;
-    bit     exact;
-    longint total;
-    int     checked;
+    int          distance;
+    bit          complete;
+    bit          received_clean;
+    bit          exact;
+    longint      total;
+    int          checked;
 
     exact   = 1'b1;
     total   = 0;
@@ -879,8 +910,14 @@ module tb_zf_top;
       checked++;
       total += longint'(distance);
       if (distance != info.flips) begin
-        fail($sformatf("block %0d: output differs from input in %0d payload bits, %0d flips (stop %0d after %0d halves)",
-                       index, distance, info.flips, info.stop_reason, info.halves));
+        fail($sformatf(
+             "block %0d: output differs from input in %0d payload bits, %0d flips (stop %0d after %0d halves)",
+             index,
+             distance,
+             info.flips,
+             info.stop_reason,
+             info.halves
+             ));
       end
     end
     $display("hamming check on %0d blocks, %0d bits", checked, total);
@@ -1086,29 +1123,29 @@ module tb_zf_top;
   // ==========================================================================
 
   initial begin
-    rst_n         = 1'b0;
-    psel          = 1'b0;
-    penable       = 1'b0;
-    pwrite        = 1'b0;
-    paddr         = '0;
-    pwdata        = '0;
-    tx_valid      = 1'b0;
-    tx_data       = '0;
-    tx_sof        = 1'b0;
-    line_rx_valid = 1'b0;
-    line_rx_data  = '0;
-    cycle         = 0;
-    in_reset      = 1'b0;
-    release_reset = 1'b0;
-    out_of_reset  = 0;
+    rst_n             = 1'b0;
+    psel              = 1'b0;
+    penable           = 1'b0;
+    pwrite            = 1'b0;
+    paddr             = '0;
+    pwdata            = '0;
+    tx_valid          = 1'b0;
+    tx_data           = '0;
+    tx_sof            = 1'b0;
+    line_rx_valid     = 1'b0;
+    line_rx_data      = '0;
+    cycle             = 0;
+    in_reset          = 1'b0;
+    release_reset     = 1'b0;
+    out_of_reset      = 0;
     setup_after_reset = 1'b0;
-    tx_on         = 1'b0;
-    rx_on         = 1'b0;
-    offset        = 0;
-    failures      = 0;
-    compared_rx   = 0;
-    compared_tx   = 0;
-    max_cycles    = 1_000_000;
+    tx_on             = 1'b0;
+    rx_on             = 1'b0;
+    offset            = 0;
+    failures          = 0;
+    compared_rx       = 0;
+    compared_tx       = 0;
+    max_cycles        = 1_000_000;
 
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test given");
     if (!$value$plusargs("channel=%s", channel_file)) $fatal(1, "no +channel given");
@@ -1116,7 +1153,7 @@ module tb_zf_top;
     void'($urandom(seed));
     data_seed = seed * 32'h0101_0101 + 7;
 
-    errors = new();
+    errors    = new();
     errors.load(channel_file);
     scrambler_frame(scrambler);
     set_scenario();
@@ -1127,7 +1164,8 @@ module tb_zf_top;
 
       case (test_name)
         "apb_first_cycle": start_with_register_checks();
-        "reset_mid_traffic", "reset_mid_decode", "reset_mid_apb", "reset_mid_tx": start_after_second_reset();
+        "reset_mid_traffic", "reset_mid_decode", "reset_mid_apb", "reset_mid_tx":
+        start_after_second_reset();
         "plain_line": start_configured();
         default: begin
           do_reset(3 + epoch, 1'b1);

@@ -7,10 +7,10 @@ package zf_tb_pkg;
 
   import zf_pkg::*;
 
-  localparam int FRAME_BITS   = FRAME_ROWS * ROW_BITS;
-  localparam int STREAM_W     = 4 * WORD_W;
-  localparam int GAP_VALID    = 1118;                     // OTU4 rate against the clock,
-  localparam int GAP_PERIOD   = 1360;                     // 111.8 of 136 Gb/s
+  localparam int FRAME_BITS = FRAME_ROWS * ROW_BITS;
+  localparam int STREAM_W = 4 * WORD_W;
+  localparam int GAP_VALID = 1118;  // OTU4 rate against the clock,
+  localparam int GAP_PERIOD = 1360;  // 111.8 of 136 Gb/s
 
   // ==========================================================================
   // Client data
@@ -45,7 +45,7 @@ package zf_tb_pkg;
     int unsigned level;
 
     function new(bit with_gaps);
-      gaps  = with_gaps;
+      gaps       = with_gaps;
       this.level = 0;
     endfunction
 
@@ -86,8 +86,8 @@ package zf_tb_pkg;
 
     function word_t pop();
       word_t word;
-      word  = bits[STREAM_W-1-:WORD_W];
-      bits  = bits << WORD_W;
+      word = bits[STREAM_W-1-:WORD_W];
+      bits = bits << WORD_W;
       count -= WORD_W;
       return word;
     endfunction
@@ -96,10 +96,10 @@ package zf_tb_pkg;
     function void slip(int amount);
       if (amount > 0) begin
         if (amount > count) amount = count;
-        bits  = bits << amount;
+        bits = bits << amount;
         count -= amount;
       end else if (amount < 0) begin
-        bits  = bits >> -amount;
+        bits = bits >> -amount;
         count += -amount;
         for (int i = 0; i < -amount; i++) begin
           bits[STREAM_W-1-i] = bits[STREAM_W-1+amount];
@@ -121,13 +121,15 @@ package zf_tb_pkg;
     endfunction
 
     function void load(string path);
-      int      handle;
-      int      fields;
-      longint  index;
-      word_t   mask;
+      int     handle;
+      int     fields;
+      longint index;
+      word_t  mask;
       handle = $fopen(path, "r");
       if (handle == 0) $fatal(1, "cannot open channel file %s", path);
-      while (!$feof(handle)) begin
+      while (!$feof(
+        handle
+      )) begin
         fields = $fscanf(handle, "%d %h\n", index, mask);
         if (fields == 2) begin
           masks[index] = mask;
@@ -161,8 +163,8 @@ package zf_tb_pkg;
     for (int k = 0; k < FRAME_BITS - FAS_BITS; k++) begin
       if (k < 16) value = 1'b1;
       else value = history[0] ^ history[2] ^ history[11] ^ history[15];
-      history   = {history[14:0], value};
-      bit_index = FAS_BITS + k;
+      history                                                   = {history[14:0], value};
+      bit_index                                                 = FAS_BITS + k;
       key_stream[bit_index/WORD_W][WORD_W-1-(bit_index%WORD_W)] = value;
     end
   endfunction
@@ -170,7 +172,8 @@ package zf_tb_pkg;
   // Payload bits of a row word, overhead included
   function automatic word_t payload_mask(int word_in_row);
     if (word_in_row < PAYLOAD_WORDS - 1) return '1;
-    if (word_in_row == PAYLOAD_WORDS - 1) return {{(PAYLOAD_BITS % WORD_W) {1'b1}}, {(WORD_W - PAYLOAD_BITS % WORD_W) {1'b0}}};
+    if (word_in_row == PAYLOAD_WORDS - 1)
+      return {{(PAYLOAD_BITS % WORD_W) {1'b1}}, {(WORD_W - PAYLOAD_BITS % WORD_W) {1'b0}}};
     return '0;
   endfunction
 

@@ -7,10 +7,10 @@ module tb_zf_model_dpi;
 
   `include "zf_model_dpi.svh"
 
-  localparam int FRAMES      = 16;
+  localparam int FRAMES = 16;
   localparam int FRAME_WORDS = 408;
-  localparam int ROW_WORDS   = 102;
-  localparam int WORDS       = FRAMES * FRAME_WORDS;
+  localparam int ROW_WORDS = 102;
+  localparam int WORDS = FRAMES * FRAME_WORDS;
 
   bit [319:0] client[WORDS];
 
@@ -32,9 +32,9 @@ module tb_zf_model_dpi;
   initial begin
     bit [319:0] line;
     bit [319:0] out;
-    bit [39:0]  syn40;
-    bit [39:0]  pos40;
-    bit [39:0]  deg40;
+    bit [ 39:0] syn40;
+    bit [ 39:0] pos40;
+    bit [ 39:0] deg40;
     int         sof;
     int         in_frame;
     int         out_index;
@@ -60,12 +60,17 @@ module tb_zf_model_dpi;
     for (int k = 0; k < WORDS; k++) begin
       for (int i = 0; i < 10; i++) client[k][32*i+:32] = $urandom();
       zfm_tx_push(client[k], k == 0 ? 1 : 0);
-      while (zfm_tx_pop(line) != 0) begin
+      while (zfm_tx_pop(
+        line
+      ) != 0) begin
         zfm_rx_push(line);
-        while (zfm_rx_pop(out, sof, in_frame) != 0) begin
+        while (zfm_rx_pop(
+          out, sof, in_frame
+        ) != 0) begin
           // Output word k carries line word k - 1 at offset zero
           if (in_frame != 0) begin
-            if (out != expected_word(out_index - 1)) $fatal(1, "output word %0d differs", out_index);
+            if (out != expected_word(out_index - 1))
+              $fatal(1, "output word %0d differs", out_index);
             compared++;
           end
           out_index++;

@@ -183,22 +183,22 @@ module tb_zf_formal_sva;
   // Update unit with random legal decode results
   // ==========================================================================
 
-  logic                               x_in_valid;
-  logic      [INNER_ENGINES-1:0]      x_in_cw_valid;
-  in_tag_t                            x_in_tag;
-  in_dec_t   [INNER_ENGINES-1:0]      x_in_dec;
-  logic                               x_out_dec_valid;
-  out_dec_t                           x_out_dec;
-  rx_addr_t  [              1:0]      x_lane_base;
-  iter_t     [              1:0]      x_lane_iter;
-  logic      [              1:0]      x_half_start;
-  logic      [              1:0]      x_half_inner;
-  logic      [INNER_ENGINES-1:0]      x_in_clear_valid;
-  lane_t                              x_in_clear_lane;
-  in_cw_t    [INNER_ENGINES-1:0]      x_in_clear_cw;
-  logic                               x_out_clear_valid;
-  lane_t                              x_out_clear_lane;
-  out_cw_t                            x_out_clear_cw;
+  logic                                                           x_in_valid;
+  logic      [INNER_ENGINES-1:0]                                  x_in_cw_valid;
+  in_tag_t                                                        x_in_tag;
+  in_dec_t   [INNER_ENGINES-1:0]                                  x_in_dec;
+  logic                                                           x_out_dec_valid;
+  out_dec_t                                                       x_out_dec;
+  rx_addr_t  [              1:0]                                  x_lane_base;
+  iter_t     [              1:0]                                  x_lane_iter;
+  logic      [              1:0]                                  x_half_start;
+  logic      [              1:0]                                  x_half_inner;
+  logic      [INNER_ENGINES-1:0]                                  x_in_clear_valid;
+  lane_t                                                          x_in_clear_lane;
+  in_cw_t    [INNER_ENGINES-1:0]                                  x_in_clear_cw;
+  logic                                                           x_out_clear_valid;
+  lane_t                                                          x_out_clear_lane;
+  out_cw_t                                                        x_out_clear_cw;
   logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  x_out_inc_valid;
   lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  x_out_inc_lane;
   logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][OUT_INDEX_W-1:0] x_out_inc_index;
@@ -207,12 +207,12 @@ module tb_zf_formal_sva;
   lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  x_in_inc_lane;
   logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][ IN_INDEX_W-1:0] x_in_inc_index;
   in_syn_t   [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  x_in_inc;
-  logic      [              1:0]      x_busy;
-  logic      [   FLIP_PORTS-1:0]      x_flip_valid;
-  flip_req_t [   FLIP_PORTS-1:0]      x_flip;
-  logic      [   FLIP_PORTS-1:0]      x_flip_ready;
-  logic      [     MAX_ITER-1:0][5:0] x_corr_iter;
-  logic      [              5:0]      x_flip_defer;
+  logic      [              1:0]                                  x_busy;
+  logic      [   FLIP_PORTS-1:0]                                  x_flip_valid;
+  flip_req_t [   FLIP_PORTS-1:0]                                  x_flip;
+  logic      [   FLIP_PORTS-1:0]                                  x_flip_ready;
+  logic      [     MAX_ITER-1:0][           5:0]                  x_corr_iter;
+  logic      [              5:0]                                  x_flip_defer;
 
   zf_xupd u_xupd (
     .i_clk            (clk),

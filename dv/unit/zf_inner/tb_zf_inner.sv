@@ -12,20 +12,20 @@ module tb_zf_inner;
   // ==========================================================================
 
   import "DPI-C" function int zfm_inner_decode(
-    input bit [39:0] syn40,
-    input int iteration,
+    input  bit [39:0] syn40,
+    input  int        iteration,
     output bit [39:0] pos40,
-    output int count
+    output int        count
   );
 
   import "DPI-C" function void zfm_inner_syndromes(
-    input int count,
-    input bit [39:0] deg40,
+    input  int        count,
+    input  bit [39:0] deg40,
     output bit [39:0] syn40
   );
 
   import "DPI-C" function void zfm_inner_increment(
-    input int degree,
+    input int        degree,
     inout bit [39:0] syn40
   );
 
@@ -88,16 +88,16 @@ module tb_zf_inner;
   in_dec_t     [INNER_ENGINES-1:0] out_dec;
 
   zf_inner u_dut (
-      .i_clk     (clk),
-      .i_rst_n   (rst_n),
-      .i_valid   (in_valid),
-      .i_cw_valid(in_cw_valid),
-      .i_tag     (in_tag),
-      .i_syn     (in_syn),
-      .o_valid   (out_valid),
-      .o_cw_valid(out_cw_valid),
-      .o_tag     (out_tag),
-      .o_dec     (out_dec)
+    .i_clk     (clk),
+    .i_rst_n   (rst_n),
+    .i_valid   (in_valid),
+    .i_cw_valid(in_cw_valid),
+    .i_tag     (in_tag),
+    .i_syn     (in_syn),
+    .o_valid   (out_valid),
+    .o_cw_valid(out_cw_valid),
+    .o_tag     (out_tag),
+    .o_dec     (out_dec)
   );
 
   initial clk = 1'b0;
@@ -129,13 +129,13 @@ module tb_zf_inner;
     int kind;
     int s1, s3, s5, s7;
     int ok, ref_count, p0, p1, p2, p3;
-    int sum;
+    int        sum;
     bit [39:0] degrees;
     bit [39:0] model_syn;
     bit [39:0] model_pos;
     degrees = '0;
-    kind = $urandom_range(99);
-    count = $urandom_range(MAX_ERRORS);
+    kind    = $urandom_range(99);
+    count   = $urandom_range(MAX_ERRORS);
     for (int e = 0; e < MAX_ERRORS; e++) begin
       // distinct degrees
       do begin
@@ -173,20 +173,20 @@ module tb_zf_inner;
     end
     // Arbitrary syndromes
     if (kind >= 94) begin
-      s1 = ($urandom_range(3) == 0) ? 0 : $urandom_range(1023);
-      s3 = ($urandom_range(3) == 0) ? 0 : $urandom_range(1023);
-      s5 = ($urandom_range(3) == 0) ? 0 : $urandom_range(1023);
-      s7 = $urandom_range(1023);
+      s1        = ($urandom_range(3) == 0) ? 0 : $urandom_range(1023);
+      s3        = ($urandom_range(3) == 0) ? 0 : $urandom_range(1023);
+      s5        = ($urandom_range(3) == 0) ? 0 : $urandom_range(1023);
+      s7        = $urandom_range(1023);
       model_syn = {10'(s7), 10'(s5), 10'(s3), 10'(s1)};
     end
-    syn = in_syn_t'(model_syn);
+    syn       = in_syn_t'(model_syn);
 
-    ok = zfm_inner_decode(model_syn, int'(iter), model_pos, ref_count);
+    ok        = zfm_inner_decode(model_syn, int'(iter), model_pos, ref_count);
     dec.ok    = (ok != 0);
     dec.count = 3'(ref_count);
     dec.pos   = model_pos;
 
-    ok = zfi_ref_decode(s1, s3, s5, s7, int'(iter), ref_count, p0, p1, p2, p3);
+    ok        = zfi_ref_decode(s1, s3, s5, s7, int'(iter), ref_count, p0, p1, p2, p3);
     if (dec.ok != (ok != 0) || dec.count != 3'(ref_count) || dec.pos[0] != in_deg_t'(p0)
         || dec.pos[1] != in_deg_t'(p1) || dec.pos[2] != in_deg_t'(p2)
         || dec.pos[3] != in_deg_t'(p3)) begin
@@ -235,12 +235,12 @@ module tb_zf_inner;
       for (int e = 0; e < INNER_ENGINES; e++) begin
         if (out_dec[e] !== entry.dec[e]) begin
           $fatal(
-              1,
-              "engine %0d: ok %b count %0d pos %0d %0d %0d %0d, expected ok %b count %0d pos %0d %0d %0d %0d (iter %0d)",
-              e, out_dec[e].ok, out_dec[e].count, out_dec[e].pos[0], out_dec[e].pos[1],
-              out_dec[e].pos[2], out_dec[e].pos[3], entry.dec[e].ok, entry.dec[e].count,
-              entry.dec[e].pos[0], entry.dec[e].pos[1], entry.dec[e].pos[2], entry.dec[e].pos[3],
-              entry.tag.iter);
+            1,
+            "engine %0d: ok %b count %0d pos %0d %0d %0d %0d, expected ok %b count %0d pos %0d %0d %0d %0d (iter %0d)",
+            e, out_dec[e].ok, out_dec[e].count, out_dec[e].pos[0], out_dec[e].pos[1],
+            out_dec[e].pos[2], out_dec[e].pos[3], entry.dec[e].ok, entry.dec[e].count,
+            entry.dec[e].pos[0], entry.dec[e].pos[1], entry.dec[e].pos[2], entry.dec[e].pos[3],
+            entry.tag.iter);
         end
         if (entry.cw_valid[e]) begin
           if (entry.dec[e].ok) accepted[entry.dec[e].count]++;

@@ -12,11 +12,11 @@ module tb_zf_inner_model;
   // Settings
   // ==========================================================================
 
-  localparam int HALVES         = 80;                     // 64 groups each
-  localparam int RESET_HALF     = 41;                     // reset in mid-traffic
-  localparam int HISTORY        = 32;
-  localparam int WATCHDOG       = 40_000;
-  localparam int SHORTENED_TOP  = 1023;                   // field order, first invalid degree
+  localparam int HALVES = 80;  // 64 groups each
+  localparam int RESET_HALF = 41;  // reset in mid-traffic
+  localparam int HISTORY = 32;
+  localparam int WATCHDOG = 40_000;
+  localparam int SHORTENED_TOP = 1023;  // field order, first invalid degree
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -53,16 +53,16 @@ module tb_zf_inner_model;
   // ==========================================================================
 
   typedef struct packed {
-    logic                        valid;
-    logic    [INNER_ENGINES-1:0] cw_valid;
-    in_tag_t                     tag;
-    in_syn_t [INNER_ENGINES-1:0] syn;
-    logic    [INNER_ENGINES-1:0] ok;
-    logic    [INNER_ENGINES-1:0][2:0] count;
-    logic    [INNER_ENGINES-1:0][39:0] pos;
+    logic                           valid;
+    logic [INNER_ENGINES-1:0]       cw_valid;
+    in_tag_t                        tag;
+    in_syn_t [INNER_ENGINES-1:0]    syn;
+    logic [INNER_ENGINES-1:0]       ok;
+    logic [INNER_ENGINES-1:0][2:0]  count;
+    logic [INNER_ENGINES-1:0][39:0] pos;
   } expect_t;
 
-  expect_t history[HISTORY];
+  expect_t history            [      HISTORY];
   int      cycle;
   int      decodes;
   int      accepted;
@@ -71,8 +71,8 @@ module tb_zf_inner_model;
   int      shortened_rejected;
   int      parity_cases;
   int      limit_refusals;
-  int      by_count[7];
-  logic    shortened_flag[INNER_ENGINES];
+  int      by_count           [            7];
+  logic    shortened_flag     [INNER_ENGINES];
 
   // ==========================================================================
   // Error patterns
@@ -101,9 +101,9 @@ module tb_zf_inner_model;
     else kind = 4;
 
     case (kind)
-      0: errors = 0;
-      1: errors = $urandom_range(6, 1);
-      2, 3: errors = $urandom_range(4, 1);
+      0:       errors = 0;
+      1:       errors = $urandom_range(6, 1);
+      2, 3:    errors = $urandom_range(4, 1);
       default: errors = 0;
     endcase
 
@@ -141,8 +141,8 @@ module tb_zf_inner_model;
 
   task automatic check_output(expect_t expected);
     if (out_valid !== expected.valid) begin
-      $fatal(1, "cycle %0d: o_valid %b, expected %b (latency %0d)", cycle, out_valid, expected.valid,
-             INNER_LATENCY);
+      $fatal(1, "cycle %0d: o_valid %b, expected %b (latency %0d)", cycle, out_valid,
+             expected.valid, INNER_LATENCY);
     end
     if (!expected.valid) return;
     if (out_cw_valid !== expected.cw_valid) begin
@@ -155,9 +155,11 @@ module tb_zf_inner_model;
       if (!expected.cw_valid[e]) continue;
       decodes++;
       if (out_dec[e].ok !== expected.ok[e]) begin
-        $fatal(1, "cycle %0d group %0d engine %0d iter %0d syn %h: ok %b, expected %b (model count %0d pos %h)",
-               cycle, expected.tag.group, e, expected.tag.iter, expected.syn[e], out_dec[e].ok,
-               expected.ok[e], expected.count[e], expected.pos[e]);
+        $fatal(
+          1,
+          "cycle %0d group %0d engine %0d iter %0d syn %h: ok %b, expected %b (model count %0d pos %h)",
+          cycle, expected.tag.group, e, expected.tag.iter, expected.syn[e], out_dec[e].ok,
+          expected.ok[e], expected.count[e], expected.pos[e]);
       end
       if (!expected.ok[e]) begin
         rejected++;
@@ -165,8 +167,8 @@ module tb_zf_inner_model;
       end
       accepted++;
       if (out_dec[e].count !== expected.count[e]) begin
-        $fatal(1, "cycle %0d group %0d engine %0d iter %0d syn %h: count %0d, expected %0d",
-               cycle, expected.tag.group, e, expected.tag.iter, expected.syn[e], out_dec[e].count,
+        $fatal(1, "cycle %0d group %0d engine %0d iter %0d syn %h: count %0d, expected %0d", cycle,
+               expected.tag.group, e, expected.tag.iter, expected.syn[e], out_dec[e].count,
                expected.count[e]);
       end
       if (!same_positions(expected.pos[e], out_dec[e].pos, int'(expected.count[e]))) begin
@@ -189,7 +191,7 @@ module tb_zf_inner_model;
 
   task automatic step(expect_t entry);
     @(posedge clk);
-    check_output(history[(cycle - INNER_LATENCY) % HISTORY]);
+    check_output(history[(cycle-INNER_LATENCY)%HISTORY]);
     for (int e = 0; e < INNER_ENGINES; e++) begin
       if (entry.valid && shortened_flag[e] && entry.cw_valid[e]) begin
         shortened_cases++;
@@ -197,7 +199,7 @@ module tb_zf_inner_model;
       end
     end
     cycle++;
-    history[cycle % HISTORY] = entry;
+    history[cycle%HISTORY] = entry;
     in_valid    <= entry.valid;
     in_cw_valid <= entry.valid ? entry.cw_valid : INNER_ENGINES'($urandom());
     in_tag      <= entry.tag;
@@ -205,13 +207,13 @@ module tb_zf_inner_model;
   endtask
 
   task automatic run_half(bit gaps);
-    expect_t     entry;
-    bit          cw_valid;
-    bit   [39:0] syn;
-    bit   [39:0] pos;
-    int          count;
-    bit          lane;
-    int          iter;
+    expect_t        entry;
+    bit             cw_valid;
+    bit      [39:0] syn;
+    bit      [39:0] pos;
+    int             count;
+    bit             lane;
+    int             iter;
     lane = 1'($urandom());
     iter = $urandom_range(MAX_ITER, 1);
     for (int group = 0; group < SCHED_GROUPS; group++) begin
@@ -230,7 +232,9 @@ module tb_zf_inner_model;
           entry.ok[e]    = zfm_inner_decode(syn, iter, pos, count) != 0;
           entry.count[e] = 3'(count);
           entry.pos[e]   = pos;
-          if (!entry.ok[e] && iter <= LIMIT_ITERS && zfm_inner_decode(syn, LIMIT_ITERS + 1, pos, count) != 0) begin
+          if (!entry.ok[e] && iter <= LIMIT_ITERS && zfm_inner_decode(
+              syn, LIMIT_ITERS + 1, pos, count
+            ) != 0) begin
             limit_refusals++;
           end
         end else begin
@@ -248,7 +252,8 @@ module tb_zf_inner_model;
     for (int k = 0; k < cycles; k++) begin
       @(posedge clk);
       cycle++;
-      if (k > 0 && out_valid !== 1'b0) $fatal(1, "cycle %0d: o_valid %b during reset", cycle, out_valid);
+      if (k > 0 && out_valid !== 1'b0)
+        $fatal(1, "cycle %0d: o_valid %b during reset", cycle, out_valid);
     end
     for (int k = 0; k < HISTORY; k++) history[k] = '0;
     rst_n <= 1'b1;
@@ -278,15 +283,16 @@ module tb_zf_inner_model;
     for (int k = 0; k < INNER_LATENCY + 2; k++) step(idle_entry());
 
     if (shortened_rejected == 0 || parity_cases == 0 || limit_refusals == 0) begin
-      $fatal(1, "stimulus missed a case: shortened rejects %0d, parity patterns %0d, limit refusals %0d",
-             shortened_rejected, parity_cases, limit_refusals);
+      $fatal(
+        1, "stimulus missed a case: shortened rejects %0d, parity patterns %0d, limit refusals %0d",
+        shortened_rejected, parity_cases, limit_refusals);
     end
     $display("decodes %0d: accepted %0d, rejected %0d", decodes, accepted, rejected);
     $display("shortened-range patterns %0d, rejected %0d; parity patterns %0d", shortened_cases,
              shortened_rejected, parity_cases);
     $display("decodes refused by the iteration limit %0d", limit_refusals);
-    $display("random patterns by error count 1..6: %0d %0d %0d %0d %0d %0d", by_count[1], by_count[2],
-             by_count[3], by_count[4], by_count[5], by_count[6]);
+    $display("random patterns by error count 1..6: %0d %0d %0d %0d %0d %0d", by_count[1],
+             by_count[2], by_count[3], by_count[4], by_count[5], by_count[6]);
     $display("PASS tb_zf_inner_model");
     $finish;
   end

@@ -17,42 +17,42 @@ module tb_zf_outer_model;
   // Settings
   // ==========================================================================
 
-  localparam int SLOTS         = 96;
-  localparam int FEED_LAST     = SLOT_WORDS - OUTER_COMMIT_GAP - 1;  // last pair offset in a slot
-  localparam int FIELD_ORDER   = 4095;
-  localparam int WATCHDOG      = (SLOTS + 4) * SLOT_WORDS + 200;
+  localparam int SLOTS = 96;
+  localparam int FEED_LAST = SLOT_WORDS - OUTER_COMMIT_GAP - 1;  // last pair offset in a slot
+  localparam int FIELD_ORDER = 4095;
+  localparam int WATCHDOG = (SLOTS + 4) * SLOT_WORDS + 200;
 
   // Half profiles
-  localparam int PROFILE_MIXED   = 0;
-  localparam int PROFILE_BUDGET  = 1;
-  localparam int PROFILE_SPARSE  = 2;
-  localparam int PROFILE_LATE    = 3;
-  localparam int PROFILE_CLEAN   = 4;
-  localparam int PROFILE_CLOSED  = 5;
-  localparam int PROFILES        = 6;
+  localparam int PROFILE_MIXED = 0;
+  localparam int PROFILE_BUDGET = 1;
+  localparam int PROFILE_SPARSE = 2;
+  localparam int PROFILE_LATE = 3;
+  localparam int PROFILE_CLEAN = 4;
+  localparam int PROFILE_CLOSED = 5;
+  localparam int PROFILES = 6;
 
   // ==========================================================================
   // Clock, reset and DUT
   // ==========================================================================
 
-  logic                 clk = 1'b0;
-  logic                 rst_n;
-  logic                 kes_valid;
-  logic     [      1:0] kes_cw_valid;
-  lane_t                kes_lane;
-  logic     [      4:0] kes_pair;
-  out_syn_t [      1:0] kes_syn;
-  logic                 kes_first;
-  logic                 kes_last;
-  logic                 commit_start;
-  lane_t                commit_lane;
-  logic                 discard_valid;
-  lane_t                discard_lane;
-  logic                 dec_valid;
-  out_dec_t             dec;
-  logic                 done;
-  lane_t                done_lane;
-  logic     [      5:0] chien_defer;
+  logic           clk = 1'b0;
+  logic           rst_n;
+  logic           kes_valid;
+  logic     [1:0] kes_cw_valid;
+  lane_t          kes_lane;
+  logic     [4:0] kes_pair;
+  out_syn_t [1:0] kes_syn;
+  logic           kes_first;
+  logic           kes_last;
+  logic           commit_start;
+  lane_t          commit_lane;
+  logic           discard_valid;
+  lane_t          discard_lane;
+  logic           dec_valid;
+  out_dec_t       dec;
+  logic           done;
+  lane_t          done_lane;
+  logic     [5:0] chien_defer;
 
   always #1 clk = !clk;
 
@@ -88,28 +88,28 @@ module tb_zf_outer_model;
   } result_t;
 
   // Per lane: syndromes of the half being fed, and its expected stream
-  bit [95:0] half_syn      [2][OUT_CW];
-  result_t   half_expect   [2][$];
-  int        half_defer    [2];
+  bit      [95:0] half_syn         [ 2] [OUT_CW];
+  result_t        half_expect      [ 2] [     $];
+  int             half_defer       [ 2];
 
   // Stream of the committed half
-  result_t   active_expect [$];
-  int        active_defer;
-  bit        active;
-  lane_t     active_lane;
-  int        active_start;
+  result_t        active_expect    [ $];
+  int             active_defer;
+  bit             active;
+  lane_t          active_lane;
+  int             active_start;
 
-  int        cycle;
-  int        commits;
-  int        dones;
-  int        discards;
-  int        decodes_seen;
-  int        chien_seen;
-  int        max_done_cycles;
-  int        min_first_cycles;
-  int        defer_halves;
-  int        shortened_cases;
-  int        by_errors[11];
+  int             cycle;
+  int             commits;
+  int             dones;
+  int             discards;
+  int             decodes_seen;
+  int             chien_seen;
+  int             max_done_cycles;
+  int             min_first_cycles;
+  int             defer_halves;
+  int             shortened_cases;
+  int             by_errors        [11];
 
   // ==========================================================================
   // Error patterns
@@ -145,8 +145,8 @@ module tb_zf_outer_model;
   endfunction
 
   task automatic make_half(lane_t lane, int profile);
-    int        errors;
-    bit        shortened;
+    int errors;
+    bit shortened;
     for (int cw = 0; cw < OUT_CW; cw++) begin
       shortened = 1'b0;
       case (profile)
@@ -154,11 +154,13 @@ module tb_zf_outer_model;
           errors = mixed_errors();
           if (errors > 0 && errors <= 8 && $urandom_range(9) == 0) shortened = 1'b1;
         end
-        PROFILE_BUDGET: errors = ($urandom_range(99) < 55) ? $urandom_range(8, 4) : $urandom_range(3);
+        PROFILE_BUDGET:
+        errors = ($urandom_range(99) < 55) ? $urandom_range(8, 4) : $urandom_range(3);
         PROFILE_SPARSE: errors = ($urandom_range(99) < 80) ? 0 : $urandom_range(3, 1);
-        PROFILE_LATE:   errors = (cw >= OUT_CW - CHIEN_BUDGET) ? $urandom_range(8, 4) : $urandom_range(3, 1);
+        PROFILE_LATE:
+        errors = (cw >= OUT_CW - CHIEN_BUDGET) ? $urandom_range(8, 4) : $urandom_range(3, 1);
         PROFILE_CLOSED: errors = $urandom_range(3, 1);
-        default:        errors = 0;
+        default: errors = 0;
       endcase
       if (shortened) shortened_cases++;
       by_errors[errors]++;
@@ -175,15 +177,15 @@ module tb_zf_outer_model;
     int             degree;
     bit             accepted;
     int             searches;
-    result_t        closed[$];
-    result_t        searched[$];
+    result_t        closed   [$];
+    result_t        searched [$];
     result_t        entry;
-    searches = 0;
+    searches         = 0;
     half_defer[lane] = 0;
     for (int cw = 0; cw < OUT_CW; cw++) begin
       if (half_syn[lane][cw] == '0) continue;
-      accepted = zfm_outer_decode(half_syn[lane][cw], pos, count, length) != 0;
-      degree   = zf_tb_outer_locate(half_syn[lane][cw], length);
+      accepted    = zfm_outer_decode(half_syn[lane][cw], pos, count, length) != 0;
+      degree      = zf_tb_outer_locate(half_syn[lane][cw], length);
       entry.cw    = 6'(cw);
       entry.count = 4'(count);
       entry.pos   = pos;
@@ -220,19 +222,27 @@ module tb_zf_outer_model;
   task automatic monitor();
     result_t expected;
     if (dec_valid === 1'b1) begin
-      if (!active) $fatal(1, "cycle %0d: decode of lane %0d cw %0d with no committed half", cycle, dec.lane, dec.cw);
+      if (!active)
+        $fatal(
+          1, "cycle %0d: decode of lane %0d cw %0d with no committed half", cycle, dec.lane, dec.cw
+        );
       if (dec.lane !== active_lane) begin
-        $fatal(1, "cycle %0d: decode of lane %0d, committed lane %0d", cycle, dec.lane, active_lane);
+        $fatal(1, "cycle %0d: decode of lane %0d, committed lane %0d", cycle, dec.lane,
+               active_lane);
       end
       if (active_expect.size() == 0) begin
-        $fatal(1, "cycle %0d: extra decode lane %0d cw %0d count %0d", cycle, dec.lane, dec.cw, dec.count);
+        $fatal(1, "cycle %0d: extra decode lane %0d cw %0d count %0d", cycle, dec.lane, dec.cw,
+               dec.count);
       end
       expected = active_expect.pop_front();
-      if (dec.cw !== expected.cw || dec.count !== expected.count ||
-          !same_positions(expected.pos, dec.pos, int'(expected.count))) begin
-        $fatal(1, "cycle %0d lane %0d: decode cw %0d count %0d pos %h, expected cw %0d count %0d pos %h (syn %h)",
-               cycle, dec.lane, dec.cw, dec.count, dec.pos, expected.cw, expected.count, expected.pos,
-               half_syn[active_lane][expected.cw]);
+      if (dec.cw !== expected.cw || dec.count !== expected.count || !same_positions(
+          expected.pos, dec.pos, int'(expected.count)
+        )) begin
+        $fatal(
+          1,
+          "cycle %0d lane %0d: decode cw %0d count %0d pos %h, expected cw %0d count %0d pos %h (syn %h)",
+          cycle, dec.lane, dec.cw, dec.count, dec.pos, expected.cw, expected.count, expected.pos,
+          half_syn[active_lane][expected.cw]);
       end
       if (expected.count >= 4) chien_seen++;
       decodes_seen++;
@@ -244,14 +254,16 @@ module tb_zf_outer_model;
         $fatal(1, "cycle %0d: done lane %0d, committed %0d", cycle, done_lane, active_lane);
       end
       if (active_expect.size() != 0) begin
-        $fatal(1, "cycle %0d lane %0d: done with %0d decodes missing, next cw %0d", cycle, active_lane,
-               active_expect.size(), active_expect[0].cw);
+        $fatal(1, "cycle %0d lane %0d: done with %0d decodes missing, next cw %0d", cycle,
+               active_lane, active_expect.size(), active_expect[0].cw);
       end
       if (chien_defer !== 6'(active_defer)) begin
-        $fatal(1, "cycle %0d lane %0d: chien_defer %0d, expected %0d", cycle, active_lane, chien_defer, active_defer);
+        $fatal(1, "cycle %0d lane %0d: chien_defer %0d, expected %0d", cycle, active_lane,
+               chien_defer, active_defer);
       end
       if (cycle - active_start >= SLOT_WORDS) begin
-        $fatal(1, "cycle %0d lane %0d: done %0d cycles after commit start", cycle, active_lane, cycle - active_start);
+        $fatal(1, "cycle %0d lane %0d: done %0d cycles after commit start", cycle, active_lane,
+               cycle - active_start);
       end
       if (cycle - active_start > max_done_cycles) max_done_cycles = cycle - active_start;
       if (active_defer > 0) defer_halves++;
@@ -265,12 +277,12 @@ module tb_zf_outer_model;
   // ==========================================================================
 
   task automatic idle_inputs();
-    kes_valid      = 1'b0;
-    kes_cw_valid   = '0;
-    kes_first      = 1'b0;
-    kes_last       = 1'b0;
-    commit_start   = 1'b0;
-    discard_valid  = 1'b0;
+    kes_valid     = 1'b0;
+    kes_cw_valid  = '0;
+    kes_first     = 1'b0;
+    kes_last      = 1'b0;
+    commit_start  = 1'b0;
+    discard_valid = 1'b0;
   endtask
 
   bit drove_commit;
@@ -281,8 +293,8 @@ module tb_zf_outer_model;
     monitor();
     if (drove_commit) begin
       if (active) begin
-        $fatal(1, "cycle %0d: commit start of lane %0d while lane %0d is still active", cycle, commit_lane,
-               active_lane);
+        $fatal(1, "cycle %0d: commit start of lane %0d while lane %0d is still active", cycle,
+               commit_lane, active_lane);
       end
       active        = 1'b1;
       active_lane   = commit_lane;
@@ -300,24 +312,24 @@ module tb_zf_outer_model;
   task automatic drive_pair(lane_t lane, int pair);
     bit [95:0] low;
     bit [95:0] high;
-    low  = half_syn[lane][2*pair];
-    high = half_syn[lane][2*pair+1];
-    kes_valid     = 1'b1;
-    kes_lane      = lane;
-    kes_pair      = 5'(pair);
-    kes_first     = (pair == 0);
-    kes_last      = (pair == SCHED_PAIRS - 1);
-    kes_cw_valid  = {high != '0, low != '0};
+    low          = half_syn[lane][2*pair];
+    high         = half_syn[lane][2*pair+1];
+    kes_valid    = 1'b1;
+    kes_lane     = lane;
+    kes_pair     = 5'(pair);
+    kes_first    = (pair == 0);
+    kes_last     = (pair == SCHED_PAIRS - 1);
+    kes_cw_valid = {high != '0, low != '0};
     // Clean codewords carry random syndromes that must be ignored
-    kes_syn[0]    = (low != '0) ? low : {$urandom(), $urandom(), $urandom()};
-    kes_syn[1]    = (high != '0) ? high : {$urandom(), $urandom(), $urandom()};
+    kes_syn[0]   = (low != '0) ? low : {$urandom(), $urandom(), $urandom()};
+    kes_syn[1]   = (high != '0) ? high : {$urandom(), $urandom(), $urandom()};
   endtask
 
   // Slot s commits lane s mod 2 and feeds the solver with the other lane
   task automatic run_slots();
-    bit    fed  [2];
-    bit    cut  [2];
-    bit    early[2];
+    bit    fed              [2];
+    bit    cut              [2];
+    bit    early            [2];
     int    feed_start;
     int    pair;
     int    discard_at;
@@ -338,9 +350,9 @@ module tb_zf_outer_model;
       fed[commit]      = 1'b0;
 
       // Next half of the feed lane, cut at the slot boundary or after its feed
-      gaps       = (slot % 5 == 4);
-      feed_start = gaps ? $urandom_range(20) : $urandom_range(FEED_LAST - (SCHED_PAIRS - 1));
-      discard_at = -1;
+      gaps             = (slot % 5 == 4);
+      feed_start       = gaps ? $urandom_range(20) : $urandom_range(FEED_LAST - (SCHED_PAIRS - 1));
+      discard_at       = -1;
       if (slot < SLOTS) begin
         profile = (slot < 2 * PROFILES) ? slot / 2 : $urandom_range(PROFILES - 1);
         make_half(feed, profile);
@@ -353,23 +365,24 @@ module tb_zf_outer_model;
       pair = 0;
       for (int k = 0; k < SLOT_WORDS; k++) begin
         if (k == 0 && boundary_commit) begin
-          commit_start  = 1'b1;
-          commit_lane   = commit;
+          commit_start = 1'b1;
+          commit_lane  = commit;
           drove_commit = 1'b1;
         end
         if (k == 0 && boundary_discard) begin
-          discard_valid  = 1'b1;
-          discard_lane   = commit;
+          discard_valid = 1'b1;
+          discard_lane  = commit;
           discards++;
         end
-        if (slot < SLOTS && pair < SCHED_PAIRS && k >= feed_start &&
-            !(gaps && $urandom_range(2) == 0 && FEED_LAST - k + 1 > SCHED_PAIRS - pair)) begin
+        if (slot < SLOTS && pair < SCHED_PAIRS && k >= feed_start && !(gaps && $urandom_range(
+            2
+          ) == 0 && FEED_LAST - k + 1 > SCHED_PAIRS - pair)) begin
           drive_pair(feed, pair);
           pair++;
         end
         if (k == discard_at) begin
-          discard_valid  = 1'b1;
-          discard_lane   = feed;
+          discard_valid = 1'b1;
+          discard_lane  = feed;
           discards++;
         end
         tick();
@@ -409,16 +422,20 @@ module tb_zf_outer_model;
     if (active) $fatal(1, "lane %0d never signalled done", active_lane);
     if (commits != dones) $fatal(1, "%0d commits, %0d done pulses", commits, dones);
     if (chien_seen == 0 || defer_halves == 0 || discards == 0) begin
-      $fatal(1, "stimulus missed a case: %0d Chien decodes, %0d halves with deferrals, %0d discards", chien_seen,
-             defer_halves, discards);
+      $fatal(1,
+             "stimulus missed a case: %0d Chien decodes, %0d halves with deferrals, %0d discards",
+             chien_seen, defer_halves, discards);
     end
-    $display("halves committed %0d (%0d with Chien deferrals), discarded %0d, decodes %0d (Chien %0d)", commits,
-             defer_halves, discards, decodes_seen, chien_seen);
-    $display("done at most %0d cycles after commit start, first decode at least %0d cycles after it",
-             max_done_cycles, min_first_cycles);
+    $display(
+      "halves committed %0d (%0d with Chien deferrals), discarded %0d, decodes %0d (Chien %0d)",
+      commits, defer_halves, discards, decodes_seen, chien_seen);
+    $display(
+      "done at most %0d cycles after commit start, first decode at least %0d cycles after it",
+      max_done_cycles, min_first_cycles);
     errors_line = "";
     foreach (by_errors[i]) errors_line = {errors_line, $sformatf(" %0d", by_errors[i])};
-    $display("codewords by error count 0..10:%s, shortened-range patterns %0d", errors_line, shortened_cases);
+    $display("codewords by error count 0..10:%s, shortened-range patterns %0d", errors_line,
+             shortened_cases);
     $display("PASS tb_zf_outer_model");
     $finish;
   end

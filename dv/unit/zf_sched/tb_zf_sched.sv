@@ -179,7 +179,7 @@ module tb_zf_sched;
     syn40 = b.inner[c];
     zfm_inner_increment(inner_degree, syn40);
     b.inner[c] = syn40;
-    syn96 = b.outer[j];
+    syn96      = b.outer[j];
     zfm_outer_increment(d, syn96);
     b.outer[j] = syn96;
   endtask
@@ -450,7 +450,7 @@ module tb_zf_sched;
     chien  = 0;
     for (int cw = 0; cw < OUT_CW; cw++) begin
       if (!kes_have[lane][cw]) continue;
-      accepted = zfm_outer_decode(kes_store[lane][cw], pos96, count, length);
+      accepted  = zfm_outer_decode(kes_store[lane][cw], pos96, count, length);
       dec.lane  = lane;
       dec.cw    = cw;
       dec.count = count;
@@ -1018,7 +1018,7 @@ module tb_zf_sched;
         blk_base           = rx_addr_t'(b.base);
         for (int c = 0; c < IN_CW; c++) syn_in[c] = b.inner[c];
         for (int c = 0; c < OUT_CW; c++) syn_out[c] = b.outer[c];
-        admit_now = b.admit;
+        admit_now     = b.admit;
         undecoded_now = !b.admit;
       end
       words_sent++;

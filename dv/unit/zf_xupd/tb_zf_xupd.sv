@@ -16,26 +16,26 @@ module tb_zf_xupd;
   // Clock and design
   // ==========================================================================
 
-  logic                               clk;
-  logic                               rst_n;
-  logic                               in_valid;
-  logic      [INNER_ENGINES-1:0]      in_cw_valid;
-  in_tag_t                            in_tag;
-  in_dec_t   [INNER_ENGINES-1:0]      in_dec;
-  logic                               out_dec_valid;
-  out_dec_t                           out_dec;
-  logic                               out_done;
-  lane_t                              out_done_lane;
-  rx_addr_t  [              1:0]      lane_base;
-  iter_t     [              1:0]      lane_iter;
-  logic      [              1:0]      half_start;
-  logic      [              1:0]      half_inner;
-  logic      [INNER_ENGINES-1:0]      in_clear_valid;
-  lane_t                              in_clear_lane;
-  in_cw_t    [INNER_ENGINES-1:0]      in_clear_cw;
-  logic                               out_clear_valid;
-  lane_t                              out_clear_lane;
-  out_cw_t                            out_clear_cw;
+  logic                                                           clk;
+  logic                                                           rst_n;
+  logic                                                           in_valid;
+  logic      [INNER_ENGINES-1:0]                                  in_cw_valid;
+  in_tag_t                                                        in_tag;
+  in_dec_t   [INNER_ENGINES-1:0]                                  in_dec;
+  logic                                                           out_dec_valid;
+  out_dec_t                                                       out_dec;
+  logic                                                           out_done;
+  lane_t                                                          out_done_lane;
+  rx_addr_t  [              1:0]                                  lane_base;
+  iter_t     [              1:0]                                  lane_iter;
+  logic      [              1:0]                                  half_start;
+  logic      [              1:0]                                  half_inner;
+  logic      [INNER_ENGINES-1:0]                                  in_clear_valid;
+  lane_t                                                          in_clear_lane;
+  in_cw_t    [INNER_ENGINES-1:0]                                  in_clear_cw;
+  logic                                                           out_clear_valid;
+  lane_t                                                          out_clear_lane;
+  out_cw_t                                                        out_clear_cw;
   logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc_valid;
   lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc_lane;
   logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][OUT_INDEX_W-1:0] out_inc_index;
@@ -44,52 +44,52 @@ module tb_zf_xupd;
   lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc_lane;
   logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][ IN_INDEX_W-1:0] in_inc_index;
   in_syn_t   [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc;
-  logic      [              1:0]      busy;
-  logic      [   FLIP_PORTS-1:0]      flip_valid;
-  flip_req_t [   FLIP_PORTS-1:0]      flip;
-  logic      [   FLIP_PORTS-1:0]      flip_ready;
-  int                                 ready_pct;
-  logic      [     MAX_ITER-1:0][5:0] corr_iter;
-  logic      [              5:0]      flip_defer;
+  logic      [              1:0]                                  busy;
+  logic      [   FLIP_PORTS-1:0]                                  flip_valid;
+  flip_req_t [   FLIP_PORTS-1:0]                                  flip;
+  logic      [   FLIP_PORTS-1:0]                                  flip_ready;
+  int                                                             ready_pct;
+  logic      [     MAX_ITER-1:0][           5:0]                  corr_iter;
+  logic      [              5:0]                                  flip_defer;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
   zf_xupd u_dut (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_in_valid       (in_valid),
-      .i_in_cw_valid    (in_cw_valid),
-      .i_in_tag         (in_tag),
-      .i_in_dec         (in_dec),
-      .i_out_dec_valid  (out_dec_valid),
-      .i_out_dec        (out_dec),
-      .i_out_done       (out_done),
-      .i_out_done_lane  (out_done_lane),
-      .i_lane_base      (lane_base),
-      .i_lane_iter      (lane_iter),
-      .i_half_start     (half_start),
-      .i_half_inner     (half_inner),
-      .o_in_clear_valid (in_clear_valid),
-      .o_in_clear_lane  (in_clear_lane),
-      .o_in_clear_cw    (in_clear_cw),
-      .o_out_clear_valid(out_clear_valid),
-      .o_out_clear_lane (out_clear_lane),
-      .o_out_clear_cw   (out_clear_cw),
-      .o_out_inc_valid  (out_inc_valid),
-      .o_out_inc_lane   (out_inc_lane),
-      .o_out_inc_index  (out_inc_index),
-      .o_out_inc        (out_inc),
-      .o_in_inc_valid   (in_inc_valid),
-      .o_in_inc_lane    (in_inc_lane),
-      .o_in_inc_index   (in_inc_index),
-      .o_in_inc         (in_inc),
-      .o_busy           (busy),
-      .o_flip_valid     (flip_valid),
-      .o_flip           (flip),
-      .i_flip_ready     (flip_ready),
-      .o_corr_iter      (corr_iter),
-      .o_flip_defer     (flip_defer)
+    .i_clk            (clk),
+    .i_rst_n          (rst_n),
+    .i_in_valid       (in_valid),
+    .i_in_cw_valid    (in_cw_valid),
+    .i_in_tag         (in_tag),
+    .i_in_dec         (in_dec),
+    .i_out_dec_valid  (out_dec_valid),
+    .i_out_dec        (out_dec),
+    .i_out_done       (out_done),
+    .i_out_done_lane  (out_done_lane),
+    .i_lane_base      (lane_base),
+    .i_lane_iter      (lane_iter),
+    .i_half_start     (half_start),
+    .i_half_inner     (half_inner),
+    .o_in_clear_valid (in_clear_valid),
+    .o_in_clear_lane  (in_clear_lane),
+    .o_in_clear_cw    (in_clear_cw),
+    .o_out_clear_valid(out_clear_valid),
+    .o_out_clear_lane (out_clear_lane),
+    .o_out_clear_cw   (out_clear_cw),
+    .o_out_inc_valid  (out_inc_valid),
+    .o_out_inc_lane   (out_inc_lane),
+    .o_out_inc_index  (out_inc_index),
+    .o_out_inc        (out_inc),
+    .o_in_inc_valid   (in_inc_valid),
+    .o_in_inc_lane    (in_inc_lane),
+    .o_in_inc_index   (in_inc_index),
+    .o_in_inc         (in_inc),
+    .o_busy           (busy),
+    .o_flip_valid     (flip_valid),
+    .o_flip           (flip),
+    .i_flip_ready     (flip_ready),
+    .o_corr_iter      (corr_iter),
+    .o_flip_defer     (flip_defer)
   );
 
   // ==========================================================================
@@ -111,7 +111,7 @@ module tb_zf_xupd;
   longint        exp_defer;
   longint        dut_defer;
 
-  int            budget_count    [       2]          [RX_MACROS];
+  int            budget_count    [       2]          [ RX_MACROS];
   int            budget_limit    [       2];
   int            group_count     [       2]          [UPD_GROUPS];
   int            group_limit     [       2];
@@ -133,7 +133,7 @@ module tb_zf_xupd;
   // Store position of a block bit: word a = base + word_in_block (mod
   // 2652), piece j in macro (5a + j) mod 52 at row (5a + j) div 52.
   function automatic flip_req_t place(int base, int word_in_block, int piece, int piece_bit,
-                                     bit payload);
+                                      bit payload);
     flip_req_t req;
     int        address;
     address       = (base + word_in_block) % RX_DELAY;
@@ -159,7 +159,7 @@ module tb_zf_xupd;
   // One decode in decode order: flip budget, then every effect it has
   task automatic reference_decode(bit outer, int lane, int iter, int cw, int count,
                                   int degrees[OUT_T]);
-    int class_need[RX_MACROS];
+    int class_need[ RX_MACROS];
     int group_need[UPD_GROUPS];
     int row[OUT_T], p[OUT_T], cross_cw[OUT_T], cross_deg[OUT_T], crosses[OUT_T];
     int word[OUT_T], piece[OUT_T], piece_bit[OUT_T], class_index[OUT_T];
@@ -174,7 +174,7 @@ module tb_zf_xupd;
       end
       class_index[k] = zfm_macro_class(row[k], p[k], word[k], piece[k], piece_bit[k]);
       class_need[class_index[k]]++;
-      if (crosses[k] != 0) group_need[outer ? cross_cw[k] / IN_GROUP_CW : cross_cw[k] % UPD_GROUPS]++;
+      if (crosses[k] != 0) group_need[outer?cross_cw[k]/IN_GROUP_CW : cross_cw[k]%UPD_GROUPS]++;
     end
     if (!outer && half_bits[lane] + count > INNER_CAP) begin
       exp_defer++;
@@ -207,8 +207,9 @@ module tb_zf_xupd;
     exp_clears[{outer, lane[0], cw[7:0]}]++;
     exp_corr[iter-1] += longint'(count);
     for (int k = 0; k < count; k++) begin
-      exp_flips[flip_key(place(int'(lane_base[lane]), word[k], piece[k], piece_bit[k],
-                               crosses[k] != 0))]++;
+      exp_flips[flip_key(
+        place(int'(lane_base[lane]), word[k], piece[k], piece_bit[k], crosses[k]!=0)
+      )]++;
       if (crosses[k] != 0) begin
         if (outer) begin
           bit [39:0] inc;
@@ -510,7 +511,7 @@ module tb_zf_xupd;
   // One decode with a single crossing position into idle lanes. The cycles
   // to its clear, flip and increment must equal the package latencies.
   task automatic measure_latency(bit outer);
-    int       degrees[OUT_T];
+    int       degrees  [OUT_T];
     int       start;
     int       clear_at;
     int       flip_at;
@@ -529,12 +530,12 @@ module tb_zf_xupd;
       out_dec_valid <= 1'b1;
       out_dec       <= dec;
     end else begin
-      degrees[0]      = 500;
-      in_dec          = '0;
-      in_dec[1].ok    = 1'b1;
-      in_dec[1].count = 3'(1);
+      degrees[0]       = 500;
+      in_dec           = '0;
+      in_dec[1].ok     = 1'b1;
+      in_dec[1].count  = 3'(1);
       in_dec[1].pos[0] = in_deg_t'(degrees[0]);
-      in_tag          = '{lane: lane_t'(0), iter: iter_t'(2), group: 6'(5), last: 1'b0};
+      in_tag           = '{lane: lane_t'(0), iter: iter_t'(2), group: 6'(5), last: 1'b0};
       reference_decode(1'b0, 0, 2, 21, 1, degrees);
       in_valid    <= 1'b1;
       in_cw_valid <= 4'b0010;

@@ -13,57 +13,63 @@ module tb_zf_xupd_model;
   // Settings
   // ==========================================================================
 
-  localparam int SLOTS         = 60;
-  localparam int CAP_SLOTS     = 6;                       // directed halves after the random ones
-  localparam int QUIET_EVERY   = 6;                       // slots between counter checks
-  localparam int QUIET_CYCLES  = 40;
-  localparam int DRAIN_LIMIT   = 2000;                    // cycles for a lane to go idle
-  localparam int WATCHDOG      = (SLOTS + CAP_SLOTS) * (DRAIN_LIMIT + 400);
-  localparam int BASE_SPAN     = RX_DELAY - 2 * BLOCK_WORDS;
-  localparam int IN_DEC_W      = $bits(in_dec_t);
-  localparam int OUT_DEC_W     = $bits(out_dec_t);
+  localparam int SLOTS = 60;
+  localparam int CAP_SLOTS = 6;  // directed halves after the random ones
+  localparam int QUIET_EVERY = 6;  // slots between counter checks
+  localparam int QUIET_CYCLES = 40;
+  localparam int DRAIN_LIMIT = 2000;  // cycles for a lane to go idle
+  localparam int WATCHDOG = (SLOTS + CAP_SLOTS) * (DRAIN_LIMIT + 400);
+  localparam int BASE_SPAN = RX_DELAY - 2 * BLOCK_WORDS;
+  localparam int IN_DEC_W = $bits(in_dec_t);
+  localparam int OUT_DEC_W = $bits(out_dec_t);
 
   // Half profiles
-  localparam int PROFILE_RANDOM  = 0;
+  localparam int PROFILE_RANDOM = 0;
   localparam int PROFILE_CLUSTER = 1;
-  localparam int PROFILE_FULL    = 2;                     // every codeword, most positions allowed
-  localparam int PROFILE_SPARSE  = 3;
-  localparam int PROFILE_SPLIT   = 4;                     // cap crossed inside one group
-  localparam int PROFILE_EXACT   = 5;                     // cap reached at a group end
-  localparam int FULL_SLOTS      = 4;
+  localparam int PROFILE_FULL = 2;  // every codeword, most positions allowed
+  localparam int PROFILE_SPARSE = 3;
+  localparam int PROFILE_SPLIT = 4;  // cap crossed inside one group
+  localparam int PROFILE_EXACT = 5;  // cap reached at a group end
+  localparam int FULL_SLOTS = 4;
 
   localparam int LIGHT_PROFILES[3] = '{PROFILE_RANDOM, PROFILE_CLUSTER, PROFILE_SPARSE};
-  localparam int CAP_PROFILES[CAP_SLOTS] = '{PROFILE_SPLIT, PROFILE_EXACT, PROFILE_RANDOM, PROFILE_SPARSE,
-                                             PROFILE_EXACT, PROFILE_SPLIT};
+  localparam int CAP_PROFILES[CAP_SLOTS] = '{
+    PROFILE_SPLIT,
+    PROFILE_EXACT,
+    PROFILE_RANDOM,
+    PROFILE_SPARSE,
+    PROFILE_EXACT,
+    PROFILE_SPLIT
+  };
 
   // Positions of the group that crosses the cap from INNER_CAP - 3
   localparam int SPLIT_COUNTS[INNER_ENGINES] = '{2, 3, 1, 1};
-  localparam int SPLIT_DEFERRED              = 2;
+  localparam int SPLIT_DEFERRED = 2;
 
   // ==========================================================================
   // Clock, reset and DUT
   // ==========================================================================
 
-  logic                                     clk = 1'b0;
-  logic                                     rst_n;
-  logic                                     in_valid;
-  logic      [INNER_ENGINES-1:0]            in_cw_valid;
-  in_tag_t                                  in_tag;
-  in_dec_t   [INNER_ENGINES-1:0]            in_dec;
-  logic                                     out_dec_valid;
-  out_dec_t                                 out_dec;
-  logic                                     out_done;
-  lane_t                                    out_done_lane;
-  rx_addr_t  [              1:0]            lane_base;
-  iter_t     [              1:0]            lane_iter;
-  logic      [              1:0]            half_start;
-  logic      [              1:0]            half_inner;
-  logic      [INNER_ENGINES-1:0]            in_clear_valid;
-  lane_t                                    in_clear_lane;
-  in_cw_t    [INNER_ENGINES-1:0]            in_clear_cw;
-  logic                                     out_clear_valid;
-  lane_t                                    out_clear_lane;
-  out_cw_t                                  out_clear_cw;
+  logic                                                           clk = 1'b0;
+  logic                                                           rst_n;
+  logic                                                           in_valid;
+  logic      [INNER_ENGINES-1:0]                                  in_cw_valid;
+  in_tag_t                                                        in_tag;
+  in_dec_t   [INNER_ENGINES-1:0]                                  in_dec;
+  logic                                                           out_dec_valid;
+  out_dec_t                                                       out_dec;
+  logic                                                           out_done;
+  lane_t                                                          out_done_lane;
+  rx_addr_t  [              1:0]                                  lane_base;
+  iter_t     [              1:0]                                  lane_iter;
+  logic      [              1:0]                                  half_start;
+  logic      [              1:0]                                  half_inner;
+  logic      [INNER_ENGINES-1:0]                                  in_clear_valid;
+  lane_t                                                          in_clear_lane;
+  in_cw_t    [INNER_ENGINES-1:0]                                  in_clear_cw;
+  logic                                                           out_clear_valid;
+  lane_t                                                          out_clear_lane;
+  out_cw_t                                                        out_clear_cw;
   logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc_valid;
   lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc_lane;
   logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][OUT_INDEX_W-1:0] out_inc_index;
@@ -72,12 +78,12 @@ module tb_zf_xupd_model;
   lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc_lane;
   logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][ IN_INDEX_W-1:0] in_inc_index;
   in_syn_t   [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc;
-  logic      [              1:0]            busy;
-  logic      [   FLIP_PORTS-1:0]            flip_valid;
-  flip_req_t [   FLIP_PORTS-1:0]            flip;
-  logic      [   FLIP_PORTS-1:0]            flip_ready;
-  logic      [     MAX_ITER-1:0][5:0]       corr_iter;
-  logic      [              5:0]            flip_defer;
+  logic      [              1:0]                                  busy;
+  logic      [   FLIP_PORTS-1:0]                                  flip_valid;
+  flip_req_t [   FLIP_PORTS-1:0]                                  flip;
+  logic      [   FLIP_PORTS-1:0]                                  flip_ready;
+  logic      [     MAX_ITER-1:0][           5:0]                  corr_iter;
+  logic      [              5:0]                                  flip_defer;
 
   always #1 clk = !clk;
 
@@ -123,62 +129,62 @@ module tb_zf_xupd_model;
   // ==========================================================================
 
   typedef struct packed {
-    logic    [INNER_ENGINES-1:0] cw_valid;
+    logic [INNER_ENGINES-1:0]    cw_valid;
     in_tag_t                     tag;
     in_dec_t [INNER_ENGINES-1:0] dec;
   } in_group_t;
 
   // Lane settings as driven
-  int        base          [2];
-  int        iteration     [2];
-  int        class_count   [2][RX_MACROS];
-  int        group_count   [2][UPD_GROUPS];
-  int        half_bits     [2];                         // corrected bits of the inner half
+  int               base             [       2];
+  int               iteration        [       2];
+  int               class_count      [       2]                                      [ RX_MACROS];
+  int               group_count      [       2]                                      [UPD_GROUPS];
+  int               half_bits        [       2];  // corrected bits of the inner half
 
   // Pending effects, added when a result is driven and removed when seen
-  int        pending_flip  [int];
-  int        flip_owner    [int];
-  int        pending_in_clear  [int];
-  int        pending_out_clear [int];
-  bit [95:0] out_residue   [2][OUT_CW];
-  bit [39:0] in_residue    [2][IN_CW];
-  int        lane_flips    [2];
-  int        lane_clears   [2];
+  int               pending_flip     [int];
+  int               flip_owner       [int];
+  int               pending_in_clear [int];
+  int               pending_out_clear[int];
+  bit        [95:0] out_residue      [       2]                                      [    OUT_CW];
+  bit        [39:0] in_residue       [       2]                                      [     IN_CW];
+  int               lane_flips       [       2];
+  int               lane_clears      [       2];
 
   // Counter totals
-  longint    expect_corr   [MAX_ITER];
-  longint    seen_corr     [MAX_ITER];
-  longint    expect_defer;
-  longint    seen_defer;
+  longint           expect_corr      [MAX_ITER];
+  longint           seen_corr        [MAX_ITER];
+  longint           expect_defer;
+  longint           seen_defer;
 
   // Busy check
-  int        busy_lag;
-  bit        delay_group [$];
-  in_group_t delay_group_data [$];
-  bit        delay_outer [$];
-  out_dec_t  delay_outer_data [$];
-  int        busy_violations;
-  string     first_violation;
+  int               busy_lag;
+  bit               delay_group      [       $];
+  in_group_t        delay_group_data [       $];
+  bit               delay_outer      [       $];
+  out_dec_t         delay_outer_data [       $];
+  int               busy_violations;
+  string            first_violation;
 
   // Inputs of the cycle being driven
-  bit        drove_group;
-  in_group_t driven_group;
-  bit        drove_outer;
-  out_dec_t  driven_outer;
+  bit               drove_group;
+  in_group_t        driven_group;
+  bit               drove_outer;
+  out_dec_t         driven_outer;
 
-  int        cycle;
-  int        half_begin;
-  int        max_drain;
-  int        flips_seen;
-  int        out_incs_seen;
-  int        in_incs_seen;
-  int        clears_seen;
-  int        inner_decodes;
-  int        outer_decodes;
-  int        deferred_inner;
-  int        deferred_outer;
-  int        cap_defers;
-  int        group_defers;
+  int               cycle;
+  int               half_begin;
+  int               max_drain;
+  int               flips_seen;
+  int               out_incs_seen;
+  int               in_incs_seen;
+  int               clears_seen;
+  int               inner_decodes;
+  int               outer_decodes;
+  int               deferred_inner;
+  int               deferred_outer;
+  int               cap_defers;
+  int               group_defers;
 
   // ==========================================================================
   // Reference effects of one accepted decode
@@ -195,22 +201,23 @@ module tb_zf_xupd_model;
     address   = (base[lane] + word_in_block) % RX_DELAY;
     macro     = (cls + 5 * base[lane]) % RX_MACROS;
     macro_row = (5 * address + piece) / RX_MACROS;
-    if (macro != (5 * address + piece) % RX_MACROS) $fatal(1, "testbench: macro rotation disagrees");
+    if (macro != (5 * address + piece) % RX_MACROS)
+      $fatal(1, "testbench: macro rotation disagrees");
     return (macro << 14) | (macro_row << 6) | piece_bit;
   endfunction
 
   // Applies the correction cap and the flip budget of the half in decode
   // order; true when accepted
   function automatic bit add_decode(int lane, bit inner, int cw, int count, int degrees[8]);
-    int        rows    [8];
-    int        ps      [8];
-    int        crosses [8];
-    int        targets [8];
-    int        target_degrees[8];
-    int        keys    [8];
-    int        classes [8];
-    int        need    [RX_MACROS];
-    int        group_need[UPD_GROUPS];
+    int        rows          [         8];
+    int        ps            [         8];
+    int        crosses       [         8];
+    int        targets       [         8];
+    int        target_degrees[         8];
+    int        keys          [         8];
+    int        classes       [         8];
+    int        need          [ RX_MACROS];
+    int        group_need    [UPD_GROUPS];
     int        limit;
     int        group_limit;
     bit [95:0] out_syn;
@@ -220,11 +227,13 @@ module tb_zf_xupd_model;
     foreach (need[c]) need[c] = 0;
     foreach (group_need[g]) group_need[g] = 0;
     for (int k = 0; k < count; k++) begin
-      if (inner) crosses[k] = zfm_map_inner(cw, degrees[k], rows[k], ps[k], targets[k], target_degrees[k]);
-      else crosses[k] = zfm_map_outer(cw, degrees[k], rows[k], ps[k], targets[k], target_degrees[k]);
+      if (inner)
+        crosses[k] = zfm_map_inner(cw, degrees[k], rows[k], ps[k], targets[k], target_degrees[k]);
+      else
+        crosses[k] = zfm_map_outer(cw, degrees[k], rows[k], ps[k], targets[k], target_degrees[k]);
       keys[k] = flip_key(lane, rows[k], ps[k], classes[k]) | ((crosses[k] != 0) ? (1 << 20) : 0);
       need[classes[k]]++;
-      if (crosses[k] != 0) group_need[inner ? targets[k] % UPD_GROUPS : targets[k] / IN_GROUP_CW]++;
+      if (crosses[k] != 0) group_need[inner?targets[k]%UPD_GROUPS : targets[k]/IN_GROUP_CW]++;
     end
 
     // Correction cap, inner halves only
@@ -255,13 +264,15 @@ module tb_zf_xupd_model;
     for (int g = 0; g < UPD_GROUPS; g++) group_count[lane][g] += group_need[g];
     if (inner) begin
       half_bits[lane] += count;
-      pending_in_clear[(lane << 8) | cw]++;
+      pending_in_clear[(lane<<8)|cw]++;
     end else begin
-      pending_out_clear[(lane << 8) | cw]++;
+      pending_out_clear[(lane<<8)|cw]++;
     end
     lane_clears[lane]++;
     for (int k = 0; k < count; k++) begin
-      if (pending_flip.exists(keys[k]) && pending_flip[keys[k]] != 0 && flip_owner[keys[k]] != lane) begin
+      if (pending_flip.exists(
+          keys[k]
+        ) && pending_flip[keys[k]] != 0 && flip_owner[keys[k]] != lane) begin
         $fatal(1, "testbench: lanes share a store bit");
       end
       pending_flip[keys[k]]++;
@@ -290,8 +301,13 @@ module tb_zf_xupd_model;
         if (!driven_group.cw_valid[e] || !driven_group.dec[e].ok) continue;
         foreach (degrees[k]) degrees[k] = (k < IN_T) ? int'(driven_group.dec[e].pos[k]) : 0;
         inner_decodes++;
-        if (!add_decode(driven_group.tag.lane, 1'b1, 4 * driven_group.tag.group + e,
-                        int'(driven_group.dec[e].count), degrees)) begin
+        if (!add_decode(
+            driven_group.tag.lane,
+            1'b1,
+            4 * driven_group.tag.group + e,
+            int'(driven_group.dec[e].count),
+            degrees
+          )) begin
           deferred_inner++;
         end
       end
@@ -299,7 +315,9 @@ module tb_zf_xupd_model;
     if (drove_outer) begin
       foreach (degrees[k]) degrees[k] = int'(driven_outer.pos[k]);
       outer_decodes++;
-      if (!add_decode(driven_outer.lane, 1'b0, driven_outer.cw, int'(driven_outer.count), degrees)) begin
+      if (!add_decode(
+          driven_outer.lane, 1'b0, driven_outer.cw, int'(driven_outer.count), degrees
+        )) begin
         deferred_outer++;
       end
     end
@@ -327,14 +345,17 @@ module tb_zf_xupd_model;
     foreach (macro_used[m]) macro_used[m] = 1'b0;
     for (int k = 0; k < FLIP_PORTS; k++) begin
       if (flip_valid[k] !== 1'b1) continue;
-      if (macro_used[flip[k].macro]) $fatal(1, "cycle %0d: two flips to macro %0d", cycle, flip[k].macro);
+      if (macro_used[flip[k].macro])
+        $fatal(1, "cycle %0d: two flips to macro %0d", cycle, flip[k].macro);
       macro_used[flip[k].macro] = 1'b1;
       if (flip_ready[k] !== 1'b1) continue;
       key = (int'(flip[k].payload) << 20) | (int'(flip[k].macro) << 14) | (int'(flip[k].row) << 6) |
           int'(flip[k].bit_index);
       if (!pending_flip.exists(key) || pending_flip[key] == 0) begin
-        $fatal(1, "cycle %0d: flip port %0d macro %0d row %0d bit %0d not expected (lost map or duplicate)",
-               cycle, k, flip[k].macro, flip[k].row, flip[k].bit_index);
+        $fatal(
+          1,
+          "cycle %0d: flip port %0d macro %0d row %0d bit %0d not expected (lost map or duplicate)",
+          cycle, k, flip[k].macro, flip[k].row, flip[k].bit_index);
       end
       pending_flip[key]--;
       lane_flips[flip_owner[key]]--;
@@ -346,7 +367,8 @@ module tb_zf_xupd_model;
       if (in_clear_valid[e] !== 1'b1) continue;
       key = (int'(in_clear_lane) << 8) | int'(in_clear_cw[e]);
       if (!pending_in_clear.exists(key) || pending_in_clear[key] == 0) begin
-        $fatal(1, "cycle %0d: inner clear lane %0d cw %0d not expected", cycle, in_clear_lane, in_clear_cw[e]);
+        $fatal(1, "cycle %0d: inner clear lane %0d cw %0d not expected", cycle, in_clear_lane,
+               in_clear_cw[e]);
       end
       pending_in_clear[key]--;
       lane_clears[in_clear_lane]--;
@@ -355,7 +377,8 @@ module tb_zf_xupd_model;
     if (out_clear_valid === 1'b1) begin
       key = (int'(out_clear_lane) << 8) | int'(out_clear_cw);
       if (!pending_out_clear.exists(key) || pending_out_clear[key] == 0) begin
-        $fatal(1, "cycle %0d: outer clear lane %0d cw %0d not expected", cycle, out_clear_lane, out_clear_cw);
+        $fatal(1, "cycle %0d: outer clear lane %0d cw %0d not expected", cycle, out_clear_lane,
+               out_clear_cw);
       end
       pending_out_clear[key]--;
       lane_clears[out_clear_lane]--;
@@ -370,8 +393,8 @@ module tb_zf_xupd_model;
           cw   = int'({out_inc_index[g][k], 3'(g)});
           lane = out_inc_lane[g][k];
           if (out_residue[lane][cw] == '0) begin
-            $fatal(1, "cycle %0d: outer increment lane %0d cw %0d %h with none pending", cycle, lane, cw,
-                   out_inc[g][k]);
+            $fatal(1, "cycle %0d: outer increment lane %0d cw %0d %h with none pending", cycle,
+                   lane, cw, out_inc[g][k]);
           end
           out_residue[lane][cw] ^= out_inc[g][k];
           out_incs_seen++;
@@ -381,8 +404,8 @@ module tb_zf_xupd_model;
           cw   = int'({3'(g), in_inc_index[g][k]});
           lane = in_inc_lane[g][k];
           if (in_residue[lane][cw] == '0) begin
-            $fatal(1, "cycle %0d: inner increment lane %0d cw %0d %h with none pending", cycle, lane, cw,
-                   in_inc[g][k]);
+            $fatal(1, "cycle %0d: inner increment lane %0d cw %0d %h with none pending", cycle,
+                   lane, cw, in_inc[g][k]);
           end
           in_residue[lane][cw] ^= in_inc[g][k];
           in_incs_seen++;
@@ -401,11 +424,11 @@ module tb_zf_xupd_model;
 
   task automatic idle_inputs();
     for (int k = 0; k < FLIP_PORTS; k++) flip_ready[k] = ($urandom_range(99) < 75);
-    in_valid       = 1'b0;
-    in_cw_valid    = INNER_ENGINES'($urandom());
-    out_dec_valid  = 1'b0;
-    out_done       = 1'b0;
-    half_start     = '0;
+    in_valid      = 1'b0;
+    in_cw_valid   = INNER_ENGINES'($urandom());
+    out_dec_valid = 1'b0;
+    out_done      = 1'b0;
+    half_start    = '0;
   endtask
 
   // A result counts against a low busy from busy_lag cycles after it was
@@ -440,8 +463,14 @@ module tb_zf_xupd_model;
         busy_violations++;
         if (busy_violations == 1) begin
           first_violation = $sformatf(
-              "cycle %0d: busy[%0d] low with %0d clears and %0d increments of the lane pending",
-              cycle, lane, lane_clears[lane], pending_of(lane) - lane_clears[lane]);
+            "cycle %0d: busy[%0d] low with %0d clears and %0d increments of the lane pending",
+            cycle,
+            lane,
+            lane_clears[lane],
+            pending_of(
+              lane
+            ) - lane_clears[lane]
+          );
           $display("%s", first_violation);
         end
       end
@@ -467,8 +496,10 @@ module tb_zf_xupd_model;
   int cluster_degrees[$];
 
   function automatic int pick_degree(bit inner, int profile);
-    if (profile == PROFILE_CLUSTER) return cluster_degrees[$urandom_range(cluster_degrees.size() - 1)];
-    if (inner) return ($urandom_range(9) == 0) ? $urandom_range(IN_PAR - 1) : $urandom_range(IN_N - 1);
+    if (profile == PROFILE_CLUSTER)
+      return cluster_degrees[$urandom_range(cluster_degrees.size()-1)];
+    if (inner)
+      return ($urandom_range(9) == 0) ? $urandom_range(IN_PAR - 1) : $urandom_range(IN_N - 1);
     return ($urandom_range(9) == 0) ? $urandom_range(OUT_PAR - 1) : $urandom_range(OUT_N - 1);
   endfunction
 
@@ -493,7 +524,7 @@ module tb_zf_xupd_model;
 
   function automatic in_group_t make_group(int lane, int group, int profile, bit last);
     in_group_t entry;
-    int        degrees[8];
+    int        degrees       [8];
     int        count;
     int        degree;
     int        valid_percent;
@@ -513,10 +544,11 @@ module tb_zf_xupd_model;
       entry.dec[e].ok = (profile == PROFILE_FULL) || ($urandom_range(99) < 80);
       if (!entry.dec[e].ok) continue;
       count = (profile == PROFILE_FULL) ? max_count : $urandom_range(max_count, 1);
-      if (profile == PROFILE_CLUSTER && count > cluster_degrees.size()) count = cluster_degrees.size();
+      if (profile == PROFILE_CLUSTER && count > cluster_degrees.size())
+        count = cluster_degrees.size();
       for (int k = 0; k < count; k++) begin
         do degree = pick_degree(1'b1, profile); while (taken(degrees, k, degree));
-        degrees[k] = degree;
+        degrees[k]          = degree;
         entry.dec[e].pos[k] = in_deg_t'(degree);
       end
       entry.dec[e].count = 3'(count);
@@ -527,10 +559,10 @@ module tb_zf_xupd_model;
   // Outer decodes in the order of the decoder: three or fewer positions by
   // index, then the rest by index
   function automatic void make_outer(int lane, int profile, ref out_dec_t decodes[$]);
-    out_dec_t closed[$];
+    out_dec_t closed  [$];
     out_dec_t searched[$];
     out_dec_t entry;
-    int       degrees[8];
+    int       degrees [8];
     int       count;
     int       degree;
     int       percent;
@@ -545,7 +577,8 @@ module tb_zf_xupd_model;
         do degree = pick_degree(1'b0, profile); while (taken(degrees, k, degree));
         degrees[k] = degree;
       end
-      for (int k = 0; k < OUT_T; k++) entry.pos[k] = out_deg_t'((k < count) ? degrees[k] : $urandom_range(OUT_N - 1));
+      for (int k = 0; k < OUT_T; k++)
+      entry.pos[k] = out_deg_t'((k < count) ? degrees[k] : $urandom_range(OUT_N - 1));
       entry.count = 4'(count);
       if (count <= 3) closed.push_back(entry);
       else if (searched.size() < CHIEN_BUDGET) searched.push_back(entry);
@@ -561,8 +594,8 @@ module tb_zf_xupd_model;
   // and follows with single positions. Every later decode is deferred, and
   // the count of these deferrals is returned.
   function automatic int make_cap_half(int lane, bit split, ref in_group_t groups[$]);
-    int        counts  [IN_CW];
-    int        degrees [8];
+    int        counts   [IN_CW];
+    int        degrees  [    8];
     int        limit;
     int        target;
     int        total;
@@ -574,8 +607,8 @@ module tb_zf_xupd_model;
     target = split ? INNER_CAP - 3 : INNER_CAP;
 
     // Fill to the target
-    total = 0;
-    cw    = 0;
+    total  = 0;
+    cw     = 0;
     while (total < target) begin
       counts[cw] = (target - total < limit) ? target - total : limit;
       total += counts[cw];
@@ -614,7 +647,7 @@ module tb_zf_xupd_model;
         entry.dec[e].count = 3'(counts[cw]);
         for (int k = 0; k < counts[cw]; k++) begin
           do degree = $urandom_range(IN_PAR - 1); while (taken(degrees, k, degree));
-          degrees[k]           = degree;
+          degrees[k]          = degree;
           entry.dec[e].pos[k] = in_deg_t'(degree);
         end
       end
@@ -624,17 +657,17 @@ module tb_zf_xupd_model;
   endfunction
 
   task automatic drive_group(in_group_t entry);
-    in_valid      = 1'b1;
-    in_cw_valid   = entry.cw_valid;
-    in_tag        = entry.tag;
-    in_dec        = entry.dec;
+    in_valid     = 1'b1;
+    in_cw_valid  = entry.cw_valid;
+    in_tag       = entry.tag;
+    in_dec       = entry.dec;
     drove_group  = 1'b1;
     driven_group = entry;
   endtask
 
   task automatic drive_outer(out_dec_t entry);
-    out_dec_valid  = 1'b1;
-    out_dec        = entry;
+    out_dec_valid = 1'b1;
+    out_dec       = entry;
     drove_outer   = 1'b1;
     driven_outer  = entry;
   endtask
@@ -645,8 +678,8 @@ module tb_zf_xupd_model;
     int        outer_lane;
     int        inner_profile;
     int        outer_profile;
-    in_group_t groups[$];
-    out_dec_t  decodes[$];
+    in_group_t groups          [$];
+    out_dec_t  decodes         [$];
     int        inner_at;
     int        outer_at;
     int        done_at;
@@ -658,7 +691,7 @@ module tb_zf_xupd_model;
     int        cap_expected;
     int        cap_before;
     int        deferred_before;
-    outer_lane    = 1 - inner_lane;
+    outer_lane = 1 - inner_lane;
     // Full halves end the random slots, so the other checks run before any
     // queue limit. The directed cap halves follow them.
     if (slot >= SLOTS) begin
@@ -668,8 +701,8 @@ module tb_zf_xupd_model;
       inner_profile = (slot < SLOTS - FULL_SLOTS / 2) ? PROFILE_CLUSTER : PROFILE_FULL;
       outer_profile = (slot % 2 == 0) ? PROFILE_CLUSTER : PROFILE_RANDOM;
     end else begin
-      inner_profile = LIGHT_PROFILES[slot % 3];
-      outer_profile = LIGHT_PROFILES[(slot / 3 + slot) % 3];
+      inner_profile = LIGHT_PROFILES[slot%3];
+      outer_profile = LIGHT_PROFILES[(slot/3+slot)%3];
     end
 
     // Half starts, with a new store address for a new block
@@ -682,12 +715,12 @@ module tb_zf_xupd_model;
       end
       for (int c = 0; c < RX_MACROS; c++) class_count[lane][c] = 0;
       for (int g = 0; g < UPD_GROUPS; g++) group_count[lane][g] = 0;
-      half_bits[lane]  = 0;
-      lane_base[lane]  = rx_addr_t'(base[lane]);
-      lane_iter[lane]  = iter_t'(iteration[lane]);
+      half_bits[lane] = 0;
+      lane_base[lane] = rx_addr_t'(base[lane]);
+      lane_iter[lane] = iter_t'(iteration[lane]);
     end
-    half_start  = 2'b11;
-    half_inner  = (inner_lane == 0) ? 2'b01 : 2'b10;
+    half_start = 2'b11;
+    half_inner = (inner_lane == 0) ? 2'b01 : 2'b10;
 
     // Inner groups and outer decodes of the slot
     make_cluster(1'b1);
@@ -696,23 +729,25 @@ module tb_zf_xupd_model;
       cap_expected = make_cap_half(inner_lane, inner_profile == PROFILE_SPLIT, groups);
     end else begin
       for (int g = 0; g < SCHED_GROUPS; g++) begin
-        if (inner_profile == PROFILE_SPARSE && g != SCHED_GROUPS - 1 && $urandom_range(2) == 0) continue;
+        if (inner_profile == PROFILE_SPARSE && g != SCHED_GROUPS - 1 && $urandom_range(2) == 0)
+          continue;
         groups.push_back(make_group(inner_lane, g, inner_profile, g == SCHED_GROUPS - 1));
       end
     end
     make_cluster(1'b0);
     make_outer(outer_lane, outer_profile, decodes);
 
-    $display("slot %0d: inner lane %0d iteration %0d profile %0d groups %0d, outer lane %0d profile %0d decodes %0d",
-             slot, inner_lane, iteration[inner_lane], inner_profile, groups.size(), outer_lane, outer_profile,
-             decodes.size());
+    $display(
+      "slot %0d: inner lane %0d iteration %0d profile %0d groups %0d, outer lane %0d profile %0d decodes %0d",
+      slot, inner_lane, iteration[inner_lane], inner_profile, groups.size(), outer_lane,
+      outer_profile, decodes.size());
     inner_gaps = (slot < SLOTS - FULL_SLOTS) && (slot % 3 == 2 || inner_profile == PROFILE_CLUSTER);
     outer_gaps = (slot % 2 == 1);
-    inner_at   = $urandom_range(INNER_LATENCY + 4, 1);
-    outer_at   = OUTER_FIRST_DEC + $urandom_range(8);
-    group      = 0;
-    decode     = 0;
-    done_at    = -1;
+    inner_at = $urandom_range(INNER_LATENCY + 4, 1);
+    outer_at = OUTER_FIRST_DEC + $urandom_range(8);
+    group = 0;
+    decode = 0;
+    done_at = -1;
     cap_before = cap_defers;
     deferred_before = deferred_inner;
     half_begin = cycle;
@@ -730,34 +765,42 @@ module tb_zf_xupd_model;
       end
       if (decodes.size() == 0 && done_at < 0 && k >= outer_at) done_at = k;
       if (k == done_at) begin
-        out_done       = 1'b1;
-        out_done_lane  = lane_t'(outer_lane);
+        out_done      = 1'b1;
+        out_done_lane = lane_t'(outer_lane);
       end
       tick();
     end
 
     // Both lanes idle before the next half starts
     waited = 0;
-    while (busy !== 2'b00 || pending_of(0) != 0 || pending_of(1) != 0 || lane_flips[0] != 0 ||
-           lane_flips[1] != 0 || !settled()) begin
+    while (busy !== 2'b00 || pending_of(
+      0
+    ) != 0 || pending_of(
+      1
+    ) != 0 || lane_flips[0] != 0 || lane_flips[1] != 0 || !settled()) begin
       if (waited == DRAIN_LIMIT) begin
-        $fatal(1, "slot %0d: lanes not idle %0d cycles after their last result (busy %b, pending %0d %0d)", slot,
-               DRAIN_LIMIT, busy, pending_of(0), pending_of(1));
+        $fatal(
+          1,
+          "slot %0d: lanes not idle %0d cycles after their last result (busy %b, pending %0d %0d)",
+          slot, DRAIN_LIMIT, busy, pending_of(0), pending_of(1));
       end
       tick();
       waited++;
     end
     if (cycle - half_begin > max_drain) max_drain = cycle - half_begin;
-    $display("slot %0d: half start to both lanes idle %0d cycles, inner half %0d bits, %0d cap deferrals", slot,
-             cycle - half_begin, half_bits[inner_lane], cap_defers - cap_before);
+    $display(
+      "slot %0d: half start to both lanes idle %0d cycles, inner half %0d bits, %0d cap deferrals",
+      slot, cycle - half_begin, half_bits[inner_lane], cap_defers - cap_before);
 
     // A directed half must meet the cap exactly and never the flip budget
     if (cap_expected >= 0) begin
       if (half_bits[inner_lane] != INNER_CAP || cap_defers - cap_before != cap_expected ||
           deferred_inner - deferred_before != cap_expected) begin
-        $fatal(1, "slot %0d: testbench cap case gave %0d bits, %0d deferrals (%0d by the cap), planned %0d and %0d",
-               slot, half_bits[inner_lane], deferred_inner - deferred_before, cap_defers - cap_before, INNER_CAP,
-               cap_expected);
+        $fatal(
+          1,
+          "slot %0d: testbench cap case gave %0d bits, %0d deferrals (%0d by the cap), planned %0d and %0d",
+          slot, half_bits[inner_lane], deferred_inner - deferred_before, cap_defers - cap_before,
+          INNER_CAP, cap_expected);
       end
     end
   endtask
@@ -766,7 +809,8 @@ module tb_zf_xupd_model;
     repeat (QUIET_CYCLES) tick();
     for (int i = 0; i < MAX_ITER; i++) begin
       if (seen_corr[i] != expect_corr[i]) begin
-        $fatal(1, "%s: o_corr_iter[%0d] total %0d, expected %0d", where, i, seen_corr[i], expect_corr[i]);
+        $fatal(1, "%s: o_corr_iter[%0d] total %0d, expected %0d", where, i, seen_corr[i],
+               expect_corr[i]);
       end
     end
     if (seen_defer != expect_defer) begin
@@ -780,35 +824,35 @@ module tb_zf_xupd_model;
 
   initial begin
     bit new_block[2];
-    cycle         = 0;
-    max_drain     = 0;
+    cycle           = 0;
+    max_drain       = 0;
     busy_violations = 0;
     if (!$value$plusargs("busy_lag=%d", busy_lag)) busy_lag = 1;
-    expect_defer  = 0;
-    cap_defers    = 0;
-    group_defers  = 0;
-    half_bits     = '{0, 0};
-    seen_defer    = 0;
-    drove_group   = 1'b0;
-    drove_outer   = 1'b0;
+    expect_defer = 0;
+    cap_defers   = 0;
+    group_defers = 0;
+    half_bits    = '{0, 0};
+    seen_defer   = 0;
+    drove_group  = 1'b0;
+    drove_outer  = 1'b0;
     foreach (expect_corr[i]) begin
       expect_corr[i] = 0;
       seen_corr[i]   = 0;
     end
     foreach (out_residue[l, cw]) out_residue[l][cw] = '0;
     foreach (in_residue[l, cw]) in_residue[l][cw] = '0;
-    lane_flips  = '{0, 0};
-    lane_clears = '{0, 0};
-    base        = '{0, BLOCK_WORDS + 100};
-    iteration   = '{1, 1};
-    rst_n       = 1'b0;
-    in_tag      = '0;
-    in_dec      = '0;
-    out_dec     = '0;
+    lane_flips    = '{0, 0};
+    lane_clears   = '{0, 0};
+    base          = '{0, BLOCK_WORDS + 100};
+    iteration     = '{1, 1};
+    rst_n         = 1'b0;
+    in_tag        = '0;
+    in_dec        = '0;
+    out_dec       = '0;
     out_done_lane = '0;
-    lane_base   = '0;
-    lane_iter   = {3'd1, 3'd1};
-    half_inner  = '0;
+    lane_base     = '0;
+    lane_iter     = {3'd1, 3'd1};
+    half_inner    = '0;
     idle_inputs();
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -832,17 +876,20 @@ module tb_zf_xupd_model;
     check_counters("end");
 
     if (deferred_inner == 0 || deferred_outer == 0 || cap_defers == 0) begin
-      $fatal(1, "stimulus missed a budget case: inner deferrals %0d (%0d by the cap), outer deferrals %0d",
-             deferred_inner, cap_defers, deferred_outer);
+      $fatal(
+        1,
+        "stimulus missed a budget case: inner deferrals %0d (%0d by the cap), outer deferrals %0d",
+        deferred_inner, cap_defers, deferred_outer);
     end
-    $display("accepted decodes: inner %0d (%0d deferred, %0d by the cap), outer %0d (%0d deferred), %0d by a group",
-             inner_decodes, deferred_inner, cap_defers, outer_decodes, deferred_outer, group_defers);
-    $display("flips %0d, clears %0d, outer increments %0d, inner increments %0d", flips_seen, clears_seen,
-             out_incs_seen, in_incs_seen);
+    $display(
+      "accepted decodes: inner %0d (%0d deferred, %0d by the cap), outer %0d (%0d deferred), %0d by a group",
+      inner_decodes, deferred_inner, cap_defers, outer_decodes, deferred_outer, group_defers);
+    $display("flips %0d, clears %0d, outer increments %0d, inner increments %0d", flips_seen,
+             clears_seen, out_incs_seen, in_incs_seen);
     $display("longest half start to both lanes idle: %0d cycles", max_drain);
     if (busy_violations != 0) begin
-      $fatal(1, "busy low with updates pending in %0d cycles (lag %0d), first at %s", busy_violations, busy_lag,
-             first_violation);
+      $fatal(1, "busy low with updates pending in %0d cycles (lag %0d), first at %s",
+             busy_violations, busy_lag, first_violation);
     end
     $display("PASS tb_zf_xupd_model");
     $finish;
