@@ -5,26 +5,29 @@
 
 package zf_pkg;
 
+  // The constant columns are aligned by hand.
+  // verilog_format: off
+
   // ==========================================================================
   // Frame
   // ==========================================================================
 
-  localparam int WORD_W = 320;
-  localparam int ROW_WORDS = 102;
-  localparam int ROW_BITS = 32640;
-  localparam int FRAME_ROWS = 4;
-  localparam int BLOCK_ROWS = 8;
-  localparam int FRAME_WORDS = FRAME_ROWS * ROW_WORDS;  // 408
-  localparam int BLOCK_WORDS = BLOCK_ROWS * ROW_WORDS;  // 816
-  localparam int PAYLOAD_BITS = 30592;  // per row, overhead included
-  localparam int OUTER_PAR_P = 30592;  // first outer parity bit of a row
-  localparam int INNER_PAR_P = 31360;  // first inner parity bit of a row
-  localparam int PAYLOAD_WORDS = 96;  // words 0..95 hold payload bits
-  localparam int FAS_BITS = 48;
+  localparam int WORD_W        = 320;
+  localparam int ROW_WORDS     = 102;
+  localparam int ROW_BITS      = 32640;
+  localparam int FRAME_ROWS    = 4;
+  localparam int BLOCK_ROWS    = 8;
+  localparam int FRAME_WORDS   = FRAME_ROWS * ROW_WORDS;  // 408
+  localparam int BLOCK_WORDS   = BLOCK_ROWS * ROW_WORDS;  // 816
+  localparam int PAYLOAD_BITS  = 30592;                   // per row, overhead included
+  localparam int OUTER_PAR_P   = 30592;                   // first outer parity bit of a row
+  localparam int INNER_PAR_P   = 31360;                   // first inner parity bit of a row
+  localparam int PAYLOAD_WORDS = 96;                      // words 0..95 hold payload bits
+  localparam int FAS_BITS      = 48;
 
   localparam logic [47:0] FAS_PATTERN = 48'hF6F6F6_282828;
 
-  localparam int ROW_W = 3;
+  localparam int ROW_W   = 3;
   localparam int WORDI_W = 7;
 
   typedef logic [WORD_W-1:0] word_t;
@@ -33,124 +36,124 @@ package zf_pkg;
   // Codes
   // ==========================================================================
 
-  localparam int IN_M = 10;
-  localparam int IN_N = 996;
-  localparam int IN_K = 956;
-  localparam int IN_T = 4;
-  localparam int IN_PAR = 40;
-  localparam int IN_CW = 256;
-  localparam int IN_COLS = 956;
+  localparam int IN_M     = 10;
+  localparam int IN_N     = 996;
+  localparam int IN_K     = 956;
+  localparam int IN_T     = 4;
+  localparam int IN_PAR   = 40;
+  localparam int IN_CW    = 256;
+  localparam int IN_COLS  = 956;
 
-  localparam int OUT_M = 12;
-  localparam int OUT_N = 3920;
-  localparam int OUT_K = 3824;
-  localparam int OUT_T = 8;
-  localparam int OUT_PAR = 96;
-  localparam int OUT_CW = 64;  // per block, 8 per row
+  localparam int OUT_M    = 12;
+  localparam int OUT_N    = 3920;
+  localparam int OUT_K    = 3824;
+  localparam int OUT_T    = 8;
+  localparam int OUT_PAR  = 96;
+  localparam int OUT_CW   = 64;                           // per block, 8 per row
 
-  localparam logic [IN_M:0] IN_PRIM = 11'h409;  // x^10 + x^3 + 1
-  localparam logic [OUT_M:0] OUT_PRIM = 13'h1053;  // x^12 + x^6 + x^4 + x + 1
+  localparam logic [IN_M:0]  IN_PRIM  = 11'h409;          // x^10 + x^3 + 1
+  localparam logic [OUT_M:0] OUT_PRIM = 13'h1053;         // x^12 + x^6 + x^4 + x + 1
 
   // Generator polynomials, bit i is the coefficient of x^i
-  localparam logic [IN_PAR:0] IN_GEN = 41'h182_EBE9_1E9B;
+  localparam logic [IN_PAR:0]  IN_GEN  = 41'h182_EBE9_1E9B;
   localparam logic [OUT_PAR:0] OUT_GEN = 97'h1_B946_268E_6527_C3E1_CD4B_A01D;
 
-  typedef logic [IN_M-1:0] gf10_t;
+  typedef logic [IN_M-1:0]  gf10_t;
   typedef logic [OUT_M-1:0] gf12_t;
 
   // Odd syndromes only: index s holds S_(2s+1)
-  typedef gf10_t [IN_T-1:0] in_syn_t;  // 40 bits
-  typedef gf12_t [OUT_T-1:0] out_syn_t;  // 96 bits
+  typedef gf10_t [IN_T-1:0]  in_syn_t;                    // 40 bits
+  typedef gf12_t [OUT_T-1:0] out_syn_t;                   // 96 bits
 
-  typedef logic [9:0] in_deg_t;  // 0..995
-  typedef logic [11:0] out_deg_t;  // 0..3919
-  typedef logic [7:0] in_cw_t;  // 0..255
-  typedef logic [5:0] out_cw_t;  // 0..63
+  typedef logic [9:0]  in_deg_t;                          // 0..995
+  typedef logic [11:0] out_deg_t;                         // 0..3919
+  typedef logic [7:0]  in_cw_t;                           // 0..255
+  typedef logic [5:0]  out_cw_t;                          // 0..63
 
   // ==========================================================================
   // Receive store
   // ==========================================================================
 
-  localparam int RX_DELAY = 2652;  // words, 26 rows
-  localparam int PIECE_W = 64;
-  localparam int PIECES = 5;
-  localparam int RX_MACROS = 52;
+  localparam int RX_DELAY    = 2652;                      // words, 26 rows
+  localparam int PIECE_W     = 64;
+  localparam int PIECES      = 5;
+  localparam int RX_MACROS   = 52;
   localparam int MACRO_DEPTH = 256;
-  localparam int TX_MACROS = 15;
-  localparam int RX_ADDR_W = 12;
+  localparam int TX_MACROS   = 15;
+  localparam int RX_ADDR_W   = 12;
 
-  typedef logic [RX_ADDR_W-1:0] rx_addr_t;  // 0..2651
-  typedef logic [5:0] macro_t;  // 0..51
-  typedef logic [7:0] macro_row_t;  // 0..255
-  typedef logic [5:0] piece_bit_t;  // 0..63
+  typedef logic [RX_ADDR_W-1:0] rx_addr_t;                // 0..2651
+  typedef logic [5:0]           macro_t;                  // 0..51
+  typedef logic [7:0]           macro_row_t;              // 0..255
+  typedef logic [5:0]           piece_bit_t;              // 0..63
 
   // ==========================================================================
   // Schedule
   // ==========================================================================
 
-  localparam int SLOT_WORDS = 136;
+  localparam int SLOT_WORDS      = 136;
   localparam int SLOTS_PER_BLOCK = 6;
-  localparam int MAX_ITER = 6;
-  localparam int LIMIT_ITERS = 2;  // inner decodes of 4 refused up to here
-  localparam int LIMIT_ERRORS = 3;
-  localparam int CHIEN_BUDGET = 16;
-  localparam int FLIP_BUDGET_IN = 20;
+  localparam int MAX_ITER        = 6;
+  localparam int LIMIT_ITERS     = 2;                     // inner decodes of 4 refused up to here
+  localparam int LIMIT_ERRORS    = 3;
+  localparam int CHIEN_BUDGET    = 16;
+  localparam int FLIP_BUDGET_IN  = 20;
   localparam int FLIP_BUDGET_OUT = 13;
-  localparam int INNER_CAP = 160;  // corrected bits per inner half
-  localparam int INNER_ENGINES = 4;
-  localparam int CHIEN_ENGINES = 4;
-  localparam int CHIEN_WIDTH = 128;  // positions per cycle and engine
-  localparam int UPDATE_PORTS = 8;  // syndrome increments per bank and cycle
-  localparam int FLIP_PORTS = 8;  // flip requests per cycle
+  localparam int INNER_CAP       = 160;                   // corrected bits per inner half
+  localparam int INNER_ENGINES   = 4;
+  localparam int CHIEN_ENGINES   = 4;
+  localparam int CHIEN_WIDTH     = 128;                   // positions per cycle and engine
+  localparam int UPDATE_PORTS    = 8;                     // syndrome increments per bank and cycle
+  localparam int FLIP_PORTS      = 8;                     // flip requests per cycle
 
   // Update groups. Outer group g holds the outer codewords with cw mod 8 = g
   // and inner group g the inner codewords 32g to 32g+31, so the crossings of
   // one codeword of either code spread evenly over the other code's groups.
-  localparam int UPD_GROUPS = 8;
-  localparam int OUT_GROUP_CW = OUT_CW / UPD_GROUPS;  // 8
-  localparam int IN_GROUP_CW = IN_CW / UPD_GROUPS;  // 32
-  localparam int GROUP_RATE = 1;  // codeword writes per group port and cycle
-  localparam int GROUP_BUDGET_IN = 16;  // crossings per outer group and inner half
-  localparam int GROUP_BUDGET_OUT = 12;  // crossings per inner group and outer half
-  localparam int SCHED_GROUPS = IN_CW / INNER_ENGINES;  // inner reads per half
-  localparam int SCHED_PAIRS = OUT_CW / 2;  // KES reads per half
-  localparam int SCHED_DONE_WAIT = 1;  // zf_outer done to a settled busy
-  localparam int SCHED_INNER_BOUND = 136;  // cycles, inner half start to evaluation, at most
-  localparam int SCHED_OUTER_BOUND = 160;  // cycles, outer half start to evaluation, at most
+  localparam int UPD_GROUPS      = 8;
+  localparam int OUT_GROUP_CW    = OUT_CW / UPD_GROUPS;    // 8
+  localparam int IN_GROUP_CW     = IN_CW / UPD_GROUPS;     // 32
+  localparam int GROUP_RATE      = 1;                      // codeword writes per group port and cycle
+  localparam int GROUP_BUDGET_IN  = 16;                    // crossings per outer group and inner half
+  localparam int GROUP_BUDGET_OUT = 12;                    // crossings per inner group and outer half
+  localparam int SCHED_GROUPS    = IN_CW / INNER_ENGINES;  // inner reads per half
+  localparam int SCHED_PAIRS     = OUT_CW / 2;             // KES reads per half
+  localparam int SCHED_DONE_WAIT = 1;                      // zf_outer done to a settled busy
+  localparam int SCHED_INNER_BOUND = 136;                  // cycles, inner half start to evaluation, at most
+  localparam int SCHED_OUTER_BOUND = 160;                  // cycles, outer half start to evaluation, at most
 
-  typedef logic [2:0] iter_t;  // 1..6
-  typedef logic lane_t;
+  typedef logic [2:0] iter_t;                             // 1..6
+  typedef logic       lane_t;
 
   // ==========================================================================
   // Tags and settings carried with aligned words
   // ==========================================================================
 
-  localparam int OFFSET_W = 9;  // window offsets 0..319
-  localparam int MFAS_W = 8;
-  localparam int LOF_TIME_W = 16;
-  localparam int ALIGN_LATENCY = 7;  // zf_rx_align, input to aligned word
-  localparam int BUFCTL_LATENCY = 4;  // zf_bufctl, write word to read word
-  localparam int XUPD_CLEAR_LATENCY = 4;  // zf_xupd, decode result to clear, queues empty
-  localparam int XUPD_FLIP_LATENCY = 6;  // zf_xupd, decode result to flip, queues empty
-  localparam int XUPD_INC_LATENCY = 7;  // zf_xupd, decode result to increment, queues empty
-  localparam int MAP_LATENCY = 3;  // zf_rx_map, aligned word to o_word_valid
-  localparam int INNER_LATENCY = 12;  // zf_inner, codeword group to decode result
-  localparam int KES_LATENCY = 15;  // zf_outer, solver pair to stored result
-  localparam int OUTER_COMMIT_GAP = 16;  // zf_outer, last solver pair to commit start, at least
-  localparam int OUTER_FIRST_DEC = 20;  // zf_outer, commit start to first decode, at least
-  localparam int OUTER_DONE_LATENCY = 127;  // zf_outer, commit start to o_done, at most
-  localparam int OUTER_SEARCH_START = 17;  // zf_outer, fourth Chien job's pair to first search
+  localparam int OFFSET_W      = 9;                       // window offsets 0..319
+  localparam int MFAS_W        = 8;
+  localparam int LOF_TIME_W    = 16;
+  localparam int ALIGN_LATENCY = 7;                       // zf_rx_align, input to aligned word
+  localparam int BUFCTL_LATENCY = 4;                      // zf_bufctl, write word to read word
+  localparam int XUPD_CLEAR_LATENCY = 4;                  // zf_xupd, decode result to clear, queues empty
+  localparam int XUPD_FLIP_LATENCY  = 6;                  // zf_xupd, decode result to flip, queues empty
+  localparam int XUPD_INC_LATENCY   = 7;                  // zf_xupd, decode result to increment, queues empty
+  localparam int MAP_LATENCY   = 3;                       // zf_rx_map, aligned word to o_word_valid
+  localparam int INNER_LATENCY = 12;                      // zf_inner, codeword group to decode result
+  localparam int KES_LATENCY   = 15;                      // zf_outer, solver pair to stored result
+  localparam int OUTER_COMMIT_GAP  = 16;                  // zf_outer, last solver pair to commit start, at least
+  localparam int OUTER_FIRST_DEC   = 20;                  // zf_outer, commit start to first decode, at least
+  localparam int OUTER_DONE_LATENCY = 127;                // zf_outer, commit start to o_done, at most
+  localparam int OUTER_SEARCH_START = 17;                 // zf_outer, fourth Chien job's pair to first search
   localparam int OUTER_ROUND_CYCLES = 31;                 // zf_outer, search cycles of a Chien round of CHIEN_ENGINES jobs
   localparam int OUTER_ROUND_DEC    = 6;                  // zf_outer, last search cycle of a round to its first decode, at most
-  localparam int TX_LATENCY = 4;  // zf_tx, client word k+816 to line word k
+  localparam int TX_LATENCY    = 4;                       // zf_tx, client word k+816 to line word k
 
   localparam int APB_ADDR_W = 12;
 
   typedef struct packed {
-    logic [ROW_W-1:0]   row;       // block row 0..7
-    logic [WORDI_W-1:0] word;      // 0..101
-    logic               in_frame;  // IF and multiframe locked
-    logic               relock;    // first word of a new alignment
+    logic [ROW_W-1:0]   row;                              // block row 0..7
+    logic [WORDI_W-1:0] word;                             // 0..101
+    logic               in_frame;                         // IF and multiframe locked
+    logic               relock;                           // first word of a new alignment
   } rx_tag_t;
 
   typedef struct packed {
@@ -164,25 +167,25 @@ package zf_pkg;
 
   // One inner decode result, positions valid below count
   typedef struct packed {
-    logic               ok;
-    logic [2:0]         count;
-    in_deg_t [IN_T-1:0] pos;
+    logic                 ok;
+    logic [2:0]           count;
+    in_deg_t [IN_T-1:0]   pos;
   } in_dec_t;
 
   // Side information that travels with a group of four inner codewords
   typedef struct packed {
     lane_t      lane;
     iter_t      iter;
-    logic [5:0] group;  // codewords 4*group .. 4*group+3
-    logic       last;   // last group of the half
+    logic [5:0] group;                                    // codewords 4*group .. 4*group+3
+    logic       last;                                     // last group of the half
   } in_tag_t;
 
   // One outer decode result, positions valid below count
   typedef struct packed {
-    lane_t                lane;
-    out_cw_t              cw;
-    logic [3:0]           count;
-    out_deg_t [OUT_T-1:0] pos;
+    lane_t                 lane;
+    out_cw_t               cw;
+    logic [3:0]            count;
+    out_deg_t [OUT_T-1:0]  pos;
   } out_dec_t;
 
   // Syndrome increment to one codeword of a lane bank
@@ -203,7 +206,7 @@ package zf_pkg;
     macro_t     macro;
     macro_row_t row;
     piece_bit_t bit_index;
-    logic       payload;    // counted by the correction counters
+    logic       payload;                                  // counted by the correction counters
   } flip_req_t;
 
   // ==========================================================================
@@ -211,33 +214,33 @@ package zf_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    logic [5:0]               corr_ones;
-    logic [5:0]               corr_zeros;
+    logic [5:0]           corr_ones;
+    logic [5:0]           corr_zeros;
     logic [MAX_ITER-1:0][5:0] corr_iter;
-    logic [8:0]               uncorr_inner;
-    logic [6:0]               uncorr_outer;
-    logic [5:0]               chien_defer;
-    logic [5:0]               flip_defer;
-    logic                     blk_decoded;
-    logic                     blk_undecoded;
-    logic                     blk_cut;
-    logic                     blk_clean;
+    logic [8:0]           uncorr_inner;
+    logic [6:0]           uncorr_outer;
+    logic [5:0]           chien_defer;
+    logic [5:0]           flip_defer;
+    logic                 blk_decoded;
+    logic                 blk_undecoded;
+    logic                 blk_cut;
+    logic                 blk_clean;
   } cnt_evt_t;
 
-  localparam int CNT_CORR_ONES = 0;
-  localparam int CNT_CORR_ZEROS = 1;
-  localparam int CNT_UNCORR_INNER = 2;
-  localparam int CNT_UNCORR_OUTER = 3;
-  localparam int CNT_CORR_ITER1 = 4;  // 4..9 for iterations 1..6
-  localparam int CNT_CHIEN_DEFER = 10;
-  localparam int CNT_FLIP_DEFER = 11;
-  localparam int CNT_BLK_DECODED = 12;
+  localparam int CNT_CORR_ONES     = 0;
+  localparam int CNT_CORR_ZEROS    = 1;
+  localparam int CNT_UNCORR_INNER  = 2;
+  localparam int CNT_UNCORR_OUTER  = 3;
+  localparam int CNT_CORR_ITER1    = 4;                   // 4..9 for iterations 1..6
+  localparam int CNT_CHIEN_DEFER   = 10;
+  localparam int CNT_FLIP_DEFER    = 11;
+  localparam int CNT_BLK_DECODED   = 12;
   localparam int CNT_BLK_UNDECODED = 13;
-  localparam int CNT_BLK_CUT = 14;
-  localparam int CNT_BLK_CLEAN = 15;
-  localparam int CNT_NUM = 16;
-  localparam int CNT_W = 32;
-  localparam int RX_OUT_LATENCY = 2;  // zf_rx_out, read word to client word
+  localparam int CNT_BLK_CUT       = 14;
+  localparam int CNT_BLK_CLEAN     = 15;
+  localparam int CNT_NUM           = 16;
+  localparam int CNT_W             = 32;
+  localparam int RX_OUT_LATENCY    = 2;                   // zf_rx_out, read word to client word
 
   // ==========================================================================
   // Field arithmetic
@@ -282,5 +285,7 @@ package zf_pkg;
   function automatic gf12_t gf12_sqr(gf12_t a);
     return gf12_mul(a, a);
   endfunction
+
+  // verilog_format: on
 
 endpackage
