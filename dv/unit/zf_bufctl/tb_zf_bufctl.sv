@@ -683,6 +683,15 @@ module tb_zf_bufctl;
     rst_n = 1'b1;
     $display("flip storage depth %0d for budgets %0d and %0d, last landing bound %0d", depth,
              FLIP_BUDGET_IN, FLIP_BUDGET_OUT, u_dut.last_landing(FLIP_BUDGET_IN + FLIP_BUDGET_OUT));
+    // Depth and landing bound of the budgets 20 and 13, from the class
+    // service model of the specification
+    if (FLIP_BUDGET_IN == 20 && FLIP_BUDGET_OUT == 13) begin
+      if (depth != 18) $fatal(1, "flip storage depth %0d, expected 18", depth);
+      if (u_dut.last_landing(FLIP_BUDGET_IN + FLIP_BUDGET_OUT) != 60) begin
+        $fatal(1, "last landing bound %0d, expected 60", u_dut.last_landing(
+               FLIP_BUDGET_IN + FLIP_BUDGET_OUT));
+      end
+    end
     if (u_dut.READ_AFTER_SLOT != READ_AFTER_SLOT) begin
       $fatal(1, "first read %0d cycles after the last slot, expected %0d", u_dut.READ_AFTER_SLOT,
              READ_AFTER_SLOT);
