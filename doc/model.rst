@@ -252,20 +252,25 @@ The model tests are listed in the next table.
 -------------------
 
 The next table gives the residual payload bit errors in 16,345 blocks
-(4.0 x 10^9 payload bits) with six iterations, from ``make ber``. The
-budgeted schedule uses the Chien budget of 16, flip budgets of 32 (inner) and
-12 (outer), the inner cap of 512 and group budgets of 64. The run times are
-for ``MODEL_THREADS=2`` on a shared machine, where ``make ber`` takes about
-three minutes.
+(4.0 x 10^9 payload bits) with six iterations, from ``make ber`` with the
+budgets of the design: the Chien budget of 16, flip budgets of 20 (inner) and
+13 (outer), the inner cap of 160 and group budgets of 16 (outer groups in an
+inner half) and 12 (inner groups in an outer half). The second row of each
+error rate gives the same run with group budgets of 64
+(``make ber MODEL_BER_ARGS="--group 64"``), which defers nothing at the
+operating point. The run times are for ``MODEL_THREADS=4`` on a shared
+machine.
 
 .. table:: Residual payload bit errors
 
-   ===========  ==============  ============  ===========  ==========
-   Raw p        Budgeted        Blocks hit    Unbudgeted   Run time
-   ===========  ==============  ============  ===========  ==========
-   3.83e-3      840,206         4,933         8            113 s
-   4.96e-3      14,550,460      16,345        13,850,989   63 s
-   ===========  ==============  ============  ===========  ==========
+   ===========  ===========  ==============  ============  ===========
+   Raw p        Group        Budgeted        Blocks hit    Unbudgeted
+   ===========  ===========  ==============  ============  ===========
+   3.83e-3      16 and 12    2,975,321       16,279        8
+   3.83e-3      64           840,206         4,933         8
+   4.96e-3      16 and 12    14,545,678      16,345        13,850,989
+   4.96e-3      64           14,550,460      16,345        13,850,989
+   ===========  ===========  ==============  ============  ===========
 
 The third column counts the blocks left with errors by the budgeted schedule.
 The budgeted schedule misses the target of fewer than 10 errors at the
@@ -460,5 +465,15 @@ budgets of 64, still leave about 800,000 errors with 16/12. The unbudgeted
 count (8 errors in one block) does not depend on the group budgets. A run
 takes between 2.5 and 4 minutes on two threads.
 
-The tables of sections 7.1 to 7.5 were measured with group budgets of 64.
+The tables of sections 7.2 to 7.5 were measured with group budgets of 64.
 ``--group 64`` reproduces them whatever values ``zf_map.h`` holds.
+
+More update groups cut the cost at the same budgets. Copies of the model with
+16 groups a code (outer group ``cw mod 16``, inner group ``cw div 16``) were
+run over 4,000 blocks at 3.83e-3 with the Chien budget of 16
+(``zf_ber --p 3.83e-3 --blocks 4000 --group-in 16 --group-out 12
+--budgeted-only``). They left 271,759 residual errors, against 728,414 with
+eight groups and 209,063 without group budgets in the same blocks. Sixteen
+outer groups with eight inner groups left 404,988, and eight outer groups with
+sixteen inner groups 593,106. Sixteen groups a code need sixteen power units a
+bank, about 27,000 more cells in zf_xupd, and the design keeps eight.
