@@ -9,13 +9,13 @@ time. It is instantiated once per line port.
 ## Block diagram
 
 ```
- line rx ──► zf_rx_align ──┬──► zf_bufctl (2,652-word store, flip queues) ──► zf_rx_out ──► client rx
- (320 b)     FAS search,   │        ▲ flips                                     tags, counters
+ line rx ──► zf_rx_align ──┬──► zf_bufctl (2,652-word store, flip rings) ──► zf_rx_out ──► client rx
+ (320 b)     FAS search,   │        ▲ flips                                    tags, counters
              descrambler   │        │
                            └──► zf_rx_map ──► zf_sched ──► zf_inner (4 engines) ──┐
-                                syndromes     banks,   ──► zf_outer (KES, Chien) ─┤
-                                              lanes    ◄── zf_xupd ◄──────────────┘
-                                                           crossings, increments, flips
+                                syndromes     lane     ──► zf_outer (KES, Chien) ─┤
+                                              banks    ◄── zf_xupd ◄──────────────┘
+                                                           group ports, flips
 
  client tx ──► zf_tx (FAS/MFAS, inner encoder, row store, outer encoder, scrambler) ──► line tx
 
@@ -30,7 +30,10 @@ time. It is instantiated once per line port.
   block interleave, with the bit map given as formulas in the specification.
 - Syndrome-domain decoding of two blocks at once in alternating halves, up to
   six iterations, early stop, limited inner corrections in iterations 1 and 2,
-  a Chien budget of 16 outer searches per half and a flip budget per macro.
+  a Chien budget of 16 outer searches per half, a flip budget per macro class,
+  an inner correction cap and an update budget per codeword group, all applied
+  as count rules in decode order, so timing inside a half never changes a
+  result.
 - Fixed receive delay of 2,652 words (26 rows) and transmit delay of 816 words.
 - Correction, uncorrectable, deferral and block counters read through a
   snapshot, and level interrupts.
@@ -47,43 +50,47 @@ The test command, which CI runs through `.ci/run`, is
 make ci
 ```
 
-It runs `lint`, `test` and `elab`. Other targets are `synth`, `ber` and
-`model-test`. The tools that run each step and their versions are listed in
-[tools/README.rst](tools/README.rst).
+It runs lint, synthesis lint, the model tests, every unit testbench and
+top-level scenario in both simulators, the proofs of `make formal`, the
+mutants of the joined units and `make coverage`. Other targets are `synth`,
+`ber` and `model-test`. The tools that run each step and their versions are
+listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
 Each figure names the make target that measured it. Cell counts are from
-synthesis of each unit alone at 425 MHz against the ASAP7 slow corner, macros
-excluded, and slack is the synthesis estimate with an ideal clock.
+synthesis at 425 MHz against the ASAP7 slow corner, macros excluded, and slack
+is the synthesis estimate with an ideal clock (`make synth`). The shares are
+those of the area plan, and the structure estimates are in section 14 of the
+specification.
 
-| Unit | Cells (`make synth`) | Share | Worst slack (ps) |
+| Unit | Cells | Share | Worst slack (ps) |
 |---|---|---|---|
-| zf_rx_align | 16,572 | 20,000 | +889 |
-| zf_rx_map | 80,719 | 40,000 | +678 |
-| zf_sched | 240,468 | 90,000 | +303 |
-| zf_inner | 51,921 | 55,000 | -127 |
-| zf_outer | 225,160 | 150,000 | +54 |
-| zf_xupd | 167,616 | 25,000 | +1 |
-| zf_bufctl | 145,190 | 20,000 | +836 |
-| zf_rx_out and zf_regs | 7,138 | 15,000 | +367 |
-| zf_tx | 98,872 | 35,000 | +387 |
-| Sum of units | 1,033,656 | 450,000 | |
+| zf_rx_align | 16,572 | 17,000 | +889 |
+| zf_rx_map | 66,646 | 40,000 | +758 |
+| zf_sched | 120,386 | 105,000 | +67 |
+| zf_inner | 46,929 | 48,000 | +11 |
+| zf_outer | 175,959 | 130,000 | +106 |
+| zf_xupd | 176,103 | 28,000 | -126 |
+| zf_bufctl | 65,872 | 20,000 | +484 |
+| zf_rx_out and zf_regs | 7,138 | 7,000 | +367 |
+| zf_tx | 67,080 | 40,000 | +555 |
+| Sum of units | 742,685 | 444,000 | |
+| zf_top, full size | 782,266 | 450,000 | -305 |
 
 Storage is 67 single-port macros of 256 by 64 bits, 1,097,728 bits, against
 the limit of 1.1 Mbit.
 
-The residual payload bit errors of the model in 16,345 blocks (4.0 x 10^9
-payload bits) with six iterations are given in the next table (`make ber` at
-5.5 dB, other points with `MODEL_EBN0`). The target is fewer than 10 at
-5.5 dB.
+The operating point is a raw bit error rate of 3.83 x 10^-3 (specification
+7.6). The residual payload bit errors of the model in 16,345 blocks
+(4.0 x 10^9 payload bits) with six iterations are given in the next table
+(`make ber`, which runs both rates). The target is fewer than 10 at the
+operating point.
 
-| Eb/N0 | Budgeted schedule | Unbudgeted |
+| Raw bit error rate | Budgeted schedule | Unbudgeted |
 |---|---|---|
-| 5.5 dB | 14,514,956 | 13,800,505 |
-| 5.8 dB | 596,907 | 0 |
-| 5.9 dB | 2,428 | 0 |
-| 6.0 dB | 0 | 0 |
+| 3.83 x 10^-3 (operating point) | 2,975,321 | 8 |
+| 4.96 x 10^-3 (Eb/N0 5.5 dB per payload bit) | 14,545,678 | 13,850,989 |
 
 The receive delay is 2,652 words (26 rows) plus 13 cycles, and the transmit
 delay 816 words plus 4 cycles (`make test`, scenario `tx_loopback_clean`).
@@ -91,57 +98,79 @@ delay 816 words plus 4 cycles (`make test`, scenario `tx_loopback_clean`).
 ## Verification status
 
 `make ci` runs lint, synthesis lint, the model tests, the galois cross-check,
-every unit testbench and 19 top-level scenarios in both simulators, and the
-mutants of the units whose own tests pass. Tests that fail for a known cause
-are listed in `dv/tests/known_failures.txt` and reported as XFAIL. The line
-path (alignment at any offset, store, output, transmit loopback, decode
-disabled, reset under traffic, APB) is bit exact against the model. The
-decode path is bit exact in the scenarios `awgn`, `burst`,
-`intersect_t_t1`, `shortened_miscorrect`, `same_cycle_outer`,
-`chien_budget`, `cfg_every_slot`, `nonconverge_full_rate`,
-`flip_class_adversarial`, `worst_case_budget`, `bit_slip`, `lof_mid_block`
-and `los_relock`. `make formal` proves the scheduler window at
-reduced sizes and bounded at full size (doc/formal.rst).
+every unit testbench and 31 top-level scenarios in both simulators, seven
+proofs, the mutants of the joined units and the coverage report. Every
+top-level scenario starts from a random state of every flop and RAM model,
+with assertions on, and the reset cases assert reset in mid-decode, mid-APB
+transfer and mid-transmit block with an access in the first cycle after it
+(doc/verification.rst). Tests that fail for a known cause are listed in
+`dv/tests/known_failures.txt` and reported as XFAIL.
+
+Every top-level scenario but `inner_tail_group` is bit exact against the model
+on every output word and counter, in both simulators, including the
+full-rate scenarios of the update groups, the flip classes, back-to-back
+blocks and Chien jobs of degree 8. `make coverage` reports 98.1% of lines and
+97.5% of branches of the RTL over the passing Verilator runs, every unit at
+90% or more, and every cover group bin hit. `make formal` proves the group
+ports of zf_xupd unbounded at reduced budgets and the scheduler window
+unbounded at reduced sizes and to 140 cycles at full size (doc/formal.rst).
+The mutant table holds 38 rows, of which the 34 of joined units are killed
+or, in one case, waived as equivalent.
 
 ## Known issues
 
-- An outer half may still end up to 135 cycles after its commit in the worst
-  case, so the full-rate R8 case of the zf_sched unit test overruns the slot.
-  The first Chien round now starts before the commit when the engines are
-  free, which brought the last decode in awgn from about cycle 134 to about
-  106. Mapping the roots during the search, as the architecture intends,
-  would bound the tail.
-- The residual error target is missed. At Eb/N0 5.5 dB the model leaves
-  14,514,956 payload bit errors in 4.0 x 10^9 with the budgeted schedule and
-  13,800,505 without budgets, against fewer than 10 (`make ber`). The
-  unbudgeted decoder reaches the target between 5.7 and 5.8 dB, and the
-  budgeted one at 6.0 dB. The Chien budget of 16 costs about 0.2 dB.
-- The cell count is far over the limit: 1,033,656 cells for the units against
-  450,000 (`make synth`). Only zf_rx_align, zf_inner and zf_rx_out with
-  zf_regs are within their shares. The flip queues of zf_bufctl, the update
-  queues of zf_xupd, the syndrome banks of zf_sched and the held parity of
-  zf_tx are held in flip-flops.
-- zf_inner shows -127 ps and zf_xupd +1 ps of slack with an ideal clock at the
-  slow corner (`make synth`). Layout has not been run (`make pnr` is not set
-  up), nor the equivalence check and the gate-level top-level test.
-- The flip storage of zf_bufctl is sized by the bound of the specification
-  (section 9.2), which assumes that the flip requester takes every flip of a
-  slot within 32 cycles after the slot and in slot order per macro class.
-  zf_xupd does not guarantee either yet. The zf_bufctl test measures the last
-  flip of a worst slot landing 55 cycles after the slot, against 71.
-  zf_bufctl takes 65,924 cells with the flip budgets 20 and 13
-  (`make build/synth/zf_bufctl/synth.log`), far over its share, because the
-  storage grows with the budgets.
-- The formal proof that zf_xupd loses and duplicates no update reaches only
-  10 cycles, too short for a decode to drain, so its balance half runs only in
-  simulation. The outer-contract proof of zf_sched fails on the slot overrun
-  above. `make formal` ends with 3 passed, 1 failed, and is not yet part of
-  CI. Coverage is not set up.
-- The two transmit encoder reset mutants (m06, m14) are waived as equivalent
-  by reasoning. No eqy or mcy proof was run.
-- The corrected-bit counters count a bit that is flipped twice (a
-  miscorrection restored by a later decode) two times. An exact count needs a
-  second bit plane of about 0.8 Mbit that the storage limit does not allow.
+- The cell count is far over the limit: 782,266 cells for the full-size
+  design and 742,685 for the units against 450,000 (`make synth`). Only
+  zf_rx_align and zf_inner are within their shares. The syndrome state of
+  zf_sched and zf_rx_map, the Chien engines and the key-equation solver of
+  zf_outer and the flip storage of zf_xupd and zf_bufctl set the floor
+  (specification 14). zf_xupd grew in its rebuild: its flip stores, count
+  rules and group FIFO writes take 176,103 cells against a share of 28,000.
+  Every unit over its share has now been through two reductions. zf_xupd had
+  its lowest count, 167,616 cells, before the rebuild that removed its
+  count-rule faults.
+- zf_xupd shows -126 ps with an ideal clock (+2 ps by the layout estimate) in
+  its group FIFO writes, and the full-size design -305 ps (`make synth`).
+  Layout has not been run (`make pnr` is not set up), nor the equivalence
+  check and the gate-level top-level test.
+- The residual error target is missed. At the operating point the model
+  leaves 2,975,321 payload bit errors in 4.0 x 10^9 with the budgeted schedule
+  and 8 without budgets, against fewer than 10 (`make ber`). With group
+  budgets of 64 the budgeted count is 840,206. The Chien budget of 16 spends
+  its jobs on locators that do not split, and a split test ahead of the budget
+  would recover the unbudgeted count at about 150,000 cells. The group budgets
+  of 16 and 12 are the largest that the lane bound allows at one correction a
+  cycle per group port. The unbudgeted decoder leaves 8 to 462 errors over
+  five seeds (doc/model.rst, section 7).
+- The two worst cases of a lane's halves do not fit the lane's 272 cycles
+  together: the inner half after a worst-case outer half would end at slot
+  cycle 145 (specification 8.3). zf_sched evaluates a half only at the end
+  cycle of its slot, so an outer half that runs past it is not evaluated and
+  its block does not stop (proof `sched_outer_contract`). The full-rate R8
+  case of the zf_sched unit test overruns the slot, and the scenario
+  `inner_tail_group` leaves the outer solver less than its 16-cycle gap before
+  the commit, after which the counters differ from the model. The review of
+  the revised specification found further cases of the same cause (T2, T3 and
+  T5 of doc/design_review.rst): a waiting block's syndromes can move into a
+  lane while its solver read is still open. No directed test of them is
+  written yet.
+- The flip deadline assumes that zf_xupd offers every flip of a slot within
+  32 cycles after the slot and in slot order per macro class (specification
+  9.2). zf_xupd serves outer flips first and its flip banks by bank number, so
+  neither is guaranteed, and a case was worked through on paper in which a
+  flip is offered 56 cycles after its slot (review finding T4). The
+  pending-flip assertion at every output read has not fired in any scenario.
+- The ports of the update groups are shared by the two lanes, and the
+  outcome when the drain of one lane's outer half meets the other lane's next
+  outer half on one port is not stated (review finding T6), nor the counters
+  of a waiting block that a relock drops (T9).
+- The bounded drain proof of the whole zf_xupd (`xupd_drain`) does not finish
+  within its time limit, so the balance of clears, increments and flips is
+  checked in simulation only.
+- The corrected-bit counters count payload bits only, and count a bit that is
+  flipped twice (a miscorrection restored by a later decode) two times. An
+  exact count needs a second bit plane of about 0.8 Mbit that the storage
+  limit does not allow.
 - The receive delay is 26 rows against the target of 32 rows, because the
   transmit store and the 1.1 Mbit storage limit leave room for at most 27
   receive rows.
