@@ -31,8 +31,8 @@ table.
    ================  =====  ========  ================================================
    Port              Dir    Width     Description
    ================  =====  ========  ================================================
-   i_in_valid     in     1         Aligned word valid (zf_rx_align ``o_valid``)
-   i_in_tag       in     12        Tag of the aligned word (``o_tag``)
+   i_in_valid        in     1         Aligned word valid (zf_rx_align ``o_valid``)
+   i_in_tag          in     12        Tag of the aligned word (``o_tag``)
    i_rd_valid        in     1         Output word valid (zf_bufctl ``o_rd_valid``)
    i_rd_data         in     320       Output word with corrections
    o_rx_valid        out    1         Client word valid
