@@ -15,6 +15,7 @@ rtl/zf_gf12_log.sv
 rtl/zf_inner.sv
 rtl/zf_inner_bm.sv
 rtl/zf_inner_enc.sv
+rtl/zf_inner_step.sv
 rtl/zf_inner_engine.sv
 rtl/zf_inner_prep.sv
 rtl/zf_inner_roots.sv

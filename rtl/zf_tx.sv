@@ -240,8 +240,6 @@ module zf_tx
   place_t               in_place;
   logic                 in_payload;
   logic                 in_blk_start;
-  logic   [  COL_W-1:0] lower_step;
-  logic   [  COL_W-1:0] lower_col_last_r;
   logic                 lower_clear_r;
   logic                 lower_step1_r;
   logic                 lower_step2_r;
@@ -253,26 +251,22 @@ module zf_tx
   assign in_place     = word_place(in_row, in_word);
   assign in_payload   = accept && (in_word < WORDI_W'(PAYLOAD_WORDS));
   assign in_blk_start = (in_row == '0) && (in_word == '0);
-  assign lower_step   = in_place.column - lower_col_last_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lower_col_last_r <= '0;
-      lower_clear_r    <= 1'b0;
-      lower_step1_r    <= 1'b0;
-      lower_step2_r    <= 1'b0;
-    end else begin
-      if (in_payload) lower_col_last_r <= in_place.column;
-      lower_clear_r <= in_payload && in_blk_start;
-      lower_step1_r <= in_payload && !in_blk_start && (lower_step == COL_W'(1));
-      lower_step2_r <= in_payload && !in_blk_start && (lower_step == COL_W'(2));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    lower_phase_r <= in_place.phase;
-    lower_base_r  <= in_place.column[7:0];
-  end
+  zf_inner_step #(
+    .COL_W(COL_W)
+  ) u_lower_step (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_valid    (in_payload),
+    .i_blk_start(in_blk_start),
+    .i_column   (in_place.column),
+    .i_phase    (in_place.phase),
+    .o_clear    (lower_clear_r),
+    .o_step1    (lower_step1_r),
+    .o_step2    (lower_step2_r),
+    .o_phase    (lower_phase_r),
+    .o_base     (lower_base_r)
+  );
 
   // The upper half takes the lagged word, read in the store cycle, and its
   // states update at the end of the next cycle.
@@ -284,8 +278,6 @@ module zf_tx
   logic                     lag_stored;
   place_t                   lag_place;
   logic                     lag_blk_start;
-  logic   [      COL_W-1:0] upper_step;
-  logic   [      COL_W-1:0] upper_col_last_r;
   logic                     upper_clear_r;
   logic                     upper_step1_r;
   logic                     upper_step2_r;
@@ -312,25 +304,24 @@ module zf_tx
   assign lag_stored    = a_lag_valid_r && (a_lag_word_r < WORDI_W'(PAYLOAD_WORDS));
   assign lag_place     = word_place(a_lag_row_r, a_lag_word_r);
   assign lag_blk_start = (a_lag_row_r == '0) && (a_lag_word_r == '0);
-  assign upper_step    = lag_place.column - upper_col_last_r;
+
+  zf_inner_step #(
+    .COL_W(COL_W)
+  ) u_upper_step (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_valid    (lag_stored),
+    .i_blk_start(lag_blk_start),
+    .i_column   (lag_place.column),
+    .i_phase    (lag_place.phase),
+    .o_clear    (upper_clear_r),
+    .o_step1    (upper_step1_r),
+    .o_step2    (upper_step2_r),
+    .o_phase    (upper_phase_r),
+    .o_base     (upper_base_r)
+  );
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      upper_col_last_r <= '0;
-      upper_clear_r    <= 1'b0;
-      upper_step1_r    <= 1'b0;
-      upper_step2_r    <= 1'b0;
-    end else begin
-      if (lag_stored) upper_col_last_r <= lag_place.column;
-      upper_clear_r <= lag_stored && lag_blk_start;
-      upper_step1_r <= lag_stored && !lag_blk_start && (upper_step == COL_W'(1));
-      upper_step2_r <= lag_stored && !lag_blk_start && (upper_step == COL_W'(2));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    upper_phase_r <= lag_place.phase;
-    upper_base_r  <= lag_place.column[7:0];
     upper_short_r <= a_lag_word_r == WORDI_W'(PAYLOAD_WORDS - 1);
     upper_bank_r  <= a_lag_mod3_r;
   end
@@ -634,16 +625,6 @@ module zf_tx
   a_lag_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (bank_lag & (bank_rd | bank_wr)) == '0)
   else $error("zf_tx: lagged read meets another access in one store bank");
-
-  a_lower_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (in_payload && !in_blk_start) |-> (lower_step == COL_W'(1) || lower_step == COL_W'(2)))
-  else $error("zf_tx: lower inner column step %0d", lower_step);
-
-  a_upper_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (lag_stored && !lag_blk_start) |-> (upper_step == COL_W'(1) || upper_step == COL_W'(2)))
-  else $error("zf_tx: upper inner column step %0d", upper_step);
 
   a_held_loads :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(lower_clear_r && upper_clear_r))

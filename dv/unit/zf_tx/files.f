@@ -3,6 +3,7 @@ rtl/zf_tx_tables_pkg.sv
 rtl/zf_ram_sp.sv
 rtl/zf_clock_gate.sv
 rtl/zf_inner_enc.sv
+rtl/zf_inner_step.sv
 rtl/zf_outer_enc.sv
 rtl/zf_scrambler.sv
 rtl/zf_tx.sv
