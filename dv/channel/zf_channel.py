@@ -144,6 +144,138 @@ def spread(first, second, per_first):
 
 
 # ============================================================================
+# Block loads
+# ============================================================================
+
+INNER_BITS = [np.flatnonzero(MAP["inner"] == c) for c in range(IN_CW)]
+OUTER_BITS = [np.flatnonzero(MAP["outer"] == j) for j in range(OUT_CW)]
+
+# Keep FAS and MFAS out of every load, so that only the relock cases move
+# the frame or the block phase.
+ROW_POSITION = np.arange(BLOCK_PAYLOAD, dtype=np.int64) % PAYLOAD_BITS
+ROW_INDEX = np.arange(BLOCK_PAYLOAD, dtype=np.int64) // PAYLOAD_BITS
+SAFE = ~((ROW_POSITION < 56) & (ROW_INDEX % 4 == 0))
+
+MFAS_BUS_BIT = WORD_W - 1 - 55
+FRAME_WORDS = 4 * ROW_WORDS
+
+
+class BlockLoad:
+    """Errors of one block, each bit used once.
+
+    Sink outer codewords hold nine or more errors for the whole run, and a
+    pinned inner codeword has nine errors on its crossing with a sink, so
+    neither ever decodes and the block runs every iteration. Loads that must
+    survive the other code's halves sit on pinned inner codewords or on
+    sinks.
+    """
+
+    def __init__(self, rng, sinks=()):
+        self.rng = rng
+        self.used = np.zeros(BLOCK_PAYLOAD, dtype=bool)
+        self.sinks = sorted(sinks)
+        self.pinned = []
+
+    def take(self, bits, count, what):
+        free = bits[~self.used[bits] & SAFE[bits]]
+        if len(free) < count:
+            sys.exit(f"{what}: {len(free)} free bits for {count} errors")
+        chosen = self.rng.choice(free, size=count, replace=False)
+        self.used[chosen] = True
+        return chosen
+
+    def in_inner(self, inner, count, where=None):
+        bits = INNER_BITS[inner]
+        if where is not None:
+            bits = bits[where[bits]]
+        return self.take(bits, count, f"inner codeword {inner}")
+
+    def in_outer(self, outer, count, where=None):
+        bits = OUTER_BITS[outer]
+        if where is not None:
+            bits = bits[where[bits]]
+        return self.take(bits, count, f"outer codeword {outer}")
+
+    def pin(self, inners):
+        for inner in inners:
+            if inner in self.pinned:
+                continue
+            sink = self.sinks[len(self.pinned) % len(self.sinks)]
+            self.take(intersection(inner, sink), 9, f"pin of inner codeword {inner}")
+            self.pinned.append(inner)
+
+    def on_sinks(self, outers=None):
+        return np.isin(MAP["outer"], self.sinks if outers is None else outers)
+
+    def free_outers(self):
+        return [j for j in range(OUT_CW) if j not in self.sinks]
+
+    def all_bits(self):
+        return np.flatnonzero(self.used)
+
+
+def sink_groups(*groups):
+    return [g + 8 * k for g in groups for k in range(OUT_CW // 8)]
+
+
+def pinned_group(group):
+    return np.isin(MAP["inner"], list(inner_group_codewords(group)))
+
+
+def outer_spread(load, outers, count, where):
+    """count errors in each outer codeword, on bits of where."""
+    for outer in outers:
+        load.in_outer(int(outer), count, where)
+
+
+def heavy_outer(load, filler_group, candidate_group, candidates):
+    """Every outer half runs 16 Chien jobs and only its last round is
+    accepted, with a full group budget on one inner group.
+
+    Closed-form decodes come first in decode order and fill the budget of
+    filler_group, four a half for six halves. Sinks are Chien jobs too,
+    since their locators are random and of degree 8, and they fail. The
+    lowest candidates, with their errors in filler_group, are deferred in
+    every half, so that with the sinks below them they take the first 12
+    jobs. The highest candidates sit in candidate_group and take the last
+    round: two of them are accepted a half and the rest deferred."""
+    load.pin(inner_group_codewords(filler_group))
+    load.pin(inner_group_codewords(candidate_group))
+    free = load.free_outers()
+    late = free[len(free) - candidates:]
+    below = sum(1 for sink in load.sinks if sink < late[0])
+    held = free[:max(0, 12 - below)]
+    filler = free[len(held):len(held) + 24]
+    if filler[-1] >= late[0]:
+        sys.exit("outer half load: filler and candidates overlap")
+    outer_spread(load, held, 6, pinned_group(filler_group))
+    outer_spread(load, filler, 3, pinned_group(filler_group))
+    outer_spread(load, late, 6, pinned_group(candidate_group))
+
+
+def inner_tail(load, inners, count, group):
+    """count errors in each of the inner codewords, all on the sinks of one
+    outer group, so only the inner halves correct them."""
+    where = load.on_sinks([j for j in load.sinks if j % 8 == group])
+    for inner in inners:
+        load.in_inner(inner, count, where)
+
+
+def nonconverging_core(rng, load):
+    inner = int(rng.integers(0, IN_CW))
+    outer = int(rng.integers(0, OUT_CW))
+    load.take(intersection(inner, outer), 9, "core crossing")
+
+
+def flip_mfas(pattern, frame, received):
+    """Make frame carry the MFAS value received instead of its own."""
+    difference = (frame ^ received) & 0xFF
+    for bit in range(8):
+        if difference >> bit & 1:
+            pattern.flip_word_bit(frame * FRAME_WORDS, MFAS_BUS_BIT + bit)
+
+
+# ============================================================================
 # Scenarios
 # ============================================================================
 
@@ -371,6 +503,166 @@ def scenario_chien_degree8(rng, pattern):
         pattern.flip_payload(block, on_crossings(rng, crossings))
 
 
+def scenario_wait_solver_read(rng, pattern):
+    # Every block runs all twelve halves with its outer halves 1 to 5 and
+    # its inner halves 3 to 6 at their worst case. Blocks that wait retire
+    # in the slot in which the next waiting block is admitted to their lane.
+    for block in blocks():
+        load = BlockLoad(rng, sink_groups(7))
+        heavy_outer(load, 2, 5, 12)
+        inner_tail(load, range(240, 256), 4, 7)
+        pattern.flip_payload(block, load.all_bits())
+
+
+def scenario_wait_worst_halves(rng, pattern):
+    # Blocks that wait for their lane carry the worst case of every half
+    # that a count rule allows: sixteen Chien jobs whose last round fills an
+    # inner group in every outer half, three-error decodes at codewords 224
+    # to 239 for the first inner halves and four-error decodes at 240 to 255
+    # for the later ones, each set at an outer group budget. The other
+    # blocks only keep their lane busy.
+    for block in blocks():
+        if block % 2:
+            load = BlockLoad(rng, sink_groups(3, 7))
+            heavy_outer(load, 2, 5, 12)
+            inner_tail(load, range(224, 240), 3, 3)
+            inner_tail(load, range(240, 256), 4, 7)
+        else:
+            load = BlockLoad(rng)
+            nonconverging_core(rng, load)
+        pattern.flip_payload(block, load.all_bits())
+
+
+def scenario_retire_class_burst(rng, pattern):
+    # Closed-form decodes fill the flip budget of class 1 in outer halves 1
+    # to 5, which defers a Chien candidate with three errors in word 0 of
+    # the block until its last half. The first inner half of the block two
+    # later, in the next slot, puts 20 flips into its class 5, which is the
+    # same macro.
+    word_zero = MAP["word"] == 0
+    for block in blocks():
+        load = BlockLoad(rng, range(56, 64))
+        burst = list(range(7))
+        for index, inner in enumerate(burst):
+            load.in_inner(inner, 3 if index < 6 else 2, MAP["class"] == 5)
+        others = ~np.isin(MAP["inner"], burst)
+        class_one = (MAP["class"] == 1) & others
+        candidate = 1
+        filler = [j for j in load.free_outers() if j != candidate][:20]
+        chosen = [load.in_outer(j, 3, class_one) for j in filler]
+        chosen.append(load.in_outer(candidate, 3, class_one & word_zero))
+        chosen.append(load.in_outer(candidate, 3, (MAP["class"] != 1) & others))
+        load.pin(sorted({int(c) for c in MAP["inner"][np.concatenate(chosen)]}))
+        pattern.flip_payload(block, load.all_bits())
+
+
+def relock_pattern(rng, pattern, block):
+    # Every block runs all its halves. Frames 2b to 2b+2 carry the MFAS of
+    # the frame after them, so the count is reloaded with a new low bit and
+    # a relock is flagged on word 0 of block b+1. The count is reloaded back
+    # three frames later, which flags a second relock.
+    for each in blocks():
+        load = BlockLoad(rng)
+        nonconverging_core(rng, load)
+        pattern.flip_payload(each, load.all_bits())
+    for frame in range(2 * block, 2 * block + 3):
+        flip_mfas(pattern, frame, frame + 1)
+
+
+def scenario_relock_lane_entry(rng, pattern):
+    # Block 6 enters the lane whose block ends its last half in the slot of
+    # the admission, and the relock falls into the next slot.
+    relock_pattern(rng, pattern, 6)
+
+
+def scenario_relock_drop_wait(rng, pattern):
+    # Block 7 waits for its lane, and the relock falls into its waiting slot.
+    relock_pattern(rng, pattern, 7)
+
+
+def scenario_outer_drain_meet(rng, pattern):
+    # Even blocks (lane 0) accept only their last Chien round in every outer
+    # half, with a full budget on inner group 5. Odd blocks (lane 1) fill the
+    # same group with closed-form decodes first in their outer halves, which
+    # run in the next slot.
+    for block in blocks():
+        load = BlockLoad(rng, sink_groups(7))
+        if block % 2 == 0:
+            heavy_outer(load, 2, 5, 12)
+        else:
+            load.pin(inner_group_codewords(5))
+            outer_spread(load, load.free_outers()[:24], 3, pinned_group(5))
+        pattern.flip_payload(block, load.all_bits())
+
+
+def scenario_chien_inner_group0(rng, pattern):
+    # Sixteen Chien candidates with six errors. The second round's four have
+    # all theirs in six inner codewords of group 0, four errors each, so two
+    # of them are accepted with a full group budget and leave those inner
+    # codewords two errors each for the next inner half, which reads group 0
+    # first. The other twelve sit in eighteen codewords of groups 3 to 6.
+    for block in blocks():
+        load = BlockLoad(rng)
+        outers = np.sort(rng.choice(OUT_CW, size=16, replace=False))
+        second = outers[4:8]
+        rest = np.concatenate([outers[:4], outers[8:]])
+        group_zero = np.sort(rng.choice(32, size=6, replace=False))
+        others = [32 * group + int(k) for group in (3, 4, 5, 6)
+                  for k in rng.choice(32, size=5, replace=False)][:18]
+        crossings = chien_set(second, group_zero, 6) + chien_set(rest, others, 6)
+        for inner, outer in crossings:
+            load.take(intersection(int(inner), int(outer)), 1, "Chien crossing")
+        pattern.flip_payload(block, load.all_bits())
+
+
+def scenario_flip_budget_macro(rng, pattern):
+    # All loads of every block sit in the class that maps to one macro.
+    # Forty two-error inner decodes fill the inner flip budget of that class
+    # for four inner halves, each with its two errors on two sinks of
+    # different outer groups, which are row 0 and below every candidate. Twenty
+    # closed-form outer decodes fill the outer flip budget for five outer
+    # halves and defer two Chien candidates with six and seven errors in the
+    # class until the block's last half, where they are its last decodes.
+    # The inner half of the other lane in that slot is at its own budget.
+    for block in blocks():
+        # Each block moves the macro of a class by 5 x 816 mod 52 = 24.
+        target = (17 - 24 * block) % RX_MACROS
+        in_class = MAP["class"] == target
+        load = BlockLoad(rng, range(8))
+        first = in_class & load.on_sinks(range(4)) & SAFE
+        second = in_class & load.on_sinks(range(4, 8)) & SAFE
+        chosen = []
+        for inner in range(IN_CW):
+            bits = INNER_BITS[inner]
+            if first[bits].any() and second[bits].any():
+                chosen.append(inner)
+            if len(chosen) == 40:
+                break
+        for inner in chosen:
+            load.in_inner(inner, 1, first)
+            load.in_inner(inner, 1, second)
+        others = in_class & ~np.isin(MAP["inner"], chosen)
+        free = load.free_outers()
+        picked = [load.in_outer(j, 3, others) for j in free[:20]]
+        picked.append(load.in_outer(free[-2], 6, others))
+        picked.append(load.in_outer(free[-1], 7, others))
+        load.pin(sorted({int(c) for c in MAP["inner"][np.concatenate(picked)]}))
+        pattern.flip_payload(block, load.all_bits())
+
+
+def scenario_flip_queue_hold(rng, pattern):
+    # Four errors in every inner codeword, so every engine decodes four from
+    # iteration 3 on. Each run of five codewords shares one of eight macro
+    # classes, which fills those classes' flip budgets early in the half.
+    classes = rng.choice(np.arange(1, RX_MACROS), size=8, replace=False)
+    for block in blocks():
+        load = BlockLoad(rng)
+        for inner in range(IN_CW):
+            target = classes[(inner // 5) % len(classes)]
+            load.in_inner(inner, 4, MAP["class"] == target)
+        pattern.flip_payload(block, load.all_bits())
+
+
 def scenario_none(rng, pattern):
     del rng, pattern
 
@@ -407,6 +699,15 @@ SCENARIOS = {
     "reset_mid_apb": scenario_intersect_t_t1,
     "reset_mid_tx": scenario_none,
     "plain_line": scenario_none,
+    "wait_solver_read": scenario_wait_solver_read,
+    "wait_worst_halves": scenario_wait_worst_halves,
+    "retire_class_burst": scenario_retire_class_burst,
+    "relock_lane_entry": scenario_relock_lane_entry,
+    "outer_drain_meet": scenario_outer_drain_meet,
+    "relock_drop_wait": scenario_relock_drop_wait,
+    "chien_inner_group0": scenario_chien_inner_group0,
+    "flip_budget_macro": scenario_flip_budget_macro,
+    "flip_queue_hold": scenario_flip_queue_hold,
 }
 
 
