@@ -25,6 +25,16 @@ module tb_zf_top;
   localparam int QUIET_CYCLES = 400;
   localparam int HAMMING_LIMIT = 64;
 
+  // Relock scenarios: the block admitted before the relock slot, and the
+  // distance between a block's stream word and its first aligned word
+  localparam longint RELOCK_ENTRY_BLOCK = 6;
+  localparam longint RELOCK_WAIT_BLOCK = 7;
+  localparam longint BLOCK_SLACK = 8;
+
+  // Stop reasons of the model's block record
+  localparam int STOP_ITERATIONS = 3;
+  localparam int STOP_CUT = 4;
+
   localparam logic [11:0] ADDR_ID = 12'h000;
   localparam logic [11:0] ADDR_CTRL = 12'h004;
   localparam logic [11:0] ADDR_LOF_TIME = 12'h008;
@@ -927,6 +937,68 @@ module tb_zf_top;
   endtask
 
   // ==========================================================================
+  // Scenario outcome
+  // ==========================================================================
+
+  // Record of the block that starts near a stream word, or none
+  function automatic bit block_near(longint stream_word, output block_info_t found);
+    block_info_t info;
+    for (int index = 0; index < zfm_rx_blocks(); index++) begin
+      info = model_block(index);
+      if (longint'(info.first_word) >= stream_word - BLOCK_SLACK
+          && longint'(info.first_word) <= stream_word + BLOCK_SLACK) begin
+        found = info;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // The directed scenarios check that the model's schedule reached the case
+  // they were written for, so that a change of a count rule cannot turn one
+  // into a test of nothing.
+  task automatic check_outcome();
+    block_info_t info;
+    int          full;
+    longint      target;
+    int          halves;
+
+    full = 0;
+    for (int index = 0; index < zfm_rx_blocks(); index++) begin
+      info = model_block(index);
+      if (info.admitted != 0 && info.stop_reason == STOP_ITERATIONS && info.halves == 2 * MAX_ITER)
+        full++;
+    end
+    $display("%0d blocks ran all %0d halves", full, 2 * MAX_ITER);
+
+    case (test_name)
+      "wait_solver_read", "wait_worst_halves", "retire_class_burst", "outer_drain_meet",
+      "flip_budget_macro": begin
+        if (full < blocks) fail($sformatf("%0d of %0d blocks ran all halves", full, blocks));
+      end
+      "relock_lane_entry", "relock_drop_wait": begin
+        target = test_name == "relock_lane_entry" ? RELOCK_ENTRY_BLOCK : RELOCK_WAIT_BLOCK;
+        halves = test_name == "relock_lane_entry" ? 1 : 0;
+        if (!block_near(target * TX_WORDS, info)) begin
+          fail($sformatf("no block starts at stream block %0d", target));
+        end else begin
+          $display("block %0d: stop %0d after %0d halves", target, info.stop_reason, info.halves);
+          if (info.stop_reason != STOP_CUT || info.halves != halves) begin
+            fail($sformatf(
+                 "block %0d stops %0d after %0d halves, not cut after %0d",
+                 target,
+                 info.stop_reason,
+                 info.halves,
+                 halves
+                 ));
+          end
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  // ==========================================================================
   // Register checks
   // ==========================================================================
 
@@ -1079,8 +1151,14 @@ module tb_zf_top;
       "awgn", "burst", "intersect_t_t1", "shortened_miscorrect", "same_cycle_outer",
       "chien_budget", "flip_class_adversarial", "worst_case_budget", "inner_outer_group",
       "outer_inner_group", "flip_classes", "two_engine_outer", "back_to_back",
-      "inner_tail_group", "chien_round_group", "chien_degree8": begin
+      "inner_tail_group", "chien_round_group", "chien_degree8", "wait_solver_read",
+      "wait_worst_halves", "retire_class_burst", "outer_drain_meet", "chien_inner_group0",
+      "flip_budget_macro", "flip_queue_hold": begin
         blocks = 12;
+      end
+      "relock_lane_entry", "relock_drop_wait": begin
+        hamming_on = 1'b0;
+        blocks     = 12;
       end
       "nonconverge_full_rate": begin
         blocks = 12;
@@ -1176,6 +1254,7 @@ module tb_zf_top;
       traffic_cov.sample(offset, gaps, loopback, slip_word.size() != 0, los_word.size() != 0);
       traffic();
       drain_and_check();
+      check_outcome();
       $display("offset %0d: %0d output words and %0d line words compared", offset, compared_rx,
                compared_tx);
     end
