@@ -188,8 +188,7 @@ README's known issues.
      - Open. It needs the two worst cases in one lane, which do not fit the
        lane bound today (T7). The move must wait for the solver read, or the
        worst cases must fit.
-     - Not yet written: a full-rate directed test with both worst cases in
-       the waiting lane
+     - ``wait_solver_read``
    * - T3
      - High
      - An outer half that follows an inner half held past its slot has no
@@ -198,7 +197,7 @@ README's known issues.
        word is read (specification 8.3, 9.2).
      - Open, same cause as T2. The half bound assertions of zf_sched fire
        in that case.
-     - Not yet written: every half of one waiting block at its worst case
+     - ``wait_worst_halves``
    * - T4
      - High
      - The flip deadline assumes that every flip of a slot is offered to
@@ -208,8 +207,7 @@ README's known issues.
        (specification 9.1, 9.2).
      - Open. The pending-flip assertion at every output read catches a
        late flip in simulation.
-     - Not yet written: a directed case with a next-slot burst on the class
-       of a retiring block's word 0
+     - ``retire_class_burst``
    * - T5
      - Medium
      - Whether an admitted block enters the free lane or waits depends on
@@ -217,7 +215,7 @@ README's known issues.
        half leaves free. With a relock in the next slot, the block is
        either cut after its first half or dropped (specification 8.2).
      - Open. Lane freedom must be decided from slot-level events only.
-     - Not yet written
+     - ``relock_lane_entry``
    * - T6
      - Medium
      - The drain of one lane's outer half can meet the first updates of the
@@ -225,7 +223,7 @@ README's known issues.
        priority is stated (specification 8.6).
      - Open. The ports must be stated per lane, or the priority and its
        cost in the drain rows.
-     - Not yet written
+     - ``outer_drain_meet``
    * - T7
      - Low
      - The stated condition for the two worst cases to fit one lane was
@@ -247,4 +245,55 @@ README's known issues.
      - The counters of a waiting block that a relock drops were not stated.
      - Open. A dropped block counts only in ``BLK_CUT`` in the model and
        the RTL, and the specification does not yet say so.
-     - ``lof_mid_block`` covers a cut in a lane, not a dropped waiting block
+     - ``relock_drop_wait``, with every counter against the model. It
+       fails, because the RTL does not count the dropped block as cut.
+
+6. Third revision review
+========================
+
+The third revision of the plan (lane margin, flip path, Chien candidates and
+a third area attempt) was reviewed in the same way. The findings that have
+a top-level scenario are listed in the next table. The fix column gives what
+the specification now states, which the rebuild of zf_sched, zf_xupd and
+zf_bufctl may change.
+
+.. list-table:: Third revision review
+   :header-rows: 1
+   :widths: 4 8 34 34 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix or reason for none
+     - Test or run
+   * - R16
+     - High
+     - The second Chien round commits a full group budget of corrections on
+       inner group 0, which the next inner half of the lane reads first. At
+       one write a cycle per group the read of group 0 starts late, and the
+       lane chain overruns the slot.
+     - The budget is 12 crossings per inner group in an outer half, written
+       at one codeword a cycle, and the drain is a row of the worst case of
+       the outer half. The next inner half reads the inner syndromes only
+       after every update of the outer half has landed (specification 8.3,
+       8.6).
+     - ``chien_inner_group0``
+   * - R17
+     - High
+     - Both lanes' halves of one slot reach their flip budgets on one macro,
+       with the last decodes of a block's last half on it, so the flips of
+       that half queue behind the other lane's and land late.
+     - One flip store and one read-modify-write engine per macro class,
+       flip budgets of 20 and 13 per class and half, and a deadline that
+       counts the other lane's flips and the earlier halves' ahead of the
+       last half's (specification 9.1, 9.2).
+     - ``flip_budget_macro``
+   * - R18
+     - High
+     - Four-error inner decodes on every engine while the flip queues are
+       full leave more flips in flight than the flip storage holds, so a
+       flip is lost or a store overflows.
+     - The inner flip store holds 2 x ``INNER_CAP`` = 320 flips, a class
+       ring holds 18, and a flip that is not taken is held by its requester
+       until it is (specification 7.3, 9.1, 9.2).
+     - ``flip_queue_hold``

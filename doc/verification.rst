@@ -81,12 +81,102 @@ the case they build. Outer group ``g`` is the outer codewords with index
    awgn                      BPSK over AWGN at the operating point on the whole stream
    burst                     One burst of 16 to 1,000 bits per block
    cfg_every_slot            AWGN, with a write of the decode settings in every slot
+   wait_solver_read          Twelve-half blocks. Outer halves 1 to 6 run sixteen Chien jobs
+                             and accept only those of the last round, 12 crossings on inner
+                             group 5. Inner halves 3 to 6 accept four-error decodes of
+                             codewords 240 to 255, 16 crossings on outer group 7. A block
+                             that waited retires while the next waiting block is admitted
+                             to its lane
+   wait_worst_halves         The load of wait_solver_read on every block that waits, with
+                             three-error decodes of codewords 224 to 239 on outer group 3 for
+                             inner halves 1 and 2. The other blocks only keep a lane busy
+   retire_class_burst        Closed-form decodes fill the outer flip budget of class 1 in
+                             outer halves 1 to 5, which defers a Chien decode with three
+                             errors in block word 0 to the last half. The block two later
+                             puts 20 flips on its class 5, the same macro, in its first inner
+                             half in the next slot
+   relock_lane_entry         Twelve-half blocks and a relock on word 0 of block 7, in the
+                             slot after block 6 entered the lane whose block ended its last
+                             half in the admission slot. Block 6 must be cut after one half
+   relock_drop_wait          The same one block later. The relock falls into the waiting slot
+                             of block 7, which must be cut without a half
+   outer_drain_meet          Blocks of lane 0 accept only their last Chien round, 12
+                             crossings on inner group 5, in every outer half. Blocks of
+                             lane 1 fill the same group with closed-form decodes in the
+                             next slot
+   chien_inner_group0        Sixteen Chien candidates of six errors. The second round's have
+                             theirs on six inner codewords of group 0, four each, and two of
+                             them are accepted, which the next inner half then corrects
+   flip_budget_macro         Every load on the class of one macro. Two-error inner decodes
+                             fill the inner flip budget for four inner halves. Closed-form
+                             decodes fill the outer budget for five outer halves and defer
+                             two Chien decodes to the block's last half, where they are its
+                             last decodes
+   flip_queue_hold           Four errors in every inner codeword, five codewords in a row on
+                             one of eight classes, so that from iteration 3 on every engine
+                             decodes four errors into full class budgets
    ========================  ================================================================
 
 All 52 macro classes cannot reach their flip budget in one half. The
 correction cap holds an inner half to 512 flips, 16 classes at 32, and an
 outer half corrects at most 272 bits (16 Chien decodes of 8 and 48
 closed-form decodes of 3), 22 classes at 12.
+
+The scenarios from ``wait_solver_read`` on keep their loads for several
+halves with two kinds of codeword. A sink is an outer codeword with nine or
+more errors for the whole run, and a pinned inner codeword has nine errors on
+its crossing with a sink, so neither ever decodes and the block runs all six
+iterations. A load whose errors sit on pinned codewords or on sinks is
+corrected only by the halves of one code, and decodes deferred by a budget
+take its place half by half. Note that a sink is also a Chien job, because
+its locator is random and of degree 8, and the search fails. The patterns
+place the sinks so that they take the early jobs of a half and leave the last
+round to the loads. Apart from the relock scenarios, these patterns put no
+error on the FAS and MFAS bytes.
+
+The relock scenarios give frames 2b to 2b+2 the MFAS value of the frame after
+them. The multiframe count is reloaded at the third frame with a new low bit,
+which flags a relock on word 0 of block b+1 without an out-of-frame period,
+so the relock falls exactly into the first slot after the admission of
+block b. The count is reloaded back three frames later, which flags a second
+relock that cuts the one block admitted in between after its first half.
+
+The largest loads that a half of each pattern reaches are given in the next
+table, from the model's block decoder run on every errored block of the
+pattern alone with the scenario's seed. The tool is
+``dv/model/tools/zf_half_loads.cpp``, which has no make target and is built
+with ``g++ -O2 -std=c++17 -Idv/model`` together with ``zf_code.cpp``,
+``zf_map.cpp`` and ``zf_block.cpp`` of the model. The relock scenarios are
+left out, because a relock cuts their blocks.
+
+.. table:: Largest loads of a half
+
+   ====================  ======  ==========  ==============  ==============
+   Scenario              Halves  Chien jobs  Group load      Class load
+                                             (inner, outer)  (inner, outer)
+   ====================  ======  ==========  ==============  ==============
+   Limit                 12      16          16, 12          20, 13
+   wait_solver_read      12      16          16, 12          4, 5
+   wait_worst_halves     12      16          16, 12          5, 6
+   retire_class_burst    12      14          6, 12           20, 13
+   outer_drain_meet      12      16          5, 12           3, 4
+   chien_inner_group0    4       16          12, 12          4, 5
+   flip_budget_macro     12      14          7, 12           20, 13
+   flip_queue_hold       12      16          16, 12          20, 12
+   ====================  ======  ==========  ==============  ==============
+
+At the end of each of these scenarios the testbench reads the model's block
+records and fails the run if the case was not reached. Every errored block
+must run all twelve halves in ``wait_solver_read``, ``wait_worst_halves``,
+``retire_class_burst``, ``outer_drain_meet`` and ``flip_budget_macro``. In
+``relock_lane_entry`` block 6 must be cut after one half, and in
+``relock_drop_wait`` block 7 must be cut without a half.
+
+The testbench drives and observes zf_top at its ports only. The half bounds
+(specification 8.3), the landing of every flip before its word is read and
+the flip margin (specification 9.2) are checked by the assertions of zf_sched
+and zf_bufctl, which end the run when they fire. The testbench measures no
+cycle count of a half and no flip margin itself.
 
 The scenarios of the line side, the transmit path and the registers are
 ``tx_loopback_clean``, ``tx_loopback_gaps`` (OTU4-rate gaps), ``offsets``,
