@@ -504,7 +504,7 @@ def scenario_chien_degree8(rng, pattern):
 
 
 def scenario_wait_solver_read(rng, pattern):
-    # Every block runs all twelve halves with its outer halves 1 to 5 and
+    # Every block runs all twelve halves with its outer halves 1 to 6 and
     # its inner halves 3 to 6 at their worst case. Blocks that wait retire
     # in the slot in which the next waiting block is admitted to their lane.
     for block in blocks():
