@@ -156,6 +156,7 @@ ROW_POSITION = np.arange(BLOCK_PAYLOAD, dtype=np.int64) % PAYLOAD_BITS
 ROW_INDEX = np.arange(BLOCK_PAYLOAD, dtype=np.int64) // PAYLOAD_BITS
 SAFE = ~((ROW_POSITION < 56) & (ROW_INDEX % 4 == 0))
 
+# MFAS least significant bit, row bit 55
 MFAS_BUS_BIT = WORD_W - 1 - 55
 FRAME_WORDS = 4 * ROW_WORDS
 
@@ -218,7 +219,8 @@ def sink_groups(*groups):
     return [g + 8 * k for g in groups for k in range(OUT_CW // 8)]
 
 
-def pinned_group(group):
+def inner_group_mask(group):
+    """Bits of the inner codewords of one group."""
     return np.isin(MAP["inner"], list(inner_group_codewords(group)))
 
 
@@ -229,8 +231,8 @@ def outer_spread(load, outers, count, where):
 
 
 def heavy_outer(load, filler_group, candidate_group, candidates):
-    """Every outer half runs 16 Chien jobs and only its last round is
-    accepted, with a full group budget on one inner group.
+    """Every outer half runs 16 Chien jobs and accepts only those of the
+    last round, with a full group budget on one inner group.
 
     Closed-form decodes come first in decode order and fill the budget of
     filler_group, four a half for six halves. Sinks are Chien jobs too,
@@ -248,9 +250,9 @@ def heavy_outer(load, filler_group, candidate_group, candidates):
     filler = free[len(held):len(held) + 24]
     if filler[-1] >= late[0]:
         sys.exit("outer half load: filler and candidates overlap")
-    outer_spread(load, held, 6, pinned_group(filler_group))
-    outer_spread(load, filler, 3, pinned_group(filler_group))
-    outer_spread(load, late, 6, pinned_group(candidate_group))
+    outer_spread(load, held, 6, inner_group_mask(filler_group))
+    outer_spread(load, filler, 3, inner_group_mask(filler_group))
+    outer_spread(load, late, 6, inner_group_mask(candidate_group))
 
 
 def inner_tail(load, inners, count, group):
@@ -591,7 +593,7 @@ def scenario_outer_drain_meet(rng, pattern):
             heavy_outer(load, 2, 5, 12)
         else:
             load.pin(inner_group_codewords(5))
-            outer_spread(load, load.free_outers()[:24], 3, pinned_group(5))
+            outer_spread(load, load.free_outers()[:24], 3, inner_group_mask(5))
         pattern.flip_payload(block, load.all_bits())
 
 
