@@ -26,6 +26,7 @@ module zf_outer
   input lane_t i_discard_lane,
 
   // Decodes
+  input  logic           i_dec_hold,
   output logic           o_dec_valid,
   output out_dec_t       o_dec,
   output logic           o_done,
@@ -39,6 +40,8 @@ module zf_outer
 
   logic  running_r;
   logic  running_nxt;
+  logic  done_r;
+  logic  stall;
   lane_t lane_r;
   logic  discard;
   logic  finish;
@@ -51,7 +54,7 @@ module zf_outer
 
   always_comb begin
     running_nxt = running_r;
-    if (finish) running_nxt = 1'b0;
+    if (finish && !stall) running_nxt = 1'b0;
     if (i_commit_start) running_nxt = 1'b1;
   end
 
@@ -64,6 +67,31 @@ module zf_outer
       if (i_commit_start) lane_r <= i_commit_lane;
     end
   end
+
+  // ==========================================================================
+  // Decode hold
+  // ==========================================================================
+
+  // A hold stops the clock of every stage behind the output. The solver and
+  // the buffer writes run on, because their feed cannot be held. The output
+  // registers have their own gate, since they keep the last decode and
+  // o_done after the half has ended and the stages are free again.
+  logic stage_clk;
+  logic output_clk;
+
+  assign stall = i_dec_hold && running_r;
+
+  zf_clock_gate u_stage_gate (
+    .i_clk(i_clk),
+    .i_en (!stall || !i_rst_n),
+    .o_clk(stage_clk)
+  );
+
+  zf_clock_gate u_output_gate (
+    .i_clk(i_clk),
+    .i_en (!(i_dec_hold && (running_r || done_r)) || !i_rst_n),
+    .o_clk(output_clk)
+  );
 
   // ==========================================================================
   // Key-equation solver
@@ -115,6 +143,7 @@ module zf_outer
 
   zf_outer_buffer u_buffer (
     .i_clk          (i_clk),
+    .i_stage_clk    (stage_clk),
     .i_rst_n        (i_rst_n),
     .i_valid        (kes_valid),
     .i_cw_valid     (kes_cw_valid),
@@ -150,7 +179,7 @@ module zf_outer
   logic                      closed_busy;
 
   zf_outer_closed u_closed (
-    .i_clk   (i_clk),
+    .i_clk   (stage_clk),
     .i_rst_n (i_rst_n),
     .i_valid (scan_valid),
     .i_cw    (scan_cw),
@@ -175,12 +204,13 @@ module zf_outer
 
   zf_outer_chien u_chien (
     .i_clk          (i_clk),
+    .i_stage_clk    (stage_clk),
     .i_rst_n        (i_rst_n),
     .i_start        (i_commit_start),
     .i_lane         (i_commit_lane),
     .i_kill_valid   (discard),
     .i_kill_lane    (i_discard_lane),
-    .i_release      (running_r && finish),
+    .i_release      (running_r && finish && !stall),
     .i_restart_valid(kes_valid && kes_first),
     .i_restart_lane (kes_lane),
     .i_jobs         (jobs),
@@ -210,7 +240,7 @@ module zf_outer
   logic [WAIT_W-1:0] since_commit_r;
   logic              first_due;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge stage_clk) begin
     if (!i_rst_n) begin
       since_commit_r <= '0;
     end else if (i_commit_start) begin
@@ -253,14 +283,13 @@ module zf_outer
 
   logic                   dec_valid_r;
   out_dec_t               dec_r;
-  logic                   done_r;
   lane_t                  done_lane_r;
   logic     [        5:0] defer_out_r;
   logic     [DEFER_W-1:0] defer_lane;
 
   assign defer_lane = defer[lane_r];
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge output_clk) begin
     if (!i_rst_n) begin
       dec_valid_r <= 1'b0;
       done_r      <= 1'b0;
@@ -274,7 +303,7 @@ module zf_outer
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge output_clk) begin
     dec_r <= dec_nxt;
   end
 
@@ -296,7 +325,7 @@ module zf_outer
       half_cycles_r <= '0;
     end else if (i_commit_start) begin
       half_cycles_r <= '0;
-    end else if (running_r && half_cycles_r != '1) begin
+    end else if (running_r && !stall && half_cycles_r != '1) begin
       half_cycles_r <= half_cycles_r + 1'b1;
     end
   end
@@ -314,10 +343,24 @@ module zf_outer
       i_commit_start |-> complete[i_commit_lane]);
 
   // o_done leaves at most OUTER_DONE_LATENCY cycles after the commit, one
-  // cycle after the last running one
+  // cycle after the last running one. Held cycles are not counted, because
+  // each of them delays o_done by exactly one cycle.
   a_half_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       running_r |-> half_cycles_r <= 8'(OUTER_DONE_LATENCY - 2));
+
+  // A held decode or done stays on the output unchanged
+  a_hold_keeps_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dec_hold && (o_dec_valid || o_done) |=> $stable(
+    {o_dec_valid, o_dec, o_done, o_done_lane, o_chien_defer}
+  ));
+
+  // Nothing of a running half moves while it is held
+  a_hold_stalls_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stall |=> running_r && $stable(
+    {since_commit_r, closed_valid, scan_valid, scan_busy, chien_head_valid, chien_head, chien_taken}
+  ));
 
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -8,6 +8,7 @@ module zf_outer_buffer
   import zf_outer_pkg::*;
 (
   input logic i_clk,
+  input logic i_stage_clk,
   input logic i_rst_n,
 
   // Solver results
@@ -153,18 +154,25 @@ module zf_outer_buffer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pending_r     <= '0;
-      job_count_r   <= '0;
-      defer_r       <= '0;
-      complete_r    <= '1;
+      pending_r   <= '0;
+      job_count_r <= '0;
+      defer_r     <= '0;
+      complete_r  <= '1;
+    end else begin
+      pending_r   <= pending_nxt;
+      job_count_r <= job_count_nxt;
+      defer_r     <= defer_nxt;
+      complete_r  <= complete_nxt;
+    end
+  end
+
+  // The scan stops with a held decode
+  always_ff @(posedge i_stage_clk) begin
+    if (!i_rst_n) begin
       scan_active_r <= 1'b0;
       scan_mask_r   <= '0;
       scan_lane_r   <= 1'b0;
     end else begin
-      pending_r     <= pending_nxt;
-      job_count_r   <= job_count_nxt;
-      defer_r       <= defer_nxt;
-      complete_r    <= complete_nxt;
       scan_active_r <= scan_active_nxt;
       scan_mask_r   <= scan_mask_nxt;
       scan_lane_r   <= scan_lane_nxt;
@@ -250,7 +258,7 @@ module zf_outer_buffer
   out_cw_t                    scan_cw_r;
   closed_entry_t              scan_entry_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk) begin
     if (!i_rst_n) begin
       pick_valid_r <= 1'b0;
       scan_valid_r <= 1'b0;
@@ -260,12 +268,12 @@ module zf_outer_buffer
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk) begin
     pick_r      <= scan_pick;
     pick_lane_r <= scan_lane_r;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk) begin
     closed_entry_t entry;
     out_cw_t       index;
     entry = '0;

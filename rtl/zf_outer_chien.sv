@@ -8,6 +8,7 @@ module zf_outer_chien
   import zf_outer_pkg::*;
 (
   input logic i_clk,
+  input logic i_stage_clk,
   input logic i_rst_n,
 
   // Commit, cut and end of the committed half
@@ -96,10 +97,8 @@ module zf_outer_chien
       owned_r     <= 1'b0;
       committed_r <= 1'b0;
       lane_r      <= 1'b0;
-      owed_r      <= 1'b0;
       fresh_r     <= '0;
     end else begin
-      owed_r <= commit_abort;
       if (i_release || kill_abort) begin
         owned_r     <= 1'b0;
         committed_r <= 1'b0;
@@ -118,6 +117,16 @@ module zf_outer_chien
         if (i_kill_valid && i_kill_lane == lane_t'(l)) fresh_r[l] <= 1'b0;
         if (start_first && start_lane == lane_t'(l)) fresh_r[l] <= 1'b0;
       end
+    end
+  end
+
+  // A takeover start is owed in the cycle after a commit, which a held
+  // decode can already stall
+  always_ff @(posedge i_stage_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= 1'b0;
+    end else begin
+      owed_r <= commit_abort;
     end
   end
 
@@ -193,7 +202,7 @@ module zf_outer_chien
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk) begin
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
       cycle_r <= '0;
@@ -216,7 +225,7 @@ module zf_outer_chien
   logic               sel_last_r;
   logic               capture_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk) begin
     if (!i_rst_n) begin
       rec_valid_r <= 1'b0;
       rec_cycle_r <= '0;
@@ -248,7 +257,7 @@ module zf_outer_chien
     assign job_valid = i_job_count[load_lane] > index;
 
     zf_outer_chien_engine u_engine (
-      .i_clk      (i_clk),
+      .i_clk      (i_stage_clk),
       .i_rst_n    (i_rst_n),
       .i_load     (load),
       .i_job_valid(job_valid),
@@ -267,7 +276,7 @@ module zf_outer_chien
   logic [ROUND_W-1:0] ending_round_r;
   logic [ROUND_W-1:0] capture_round_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk) begin
     if (round_end) ending_round_r <= round_r;
     if (sel_last_r) capture_round_r <= ending_round_r;
   end
@@ -296,7 +305,7 @@ module zf_outer_chien
         || !results[list_engine_r+ENGINE_W'(1)].valid;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk) begin
     if (!i_rst_n) begin
       list_active_r <= 1'b0;
       list_engine_r <= '0;
@@ -313,7 +322,7 @@ module zf_outer_chien
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk) begin
     listed_index_r <= {list_round_r, list_engine_r};
   end
 
@@ -324,7 +333,7 @@ module zf_outer_chien
   out_deg_t [OUT_T-1:0] expand_pos;
 
   zf_outer_expand u_expand (
-    .i_clk   (i_clk),
+    .i_clk   (i_stage_clk),
     .i_rst_n (i_rst_n),
     .i_valid (list_valid),
     .i_result(list_result),
@@ -350,7 +359,7 @@ module zf_outer_chien
 
   assign store_write = expand_valid && !abort;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk) begin
     if (!i_rst_n) begin
       stored_r <= '0;
     end else if (load_first || abort) begin
@@ -365,7 +374,7 @@ module zf_outer_chien
     chien_dec_t entry_r;
 
     zf_clock_gate u_gate (
-      .i_clk(i_clk),
+      .i_clk(i_stage_clk),
       .i_en (store_write && listed_index_r == (JOB_W - 1)'(j)),
       .o_clk(store_clk)
     );
@@ -383,7 +392,7 @@ module zf_outer_chien
 
   logic [JOB_W-1:0] head_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk) begin
     if (!i_rst_n) begin
       head_r <= '0;
     end else if (i_start) begin

@@ -323,6 +323,7 @@ module zf_top
     .i_commit_lane  (commit_lane),
     .i_discard_valid(discard_valid),
     .i_discard_lane (discard_lane),
+    .i_dec_hold     (1'b0),
     .o_dec_valid    (outer_dec_valid),
     .o_dec          (outer_dec),
     .o_done         (outer_done),

@@ -28,14 +28,18 @@ module tb_zf_outer;
   // Settings
   // ==========================================================================
 
-  localparam int HALVES = 42;
-  localparam int FULL_RATE_FIRST = 36;  // halves from here on are all of MODE_DEGREE8
+  localparam int PASS_HALVES = 42;
+  localparam int FULL_RATE_FIRST = 36;  // halves of a pass from here on are all of MODE_DEGREE8
+  // The second pass runs the same schedule with random decode holds
+  localparam int HALVES = 2 * PASS_HALVES;
+  localparam int HOLD_START_PERCENT = 12;
+  localparam int HOLD_MAX_CYCLES = 6;
   localparam int MAX_ERRORS = 10;
   localparam int PAIRS_PER_HALF = OUT_CW / 2;
   // The last pair comes OUTER_COMMIT_GAP cycles before the commit, the least
   // gap allowed
   localparam int KES_START = SLOT_WORDS - OUTER_COMMIT_GAP - PAIRS_PER_HALF + 1;
-  localparam int WATCHDOG = (HALVES + 4) * SLOT_WORDS;
+  localparam int WATCHDOG = 2 * (HALVES + 4) * SLOT_WORDS;
 
   typedef enum int {
     MODE_RANDOM,
@@ -69,6 +73,7 @@ module tb_zf_outer;
   lane_t          commit_lane;
   logic           discard_valid;
   lane_t          discard_lane;
+  logic           dec_hold;
   logic           dec_valid;
   out_dec_t       dec;
   logic           done;
@@ -91,6 +96,7 @@ module tb_zf_outer;
     .i_commit_lane  (commit_lane),
     .i_discard_valid(discard_valid),
     .i_discard_lane (discard_lane),
+    .i_dec_hold     (dec_hold),
     .o_dec_valid    (dec_valid),
     .o_dec          (dec),
     .o_done         (done),
@@ -232,12 +238,16 @@ module tb_zf_outer;
   int    degree8_halves = 0;
   int    degree8_last_max = 0;
   int    degree8_done_max = 0;
+  int    held_since_commit = 0;
+  int    held_total = 0;
+  int    held_decodes = 0;
+  int    hold_done_max = 0;
 
   // ==========================================================================
   // Stimulus
   // ==========================================================================
 
-  mode_e schedule             [HALVES];
+  mode_e schedule              [HALVES];
   int    committed_half = -1;
   int    commit_half = -1;
   int    commit_cycle;
@@ -246,7 +256,7 @@ module tb_zf_outer;
 
   initial begin
     for (int h = 0; h < HALVES; h++) begin
-      case (h % 12)
+      case ((h % PASS_HALVES) % 12)
         0:       schedule[h] = MODE_RANDOM;
         1:       schedule[h] = MODE_BUDGET;
         2:       schedule[h] = MODE_WORST;
@@ -262,14 +272,42 @@ module tb_zf_outer;
         default: schedule[h] = MODE_RANDOM;
       endcase
       // Every codeword a Chien candidate, 48 deferrals
-      if (h == 16) schedule[h] = MODE_ALL_CHIEN;
+      if (h % PASS_HALVES == 16) schedule[h] = MODE_ALL_CHIEN;
       // Back-to-back halves of both lanes whose 16 Chien jobs are degree-8
       // locators in the last codewords, the latest that round 0 can start
-      if (h >= FULL_RATE_FIRST) schedule[h] = MODE_DEGREE8;
+      if (h % PASS_HALVES >= FULL_RATE_FIRST) schedule[h] = MODE_DEGREE8;
     end
   end
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // ==========================================================================
+  // Decode hold
+  // ==========================================================================
+
+  bit held_last = 1'b0;
+  int hold_left = 0;
+
+  // Bursts of one to HOLD_MAX_CYCLES held cycles, from the first commit of
+  // the second pass on
+  function automatic bit draw_hold(int slot);
+    if (slot <= PASS_HALVES) return 1'b0;
+    if (hold_left == 0 && $urandom_range(0, 99) < HOLD_START_PERCENT) begin
+      hold_left = $urandom_range(1, HOLD_MAX_CYCLES);
+    end
+    if (hold_left == 0) return 1'b0;
+    hold_left--;
+    return 1'b1;
+  endfunction
+
+  task automatic idle_inputs();
+    kes_valid     <= 1'b0;
+    kes_first     <= 1'b0;
+    kes_last      <= 1'b0;
+    kes_cw_valid  <= '0;
+    commit_start  <= 1'b0;
+    discard_valid <= 1'b0;
+  endtask
 
   initial begin
     kes_valid     = 1'b0;
@@ -283,20 +321,27 @@ module tb_zf_outer;
     commit_lane   = 1'b0;
     discard_valid = 1'b0;
     discard_lane  = 1'b0;
+    dec_hold      = 1'b0;
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
 
-    // Slot s commits half s-1 and feeds the solver with half s
+    // Slot s commits half s-1 and feeds the solver with half s. In the
+    // second pass the slot grid stands still for one cycle after each held
+    // cycle, as an elastic scheduler would, so a commit or a pair can still
+    // meet a held cycle.
     for (int slot = 0; slot <= HALVES; slot++) begin
       for (int slot_cycle = 0; slot_cycle < SLOT_WORDS; slot_cycle++) begin
-        kes_valid     <= 1'b0;
-        kes_first     <= 1'b0;
-        kes_last      <= 1'b0;
-        kes_cw_valid  <= '0;
-        commit_start  <= 1'b0;
-        discard_valid <= 1'b0;
+        while (held_last) begin
+          idle_inputs();
+          held_last = draw_hold(slot);
+          dec_hold <= held_last;
+          @(posedge clk);
+        end
+        idle_inputs();
+        held_last = draw_hold(slot);
+        dec_hold <= held_last;
 
         if (slot_cycle == 0 && slot >= 1) begin
           int h;
@@ -342,6 +387,8 @@ module tb_zf_outer;
       end
     end
 
+    idle_inputs();
+    dec_hold <= 1'b0;
     repeat (SLOT_WORDS) @(posedge clk);
     if (halves_checked != HALVES - halves_discarded) begin
       $fatal(1, "checked %0d halves, expected %0d", halves_checked, HALVES - halves_discarded);
@@ -350,12 +397,15 @@ module tb_zf_outer;
              halves_checked, closed_seen, chien_seen, deferred_seen, rejected_seen);
     $display("earliest decode %0d and latest done %0d cycles after commit", first_dec_min,
              done_latency_max);
-    if (degree8_halves != HALVES - FULL_RATE_FIRST) begin
+    if (degree8_halves != 2 * (PASS_HALVES - FULL_RATE_FIRST)) begin
       $fatal(1, "%0d full-rate degree-8 halves checked", degree8_halves);
     end
     $display(
       "full rate, 16 degree-8 Chien jobs a half: last root at most %0d and done at most %0d cycles after commit (bound %0d)",
       degree8_last_max, degree8_done_max, OUTER_DONE_LATENCY);
+    $display("held cycles %0d, held decodes %0d, latest done %0d unheld cycles after commit",
+             held_total, held_decodes, hold_done_max);
+    if (held_decodes == 0) $fatal(1, "no decode was held");
     $display("PASS tb_zf_outer");
     $finish;
   end
@@ -366,17 +416,26 @@ module tb_zf_outer;
   // ==========================================================================
 
 
+  // A decode or done is taken in a cycle without hold. Latencies count the
+  // cycles after the commit that were not held.
   always @(posedge clk) begin
+    int since_commit;
+    since_commit = cycle - commit_cycle - held_since_commit;
     if (rst_n) begin
+      if (dec_hold) held_total++;
+      if (dec_hold && dec_valid) held_decodes++;
+      if (dec_hold && expect_done && !commit_start) held_since_commit++;
+
       if (commit_start) begin
-        next_item      <= 0;
-        commit_cycle   <= cycle;
+        next_item    <= 0;
+        commit_cycle <= cycle;
+        held_since_commit = 0;
         committed_half <= commit_half;
         if (expect_done) $fatal(1, "commit before the previous half was done");
         expect_done <= 1'b1;
       end
 
-      if (dec_valid) begin
+      if (dec_valid && !dec_hold) begin
         expect_t item;
         int      h;
         h = committed_half;
@@ -397,12 +456,12 @@ module tb_zf_outer;
         end
         if (item.count > 3) chien_seen++;
         else closed_seen++;
-        if (cycle - commit_cycle < first_dec_min) first_dec_min = cycle - commit_cycle;
-        last_dec_cycle = cycle;
+        if (since_commit < first_dec_min) first_dec_min = since_commit;
+        last_dec_cycle = since_commit;
         next_item <= next_item + 1;
       end
 
-      if (done) begin
+      if (done && !dec_hold) begin
         int h;
         h = committed_half;
         if (!expect_done) $fatal(1, "done without a committed half");
@@ -415,20 +474,19 @@ module tb_zf_outer;
         if (int'(chien_defer) != half_defer[h]) begin
           $fatal(1, "half %0d: %0d deferrals, expected %0d", h, chien_defer, half_defer[h]);
         end
-        if (cycle - commit_cycle > OUTER_DONE_LATENCY) begin
-          $fatal(1, "half %0d: done %0d cycles after commit, bound %0d", h, cycle - commit_cycle,
+        if (since_commit > OUTER_DONE_LATENCY) begin
+          $fatal(1, "half %0d: done %0d unheld cycles after commit, bound %0d", h, since_commit,
                  OUTER_DONE_LATENCY);
         end
+        if (h >= PASS_HALVES && since_commit > hold_done_max) hold_done_max = since_commit;
         if (half_mode[h] == MODE_DEGREE8) begin
           if (chien_jobs[h] != CHIEN_BUDGET)
             $fatal(1, "half %0d: %0d Chien jobs", h, chien_jobs[h]);
           degree8_halves++;
-          if (last_dec_cycle - commit_cycle > degree8_last_max) begin
-            degree8_last_max = last_dec_cycle - commit_cycle;
-          end
-          if (cycle - commit_cycle > degree8_done_max) degree8_done_max = cycle - commit_cycle;
+          if (last_dec_cycle > degree8_last_max) degree8_last_max = last_dec_cycle;
+          if (since_commit > degree8_done_max) degree8_done_max = since_commit;
         end
-        if (cycle - commit_cycle > done_latency_max) done_latency_max = cycle - commit_cycle;
+        if (since_commit > done_latency_max) done_latency_max = since_commit;
         deferred_seen += half_defer[h];
         halves_checked <= halves_checked + 1;
         expect_done    <= 1'b0;

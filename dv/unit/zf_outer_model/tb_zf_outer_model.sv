@@ -70,6 +70,7 @@ module tb_zf_outer_model;
     .i_commit_lane  (commit_lane),
     .i_discard_valid(discard_valid),
     .i_discard_lane (discard_lane),
+    .i_dec_hold     (1'b0),
     .o_dec_valid    (dec_valid),
     .o_dec          (dec),
     .o_done         (done),
