@@ -187,6 +187,7 @@ module zf_outer_buffer
   chien_job_t    [1:0][CHIEN_BUDGET-1:0] jobs_r;
   closed_entry_t [1:0]                   closed_in;
   chien_job_t    [1:0]                   job_in;
+  chien_job_t    [1:0]                   job_port;
 
   always_comb begin
     for (int c = 0; c < 2; c++) begin
@@ -195,6 +196,12 @@ module zf_outer_buffer
       job_in[c].cw     = {i_pair, 1'(c)};
       job_in[c].len    = i_len[c];
       job_in[c].lambda = i_lambda[c];
+    end
+
+    // The two jobs of a cycle go to consecutive slots, so one write port
+    // per slot parity serves every entry without a select of its own
+    for (int q = 0; q < 2; q++) begin
+      job_port[q] = (job_write0 && job_slot0[0] == 1'(q)) ? job_in[0] : job_in[1];
     end
   end
 
@@ -238,7 +245,7 @@ module zf_outer_buffer
       );
 
       always_ff @(posedge job_clk) begin
-        job_r <= job_take0 ? job_in[0] : job_in[1];
+        job_r <= job_port[j%2];
       end
 
       assign jobs_r[l][j] = job_r;
