@@ -53,3 +53,12 @@ eq_run = $(EQCHECK) --config $(1)
 
 # The layout uses the stock flow with the router in place of openroad.
 PNR_EXE = $(shell command -v $(LAYPNR))
+
+# $(call eq_mutant_run,ID,TABLE,OUTDIR): proves that the mutant row ID of
+# TABLE equals its RTL, the mutant synthesized against the unmutated RTL.
+eq_mutant_run = $(PYTHON) tools/eq_mutant.py --id $(1) --table $(2) --out $(3) \
+                --sdc syn/zf.sdc --threads $(or $(SYNTH_THREADS),2)
+
+# Proof of a mutant row that no test can kill: make build/proof/mutant.m47.res
+$(BUILD)/proof/mutant.%.res:
+	$(call record,$@,EQUIVALENT,$(call eq_mutant_run,$*,dv/mutants/mutants.tsv,$(BUILD)/proof/mutant.$*))
