@@ -861,9 +861,10 @@ product costs about 190 cells. The estimates are given in the next table.
      - 282 products
      - 53,900
    * - 
-     - Closed-form solver, locator and result stores behind gates, control
+     - Closed-form solver, locator stores behind gates on shared write ports,
+       result store, control
      - 10,176 stored bits
-     - 45,200
+     - 41,700
    * - zf_xupd
      - Power units, eight GF(2^12) and eight GF(2^10)
      - 16 units

@@ -24,6 +24,10 @@ a result store while the next round searches. The accepted decodes leave on
 each group by codeword index. ``o_done`` ends the half and carries the Chien
 deferrals of the lane.
 
+The consumer can hold the decode output with ``i_dec_hold``. The held decode
+stays on ``o_dec`` and every stage behind it stops, so the half goes on where
+it stood once the hold is released (section 10).
+
 The KES of one lane runs while the other lane's half is delivered, so each
 lane has its own buffer. A lane's buffer is cleared by the first pair of its
 next half or by a relock cut. The engines and the result store belong to one
@@ -52,7 +56,9 @@ The unit is split into the modules listed in the next table.
                            (scripts/gen_outer_tables.py)
    zf_gf_pow_pkg           Shared generated field powers, with the step
                            ``a^(-128 j)`` of each Chien term
-   zf_clock_gate           Clock gate wrapper of the held entries
+   zf_clock_gate           Clock gate wrapper of the held entries, the
+                           stages that a decode hold stops and the output
+                           registers
    ======================  ====================================================
 
 2. Ports
@@ -77,6 +83,7 @@ table.
    i_commit_lane     in     1      Lane of the committed half
    i_discard_valid   in     1      Relock cut of a lane
    i_discard_lane    in     1      Lane that is cut
+   i_dec_hold        in     1      The output is not taken in this cycle
    o_dec_valid       out    1      Accepted decode valid
    o_dec             out    107    Lane, codeword, count and degrees
    o_done            out    1      The committed half has delivered everything
@@ -120,6 +127,11 @@ one cycle without a decode. The last decode and ``o_done`` leave in the same
 cycle. In a half without Chien jobs, ``o_done`` follows the last
 closed-form decode by one cycle. ``o_done`` is given for every committed
 half, also when it delivers nothing.
+
+The latencies above count cycles without a hold. Each cycle in which
+``i_dec_hold`` is high while a half runs, from the cycle after its commit to
+the cycle in which its ``o_done`` is taken, delays every later decode of the
+half and its ``o_done`` by exactly one cycle.
 
 The latest ``o_done`` comes with 16 Chien jobs in codewords 48 to 63 and the
 last pair at cycle -16. Pair 25, which holds the fourth job, is then at cycle
@@ -219,13 +231,16 @@ index of the highest nonzero coefficient.
   as a deferral.
 - Anything else is not decoded and not counted.
 
-Each lane has 64 closed-form slots of 50 bits, 16 job entries of 118 bits,
-a 64-bit pending mask, a job count and a deferral count. Every slot and job
+Each lane has 64 closed-form slots of 50 bits, 16 job entries of 118 bits, a
+64-bit pending mask, a job count and a deferral count. Every slot and job
 entry is clocked through its own zf_clock_gate, which its write select opens,
-so the held bits need no hold multiplexer. At commit, the pending mask of the
-lane is copied. Each cycle the scan takes the lowest
-codeword left in the copy, clears it there, and reads its slot one cycle
-later through a one-hot select.
+so the held bits need no hold multiplexer. A slot takes data only from the
+solver path of its own codeword. The two jobs of a pair go to consecutive
+entries, so the job entries are written from two shared ports, one for the
+even and one for the odd entries, and no entry has a source select. At commit,
+the pending mask of the lane is copied. Each cycle the scan takes the lowest
+codeword left in the copy, clears it there, and reads its slot one cycle later
+through a one-hot select.
 
 7. Closed-form solver
 =====================
@@ -356,13 +371,96 @@ last pair has been stored.
 ``o_chien_defer`` is 6 bits wide, because a half can defer up to 48
 codewords.
 
-10. Synthesis
-=============
+10. Decode hold
+===============
+
+``i_dec_hold`` is the hold at acceptance of the correction path. In a cycle in
+which it is high, the decode output is not taken: ``o_dec_valid``, ``o_dec``,
+``o_done``, ``o_done_lane`` and ``o_chien_defer`` keep their values in the
+next cycle, and the consumer takes them in the first cycle in which the hold
+is low. A hold also stops a running half that shows no decode at that moment.
+While no half runs, a hold only keeps a shown ``o_done``.
+
+While a half runs, the hold stops the clock of the delivery stages through
+one zf_clock_gate: the first-decode counter, the closed-form scan and solver,
+the Chien round control, engines, root listing and result store, and the
+head pointer. The output registers sit behind a second gate, which also keeps
+the last decode and ``o_done`` while they are held after the half has ended.
+The stages behind the output therefore keep every decode in flight, and the
+half continues in the same state after the hold, with nothing lost or
+repeated. The solver and the writes into the per-lane buffers do not stop,
+because the solver feed has no hold. They belong to the other lane, whose
+half is not running.
+
+A held half releases the Chien engines later. The other lane's early search
+can then start later than without the hold, and its ``o_done`` bound of
+``OUTER_DONE_LATENCY`` assumes that the engines were free nine cycles before
+its commit (section 3).
+
+The following assertions of zf_outer check the hold.
+
+.. table:: Hold assertions
+
+   ======================  ====================================================
+   Assertion               Property
+   ======================  ====================================================
+   a_hold_keeps_output     A held decode or ``o_done`` is unchanged in the
+                           next cycle
+   a_hold_stalls_half      A held half stays running, and its first-decode
+                           counter, scan, closed-form output and Chien head
+                           are unchanged in the next cycle
+   a_half_bound            ``o_done`` comes at most ``OUTER_DONE_LATENCY``
+                           cycles after the commit, held cycles not counted
+   ======================  ====================================================
+
+11. Area
+========
+
+11.1 Structure estimates
+------------------------
+
+The share of zf_outer is 135,000 cells. About 5,000 of it are kept for the
+Chien candidate rule of the specification, which is not built yet, so the
+present function has 130,000. Before the rework each structure was estimated
+from the bits it holds and the cost of a part synthesized alone, as in the
+specification's area table. The estimates are listed in the next table.
+
+.. table:: Structure estimates
+
+   ============================================  ==============  ========  ========
+   Structure                                     Size            Before    Rework
+   ============================================  ==============  ========  ========
+   Four Chien engines of 128 positions           6,144 value     76,800    76,800
+                                                 bits
+   Key-equation solver, two paths                282 products    53,900    53,900
+   Locator stores of both lanes, one flop a      10,176 bits     18,700    15,200
+   bit behind entry gates, and their reads
+   Closed-form solver                            1 decode a      17,600    17,600
+                                                 cycle
+   Result store, root listing, control and       1,712 bits      8,900     8,900
+   hold gates
+   Sum                                                           175,900   172,400
+   ============================================  ==============  ========  ========
+
+The Chien engines and the KES are set by the half bound. Sixteen jobs of
+3,920 positions in four rounds of 31 cycles need 512 positions a cycle, and
+round 0 of the latest jobs (codewords 48 to 51) starts in time only with two
+codewords a cycle (section 4). Together they take 130,700 cells, the whole
+share of the present function. The locator stores already hold each bit in
+one flop behind the clock gate of its entry, and the only select left beside
+the flop was the source select of the job entries. The shared write ports of
+section 6 remove it, about 3,500 cells. The decode hold costs two clock gates
+and no select on any stage.
+
+11.2 Synthesis results
+----------------------
 
 The unit was synthesized at the slow corner for 2,353 ps (syn/zf.sdc), each
 module as its own top and then the whole unit
 (``make SYNTH_THREADS=2 build/synth/<module>/synth.log``). The results are
 listed in the next table. Slack is by ideal clocks, before any repair.
+zf_outer_kes, zf_outer_chien_engine, zf_outer_closed and zf_outer_expand are
+unchanged since their figures were taken.
 
 .. table:: Synthesis results
 
@@ -370,35 +468,57 @@ listed in the next table. Slack is by ideal clocks, before any repair.
    Module                  Cells     Registers  Clock gates  Slack (ps)
    ======================  ========  =========  ===========  ==========
    zf_outer_kes              53,888      7,101            0        +456
-   zf_outer_chien            84,638      6,035           60        +139
+   zf_outer_chien            85,017      6,035           60        +203
    zf_outer_chien_engine     19,200        987           11        +132
    zf_outer_closed           17,635      2,642            0        +222
-   zf_outer_buffer           18,671     10,517          160        +528
+   zf_outer_buffer           18,838     10,517          160        +486
    zf_outer_expand            2,571        468            0        +863
-   zf_outer                 175,959     26,418          220        +106
+   zf_outer                 172,409     26,418          222         +74
    ======================  ========  =========  ===========  ==========
 
-The unit is 45,959 cells over its share of 130,000 and 20,959 over the floor
-estimate of 155,000. The four Chien engines hold about 77,000 cells, most of
-them in their position networks, and the KES holds 53,888. The per-lane
-locator stores take 18,671 cells for 10,176 bits, because each held bit is a
-single flop behind its entry's clock gate, plus a two-way source select in the
-job entries. The synthesis times each gate enable as a clock-gating check. The
-worst path of the unit runs between two steps of the KES. Before the clock
-gates the unit gave 200,205 cells with a worst slack of +44 ps, and the locator
-stores alone 37,025 cells.
+The unit lost 3,528 cells with the shared job ports. With the decode hold
+alone it gave 175,937 cells against 175,959 before. zf_outer_buffer
+synthesized alone grew by 167 cells, because the platform's only flip-flop has
+an inverted output. Alone, the buffer must show its job entries at the ports
+in true polarity, so every job bit gets an inverter that the old source select
+absorbed. In the unit, the job reads of the Chien engines take the inverted
+value at no cost. The worst paths by ideal clocks run from the commit and cut
+inputs through the start of an early Chien round into the term registers of
+the engines, as before the rework. By the layout estimate of the synthesis,
+the unit meets the clock with 108 ps to spare.
 
-11. Verification
+11.3 Miss against the share
+---------------------------
+
+zf_outer is 37,409 cells over its share of 135,000, and 42,409 over the
+130,000 that the present function may use. This is listed as a miss. The
+structures that set it are the four Chien engines and the two KES paths,
+about 130,700 cells that the half bound requires at these rates. A slower KES
+would start round 0 too late (section 4), and fewer positions a cycle would
+end the fourth round past ``OUTER_DONE_LATENCY``.
+
+One further lever was estimated and not built. The positions of one cycle can
+be taken from cosets of the subgroup of order 63. The multipliers of a term
+are then elements of GF(64), which act on each half of a GF(2^12) element
+separately, so a value bit reads 48 term bits instead of 96. Two engines of
+five cosets (315 positions a cycle, 13 cycles a round, eight rounds of two
+jobs) would search 16 jobs in 104 cycles, for about 58,000 cells against
+76,800. It changes ``OUTER_ROUND_CYCLES`` and the job order of the rounds,
+which the scheduler's timing uses, and needs the roots of each job sorted
+before they are listed and the positions past 3,919 masked in every cycle.
+Even with it the unit would stay about 18,000 cells over its share.
+
+12. Verification
 ================
 
-The unit testbench (dv/unit/zf_outer) runs 42 halves back to back, lanes
-alternating, with the solver fed from cycle 89 of each slot, so that its last
-pair comes ``OUTER_COMMIT_GAP`` cycles before the commit at the next slot
-boundary. The expected decodes and deferrals of each half come from the
-reference model: its syndromes, its decoder, and its own Berlekamp-Massey
-step for the length and degree that the budget counts. The testbench
-compares every decode, the done lane and the deferral count, and checks the
-done cycle against ``OUTER_DONE_LATENCY``. The halves are of these kinds:
+The unit testbench (dv/unit/zf_outer) runs two passes of 42 halves back to
+back, lanes alternating, with the solver fed from cycle 89 of each slot, so
+that its last pair comes ``OUTER_COMMIT_GAP`` cycles before the commit at the
+next slot boundary. The expected decodes and deferrals of each half come from
+the reference model: its syndromes, its decoder, and its own Berlekamp-Massey
+step for the length and degree that the budget counts. The testbench compares
+every decode, the done lane and the deferral count, and checks the done cycle
+against ``OUTER_DONE_LATENCY``. The halves are of these kinds:
 
 - random, 0 to 10 errors per codeword,
 - Chien budget exhausted, 17 to 47 candidates with 4 to 8 errors,
@@ -412,6 +532,16 @@ done cycle against ``OUTER_DONE_LATENCY``. The halves are of these kinds:
 - full rate with 16 degree-8 Chien jobs, six halves in a row with 8 errors
   in each of the codewords 48 to 63 and 0 to 3 in the others.
 
+The second pass runs the same schedule of half kinds with new random contents
+under random decode holds. A burst of 1 to 6 held cycles starts in 12% of the
+cycles without one, from the first commit of the pass on. The slot grid of the
+testbench stands still for one cycle after each held cycle, as an elastic
+scheduler would. It stops one cycle after the hold, so commits, solver pairs
+and cuts also fall on held cycles. A decode and ``o_done`` are taken only in a
+cycle without a hold, every taken decode is compared with the model in order,
+and the done cycle is checked against ``OUTER_DONE_LATENCY`` with the held
+cycles after the commit left out. The pass fails if no decode was ever held.
+
 The unit test ``dv/unit/zf_outer_model`` feeds 96 slots of random profiles,
 with random feed starts, gaps and cuts, and compares every decode with the
 reference model.
@@ -419,7 +549,15 @@ reference model.
 Both testbenches pass in the event-driven simulator and in Verilator, also
 from a random start state of zf_outer (the simulator's two-state random start
 on zf_outer, and Verilator's random reset values), which covers the enable
-latches of the clock gates. The worst-case and full-rate degree-8 halves end 127 cycles after their commit,
-at ``OUTER_DONE_LATENCY``, with the last root listed in the same cycle. The
-halves of ``dv/unit/zf_outer_model`` end at most 122 cycles after their
-commit, and no decode leaves earlier than cycle 20.
+latches of the clock gates. The worst-case and full-rate degree-8 halves end
+127 cycles after their commit, at ``OUTER_DONE_LATENCY``, with the last root
+listed in the same cycle. The halves of ``dv/unit/zf_outer_model`` end at most
+122 cycles after their commit, and no decode leaves earlier than cycle 20. In
+the hold pass of the event-driven simulator, 2,772 cycles were held, 601 of
+them with a decode on the output, and the latest ``o_done`` came 125 cycles
+after its commit, held cycles not counted.
+
+The mutant ``m47`` (``>`` for ``>=`` in the record count of
+zf_outer_chien_engine) changes nothing, because both conditions select
+``RECORDS`` when the sum equals it. It is proved equivalent by the
+equivalence checker (``make build/proof/mutant.m47.res``, tools/README.rst).
