@@ -8,6 +8,7 @@ module zf_outer_buffer
   import zf_outer_pkg::*;
 (
   input logic i_clk,
+  input logic i_stage_clk,
   input logic i_rst_n,
 
   // Solver results
@@ -153,18 +154,25 @@ module zf_outer_buffer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pending_r     <= '0;
-      job_count_r   <= '0;
-      defer_r       <= '0;
-      complete_r    <= '1;
+      pending_r   <= '0;
+      job_count_r <= '0;
+      defer_r     <= '0;
+      complete_r  <= '1;
+    end else begin
+      pending_r   <= pending_nxt;
+      job_count_r <= job_count_nxt;
+      defer_r     <= defer_nxt;
+      complete_r  <= complete_nxt;
+    end
+  end
+
+  // The scan stops with a held decode
+  always_ff @(posedge i_stage_clk) begin
+    if (!i_rst_n) begin
       scan_active_r <= 1'b0;
       scan_mask_r   <= '0;
       scan_lane_r   <= 1'b0;
     end else begin
-      pending_r     <= pending_nxt;
-      job_count_r   <= job_count_nxt;
-      defer_r       <= defer_nxt;
-      complete_r    <= complete_nxt;
       scan_active_r <= scan_active_nxt;
       scan_mask_r   <= scan_mask_nxt;
       scan_lane_r   <= scan_lane_nxt;
@@ -179,6 +187,7 @@ module zf_outer_buffer
   chien_job_t    [1:0][CHIEN_BUDGET-1:0] jobs_r;
   closed_entry_t [1:0]                   closed_in;
   chien_job_t    [1:0]                   job_in;
+  chien_job_t    [1:0]                   job_port;
 
   always_comb begin
     for (int c = 0; c < 2; c++) begin
@@ -187,6 +196,12 @@ module zf_outer_buffer
       job_in[c].cw     = {i_pair, 1'(c)};
       job_in[c].len    = i_len[c];
       job_in[c].lambda = i_lambda[c];
+    end
+
+    // The two jobs of a cycle go to consecutive slots, so one write port
+    // per slot parity serves every entry without a select of its own
+    for (int q = 0; q < 2; q++) begin
+      job_port[q] = (job_write0 && job_slot0[0] == 1'(q)) ? job_in[0] : job_in[1];
     end
   end
 
@@ -230,7 +245,7 @@ module zf_outer_buffer
       );
 
       always_ff @(posedge job_clk) begin
-        job_r <= job_take0 ? job_in[0] : job_in[1];
+        job_r <= job_port[j%2];
       end
 
       assign jobs_r[l][j] = job_r;
@@ -250,7 +265,7 @@ module zf_outer_buffer
   out_cw_t                    scan_cw_r;
   closed_entry_t              scan_entry_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk) begin
     if (!i_rst_n) begin
       pick_valid_r <= 1'b0;
       scan_valid_r <= 1'b0;
@@ -260,12 +275,12 @@ module zf_outer_buffer
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk) begin
     pick_r      <= scan_pick;
     pick_lane_r <= scan_lane_r;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge i_stage_clk) begin
     closed_entry_t entry;
     out_cw_t       index;
     entry = '0;
