@@ -41,6 +41,9 @@ elab_run = $(GATESYN) lint --top $(1) --rules chip --no-latches --portable \
 # $(call synth_run,TOP,FILELIST,SDC,OUTDIR)
 synth_run = $(GATESYN) tools/synth.tcl $(1) $(2) $(3) $(4)
 
+# Files that every synthesis log depends on, beside its sources
+SYNTH_SCRIPTS := tools/synth.tcl
+
 # $(call synth_summary,UNITS,SYNTHDIR,OUTFILE)
 synth_summary = sh tools/synth_summary.sh $(1) $(2) $(3)
 
