@@ -28,6 +28,21 @@ SYNTH_UNITS    := $(shell awk '!/^\#/ && NF >= 3 { print $$1 }' syn/units.txt)
 
 MODEL_PYTHON   ?= $(PYTHON)
 
+# ============================================================================
+# Source lists
+# ============================================================================
+
+DEP_DIR        := $(BUILD)/deps
+RTL_FILES      := $(if $(wildcard $(RTL_LIST)),$(shell sed -n 's:^\(rtl/[^ ]*\.sv\).*:\1:p' $(RTL_LIST)))
+
+# $(call list_sources,LIST): a file list, the files it names and the headers
+# (.svh, .h) in their folders and in its include folders. A target that reads
+# a file list depends on all of these.
+list_words    = $(if $(wildcard $(1)),$(shell sed 's://.*::' $(1)))
+list_headers  = $(wildcard $(foreach folder,$(sort $(dir $(filter-out +%,$(1))) \
+                  $(patsubst +incdir+%,%/,$(filter +incdir+%,$(1)))),$(folder)*.svh $(folder)*.h))
+list_sources  = $(1) $(filter-out +%,$(call list_words,$(1))) $(call list_headers,$(call list_words,$(1)))
+
 include tools/tools.mk
 -include dv/model/model.mk
 -include formal/formal.mk
@@ -101,18 +116,32 @@ elab: check-tools
 SYNTH_DIR   := $(BUILD)/synth
 SYNTH_SDC   := syn/zf.sdc
 SYNTH_LOGS  := $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/$(unit)/synth.log)
+SYNTH_DEPS  := $(foreach unit,$(SYNTH_UNITS),$(DEP_DIR)/synth.$(unit).d)
 
+# A unit is synthesized again only when a file of its own hierarchy, the file
+# list, the constraints or the synthesis script has changed.
 .PHONY: synth synth-units
 synth: check-tools
 	$(call need_file,$(RTL_LIST))
-	@rm -f $(SYNTH_LOGS)
 	@$(MAKE) --no-print-directory -k synth-units; status=$$?; \
 	  $(call synth_summary,syn/units.txt,$(SYNTH_DIR),$(SYNTH_DIR)/summary.txt) || status=1; \
 	  exit $$status
 
 synth-units: $(SYNTH_LOGS)
 
-$(SYNTH_DIR)/%/synth.log: $(RTL_LIST) $(SYNTH_SDC)
+# slang lists the files that the unit's hierarchy reads. Where it cannot, the
+# log depends on every file of the list.
+$(DEP_DIR)/synth.%.d: $(RTL_LIST) $(RTL_FILES)
+	@mkdir -p $(@D)
+	@$(SLANG) --top $* -DSYNTHESIS -f $(RTL_LIST) --parse-only -q --depfile-trim --Mall $@ \
+	  --depfile-target $(SYNTH_DIR)/$*/synth.log > /dev/null 2>&1 \
+	  || echo "$(SYNTH_DIR)/$*/synth.log: $(RTL_FILES)" > $@
+
+ifneq ($(MAKECMDGOALS),clean)
+include $(SYNTH_DEPS)
+endif
+
+$(SYNTH_DIR)/%/synth.log: $(RTL_LIST) $(SYNTH_SDC) $(SYNTH_SCRIPTS)
 	@mkdir -p $(@D)
 	$(call synth_run,$*,$(RTL_LIST),$(SYNTH_SDC),$(@D)) > $@.tmp 2>&1 \
 	  || { tail -n 20 $@.tmp; echo "error: synthesis of $* failed" >&2; exit 1; }
@@ -136,6 +165,14 @@ TOP_SIM     := $(shell awk '!/^\#/ { for (i = 3; i <= NF; i++) if ($$i == "sim")
 TOP_VLT     := $(shell awk '!/^\#/ { for (i = 3; i <= NF; i++) if ($$i == "verilator") print $$1 }' $(TOP_TESTS))
 test_seed    = $(shell awk '$$1 == "$(1)" { print $$2 }' $(TOP_TESTS))
 
+# Top-level testbench, its list with the model's DPI sources and the sources
+# that every top-level build reads
+TB_DIR     := $(BUILD)/tb
+TB_LIST    := $(TB_DIR)/files.f
+TB_VLT     := $(TB_DIR)/verilator/Vtb_zf_top
+TB_SOURCES := $(call list_sources,$(RTL_LIST)) $(call list_sources,dv/tb/files.f) \
+              $(MODEL_DPI_SRCS) $(MODEL_HDRS) $(MODEL_DPI_SVH)
+
 # The top-level Verilator build is the longest step, so its tests come first.
 RESULTS := $(foreach test,$(TOP_VLT),$(RESULT_DIR)/top.$(test).verilator.res) \
            $(foreach test,$(TOP_SIM),$(RESULT_DIR)/top.$(test).sim.res) \
@@ -143,7 +180,16 @@ RESULTS := $(foreach test,$(TOP_VLT),$(RESULT_DIR)/top.$(test).verilator.res) \
            $(RESULT_DIR)/model.res $(RESULT_DIR)/model.galois.res
 
 # $(call record,RESULT,PASSWORD,COMMAND): runs COMMAND into the log beside
-# RESULT and writes PASS only if it exits 0 and prints the PASS line.
+# RESULT and writes PASS only if it exits 0 and prints the PASS line. Make
+# runs a recipe line that names $(MAKE) even under -n or -q, so a dry run
+# only prints the command and writes no result.
+DRY_RUN := $(findstring n,$(firstword -$(MAKEFLAGS)))$(findstring q,$(firstword -$(MAKEFLAGS)))
+
+ifneq ($(DRY_RUN),)
+define record
+	@echo "record $(notdir $(1:.res=)): $(strip $(3))"
+endef
+else
 define record
 	@mkdir -p $(dir $(1))
 	@if timeout $(TEST_TIMEOUT) bash -c '$(3)' > $(1:.res=.log) 2>&1 \
@@ -153,6 +199,7 @@ define record
 	  echo FAIL > $(1); echo "FAIL $(notdir $(1:.res=)) (see $(1:.res=.log))"; \
 	fi
 endef
+endif
 
 .PHONY: test test-results
 test: check-tools
@@ -162,36 +209,33 @@ test: check-tools
 
 test-results: $(TB_VLT) $(RESULTS)
 
+# Prerequisites that name the pattern's stem are expanded a second time.
+.SECONDEXPANSION:
+
 # Model tests
-$(RESULT_DIR)/model.res:
+$(RESULT_DIR)/model.res: $(MODEL_TEST_INPUTS)
 	$(call record,$@,,$(MAKE) --no-print-directory model-test)
 
 # After the model tests, so that two make calls never build the model library
 # at once
-$(RESULT_DIR)/model.galois.res: $(RESULT_DIR)/model.res
+$(RESULT_DIR)/model.galois.res: $(RESULT_DIR)/model.res $(MODEL_GALOIS_INPUTS)
 	$(call record,$@,,$(MAKE) --no-print-directory model-galois)
 
 # Unit testbenches in both simulators
 UNIT_VLT_DIR := $(BUILD)/unit
 
-$(RESULT_DIR)/unit.%.sim.res:
+$(RESULT_DIR)/unit.%.sim.res: $$(call list_sources,dv/unit/$$*/files.f)
 	$(call record,$@,PASS tb_$*,$(call sim_run,dv/unit/$*/files.f,tb_$*,1,))
 
-$(RESULT_DIR)/unit.%.verilator.res:
+$(RESULT_DIR)/unit.%.verilator.res: $$(call list_sources,dv/unit/$$*/files.f)
 	@mkdir -p $(UNIT_VLT_DIR)/$*/obj
 	$(call record,$@,PASS tb_$*,\
 	  $(VERILATOR) --binary --timing --assert -Wno-fatal -j $(UNIT_VLT_JOBS) $(VERILATOR_OPT) \
 	    $(VERILATOR_COV) -Mdir $(UNIT_VLT_DIR)/$*/obj -o Vtb_$* --top-module tb_$* -f dv/unit/$*/files.f \
 	  && $(UNIT_VLT_DIR)/$*/obj/Vtb_$* +verilator+seed+1 +verilator+coverage+file+$(@:.res=.dat))
 
-# Top-level testbench
-TB_DIR     := $(BUILD)/tb
-TB_LIST    := $(TB_DIR)/files.f
-TB_SOURCES := dv/tb/zf_tb_pkg.sv dv/tb/tb_zf_top.sv
-RTL_FILES  := $(if $(wildcard $(RTL_LIST)),$(shell sed -n 's:^\(rtl/[^ ]*\.sv\).*:\1:p' $(RTL_LIST)))
-
-# The list is written by a function, not a rule, so that the Verilator build
-# can start as the first job of a parallel run.
+# Top-level testbench. The list is written by a function, not a rule, so that
+# the Verilator build can start as the first job of a parallel run.
 define write_tb_list
 	@mkdir -p $(dir $(1))
 	@{ cat $(RTL_LIST); echo "+incdir+dv/model"; \
@@ -199,7 +243,7 @@ define write_tb_list
 	   cat dv/tb/files.f; } > $(1)
 endef
 
-$(TB_LIST): $(RTL_LIST) $(TB_SOURCES) dv/tb/files.f
+$(TB_LIST): $(RTL_LIST) dv/tb/files.f
 	$(call write_tb_list,$@)
 
 $(CHANNEL_DIR)/%.txt: dv/channel/zf_channel.py $(TOP_TESTS)
@@ -208,9 +252,7 @@ $(CHANNEL_DIR)/%.txt: dv/channel/zf_channel.py $(TOP_TESTS)
 
 .PRECIOUS: $(CHANNEL_DIR)/%.txt
 
-TB_VLT := $(TB_DIR)/verilator/Vtb_zf_top
-
-$(TB_VLT): $(RTL_LIST) $(RTL_FILES) $(TB_SOURCES) dv/tb/files.f $(MODEL_DPI_SRCS)
+$(TB_VLT): $(TB_SOURCES)
 	$(call write_tb_list,$(@D)/files.f)
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -j $(VERILATOR_JOBS) $(VERILATOR_OPT) \
 	  $(VERILATOR_COV) --x-assign unique --x-initial unique -CFLAGS -I$(CURDIR)/dv/model \
@@ -220,7 +262,7 @@ $(TB_VLT): $(RTL_LIST) $(RTL_FILES) $(TB_SOURCES) dv/tb/files.f $(MODEL_DPI_SRCS
 # Every scenario starts from a random state of every flop and RAM model, in
 # the event-driven simulator from the scenario's seed and in Verilator from
 # its own.
-$(RESULT_DIR)/top.%.sim.res: $(TB_LIST) $(CHANNEL_DIR)/%.txt
+$(RESULT_DIR)/top.%.sim.res: $(TB_LIST) $(TB_SOURCES) $(CHANNEL_DIR)/%.txt
 	$(call record,$@,PASS tb_zf_top,$(call sim_run,$(TB_LIST),tb_zf_top,$(call test_seed,$*),\
 	  $(call sim_random_state,$(call test_seed,$*),$(TOP)) \
 	  +test=$* +seed=$(call test_seed,$*) +channel=$(CHANNEL_DIR)/$*.txt))
@@ -315,24 +357,24 @@ ci: check-tools
 ci-results: $(FORMAL_RESULTS) $(TB_VLT) $(RESULT_DIR)/lint.res $(RESULT_DIR)/elab.res \
   $(RESULT_DIR)/mutants.res $(RESULTS) $(RESULT_DIR)/coverage.res
 
-$(RESULT_DIR)/lint.res:
+$(RESULT_DIR)/lint.res: $(call list_sources,$(RTL_LIST)) dv/lint/zf_waivers.vlt dv/lint/slang.f
 	$(call record,$@,,$(MAKE) --no-print-directory lint)
 
 $(RESULT_DIR)/formal.res:
 	$(call record,$@,,$(MAKE) --no-print-directory formal)
 
-$(RESULT_DIR)/formal.%.res: $(FORMAL_STAMP)
+$(RESULT_DIR)/formal.%.res: $$(call formal_inputs,$$*) | $(FORMAL_STAMP)
 	$(call record,$@,PASS $*,$(MAKE) --no-print-directory formal-$*)
 
-$(RESULT_DIR)/elab.res:
+$(RESULT_DIR)/elab.res: $(call list_sources,$(RTL_LIST))
 	$(call record,$@,,$(MAKE) --no-print-directory elab)
 
 # The report of the counts that the Verilator runs above left
-$(RESULT_DIR)/coverage.res: $(VLT_RESULTS)
+$(RESULT_DIR)/coverage.res: $(VLT_RESULTS) dv/coverage/zf_coverage.py syn/units.txt
 	$(call record,$@,,$(MAKE) --no-print-directory coverage-report)
 
 # Mutants of the units whose own tests pass
-$(RESULT_DIR)/mutants.res:
+$(RESULT_DIR)/mutants.res: $(MUTANT_INPUTS)
 	$(call record,$@,,$(MAKE) --no-print-directory mutants)
 
 .PHONY: clean
