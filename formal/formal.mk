@@ -63,6 +63,16 @@ endef
 FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
 FORMAL_STAMP := $(FORMAL_DIR)/sources.stamp
 
+# $(call formal_inputs,PROOF): the files that one proof reads, which are its
+# sby file, the harness files that the file names and the RTL behind the
+# stripped copies it names. The copies are all written at once, so a proof
+# depends on the RTL behind its own copies, not on the stamp.
+formal_sby    = $(word 2,$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
+formal_files  = $(if $(1),$(shell sed -n '/^\[files\]/,/^\[/p' $(1)))
+formal_inputs = $(call formal_sby,$(1)) formal/formal.mk formal/strip_sva.py \
+                $(filter formal/%,$(call formal_files,$(call formal_sby,$(1)))) \
+                $(addprefix rtl/,$(notdir $(filter $(FORMAL_DIR)/%,$(call formal_files,$(call formal_sby,$(1))))))
+
 .PHONY: formal formal-sources $(addprefix formal-,$(FORMAL_NAMES))
 formal: $(FORMAL_STAMP)
 	@passed=0; failed=0; \
