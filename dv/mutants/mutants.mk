@@ -9,6 +9,12 @@ MUTANT_JOINED  := dv/mutants/joined.txt
 MUTANT_JOBS    ?= 3
 MUTANT_TIMEOUT ?= 300
 
+# Every mutant runs a unit testbench or a top-level scenario on a copy of the
+# tracked files, so the result depends on the sources of all of them.
+MUTANT_INPUTS   = $(MUTANT_TABLE) $(MUTANT_JOINED) $(wildcard dv/mutants/*.py) \
+                  $(foreach unit,$(UNIT_NAMES),$(call list_sources,dv/unit/$(unit)/files.f)) \
+                  $(TB_SOURCES) dv/tb/files.f dv/channel/zf_channel.py $(TOP_TESTS)
+
 # Filled in per row by the runner
 MUTANT_UNIT_COMMAND := $(call sim_run,{files},{top},1,)
 MUTANT_LINT_COMMAND := $(VERILATOR) --lint-only -Wno-fatal --top-module {unit} -f $(RTL_LIST)
