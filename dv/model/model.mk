@@ -24,6 +24,11 @@ MODEL_DPI_SVH   := $(MODEL_DIR)/zf_model_dpi.svh
 
 MODEL_OBJS      := $(addprefix $(MODEL_BUILD)/,$(addsuffix .o,$(MODEL_LIB_NAMES) zf_model_codec zf_model_chain))
 
+# Files that the model tests and the galois check read, for their results
+MODEL_TEST_INPUTS   := $(MODEL_DPI_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/tests/zf_model_test.cpp $(MODEL_PKG)
+MODEL_GALOIS_INPUTS := $(MODEL_DPI_SRCS) $(MODEL_HDRS) $(MODEL_DIR)/tools/zf_codec_cli.cpp \
+                       $(MODEL_DIR)/check_galois.py $(MODEL_PKG)
+
 # ============================================================================
 # Error-rate settings
 # ============================================================================
