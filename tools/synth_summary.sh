@@ -12,6 +12,8 @@ synth_dir=$2
 out=$3
 
 awk -v dir="$synth_dir" '
+  function fit(cells, share) { return cells <= share ? "yes" : "no" }
+
   /^#/ || NF < 3 { next }
   {
     unit = $1; group = $2; share = $3
@@ -31,26 +33,52 @@ awk -v dir="$synth_dir" '
     close(log_file)
     if (seen) cells -= macros
     else failed = 1
-    row[++n] = sprintf("%-12s %10s %8s %10s %10s %12s", unit, cells, macros, slack, estimate, share)
-    if (seen) used[group] += cells
-    else missing[group] = 1
-    limit[group] = share
-    if (!(group in order)) { order[group] = ++groups; name[groups] = group }
+    row[++n] = sprintf("%-12s %10s %8s %10s %10s %10s", unit, cells, macros, slack, estimate, share)
+
+    # The full-size design is set apart from the groups of the units
+    if (group == "top") {
+      full_seen = seen; full_cells = cells; top_share = share; limit = (NF >= 4) ? $4 : ""
+      next
+    }
+    if (seen) { used[group] += cells; units_sum += cells }
+    else { missing[group] = 1; missing_count++ }
+    budget[group] = share
+    if (!(group in order)) { order[group] = ++groups; name[groups] = group; shares_sum += share }
   }
   END {
-    printf("%-12s %10s %8s %10s %10s %12s\n", "Unit", "Cells", "Macros", "Slack", "Estimate", "Share")
+    printf("%-12s %10s %8s %10s %10s %10s\n", "Unit", "Cells", "Macros", "Slack", "Estimate", "Share")
     for (i = 1; i <= n; i++) print row[i]
+
     print ""
-    printf("%-12s %10s %12s %6s\n", "Group", "Cells", "Share", "Fit")
+    printf("%-20s %10s %10s %6s\n", "Group", "Cells", "Share", "Fit")
     for (i = 1; i <= groups; i++) {
       g = name[i]
-      if (g in missing) printf("%-12s %10s %12d %6s\n", g, "-", limit[g], "-")
-      else printf("%-12s %10d %12d %6s\n", g, used[g], limit[g], used[g] <= limit[g] ? "yes" : "no")
-      if (g != "top" && !(g in missing)) units_sum += used[g]
+      if (g in missing) printf("%-20s %10s %10d %6s\n", g, "-", budget[g], "-")
+      else printf("%-20s %10d %10d %6s\n", g, used[g], budget[g], fit(used[g], budget[g]))
     }
-    # The instance limit applies to the whole design, so the sum of the units
-    # stands beside the full-size run.
-    printf("\n%-12s %10d\n", "Sum of units", units_sum)
+
+    # The limit applies to the whole instance, so the full-size run stands
+    # beside the sum of the units, and the difference is the top level with
+    # its wrappers.
+    print ""
+    printf("%-20s %10s %10s %6s\n", "Design", "Cells", "Share", "Fit")
+    units_complete = (missing_count == 0)
+    if (units_complete) printf("%-20s %10d %10d %6s\n", "Sum of units", units_sum, shares_sum, fit(units_sum, shares_sum))
+    else printf("%-20s %10s %10d %6s\n", "Sum of units", "-", shares_sum, "-")
+    if (top_share == "") {
+      print "error: syn/units.txt has no row of group top" > "/dev/stderr"
+      exit 1
+    }
+    if (full_seen && units_complete)
+      printf("%-20s %10d %10d %6s\n", "Top and wrappers", full_cells - units_sum, top_share,
+             fit(full_cells - units_sum, top_share))
+    else printf("%-20s %10s %10d %6s\n", "Top and wrappers", "-", top_share, "-")
+    if (limit == "") {
+      print "error: the top row of syn/units.txt has no limit" > "/dev/stderr"
+      exit 1
+    }
+    if (full_seen) printf("%-20s %10d %10d %6s\n", "Full size", full_cells, limit, fit(full_cells, limit))
+    else printf("%-20s %10s %10d %6s\n", "Full size", "-", limit, "-")
     exit failed
   }
 ' "$units" > "$out"
