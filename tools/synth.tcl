@@ -66,6 +66,15 @@ foreach dir $includes {
   lappend read_options -include $dir
 }
 read_rtl {*}$read_options {*}$sources
+
+# Modules named in SYNTH_KEEP are built in place, each with its own count
+set keep [list]
+if {[info exists ::env(SYNTH_KEEP)]} {
+  set keep $::env(SYNTH_KEEP)
+}
+if {[llength $keep] > 0} {
+  set_keep_hierarchy -in_place {*}$keep
+}
 link_design $top
 read_sdc $sdc_file
 
@@ -80,3 +89,7 @@ puts "==== results $top"
 report_results
 puts "==== cells $top"
 report_cell_usage -flat
+if {[llength $keep] > 0} {
+  puts "==== modules $top"
+  report_cell_usage
+}

@@ -14,40 +14,67 @@ out=$3
 awk -v dir="$synth_dir" '
   function fit(cells, share) { return cells <= share ? "yes" : "no" }
 
-  /^#/ || NF < 3 { next }
-  {
-    unit = $1; group = $2; share = $3
-    log_file = dir "/" unit "/synth.log"
-    cells = "-"; slack = "-"; estimate = "-"; macros = 0; seen = 0
-    while ((getline line < log_file) > 0) {
+  # Cells, macros, slack and estimate of one log, and the count of every
+  # module that the run kept in place, macros excluded
+  function read_log(file, collect,    line, f, section) {
+    cells = "-"; slack = "-"; estimate = "-"; macros = 0; seen = 0; section = ""
+    while ((getline line < file) > 0) {
       split(line, f, " ")
+      if (line ~ /^==== cells /) section = "flat"
+      else if (line ~ /^==== modules /) section = "modules"
+      else if (line ~ /^=== design hierarchy ===/) section = ""
+      else if (line ~ /^=== .* ===$/) module = f[2]
+      if (!collect) section = (section == "modules") ? "" : section
       if (line ~ /^cells [0-9]+$/) { cells = f[2]; seen = 1 }
       if (line ~ /^worst slack /) slack = f[3]
-      if (line ~ /fakeram_256x64/ && f[1] ~ /^[0-9]+$/) macros = f[1]
+      if (section == "flat" && line ~ /fakeram_256x64/ && f[1] ~ /^[0-9]+$/) macros = f[1]
+      if (section == "modules" && f[3] == "cells" && f[1] ~ /^[0-9]+$/) kept[module] = f[1]
+      if (section == "modules" && line ~ /fakeram_256x64/ && f[1] ~ /^[0-9]+$/) kept[module] -= f[1]
       if (line ~ /FLOW-040/ && match(line, /[0-9.]+ ps to spare/))
         estimate = substr(line, RSTART, RLENGTH - 12)
       else if (line ~ /FLOW-040/ && match(line, /(missed|short) by [0-9.]+ ps/)) {
         estimate = substr(line, RSTART, RLENGTH - 3); sub(/^[a-z]+ by /, "-", estimate)
       }
     }
-    close(log_file)
+    close(file)
     if (seen) cells -= macros
-    else failed = 1
-    row[++n] = sprintf("%-12s %10s %8s %10s %10s %10s", unit, cells, macros, slack, estimate, share)
-
-    # The full-size design is set apart from the groups of the units
-    if (group == "top") {
-      full_seen = seen; full_cells = cells; top_share = share; limit = (NF >= 4) ? $4 : ""
-      next
-    }
-    if (seen) { used[group] += cells; units_sum += cells }
-    else { missing[group] = 1; missing_count++ }
-    budget[group] = share
-    if (!(group in order)) { order[group] = ++groups; name[groups] = group; shares_sum += share }
   }
+
+  /^#/ || NF < 3 { next }
+  {
+    unit[++n] = $1; group[n] = $2; share[n] = $3
+    if ($2 == "top") { top = $1; top_share = $3; limit = (NF >= 4) ? $4 : "" }
+  }
+
   END {
-    printf("%-12s %10s %8s %10s %10s %10s\n", "Unit", "Cells", "Macros", "Slack", "Estimate", "Share")
-    for (i = 1; i <= n; i++) print row[i]
+    if (top == "") {
+      print "error: syn/units.txt has no row of group top" > "/dev/stderr"
+      exit 1
+    }
+    if (limit == "") {
+      print "error: the top row of syn/units.txt has no limit" > "/dev/stderr"
+      exit 1
+    }
+
+    # The full-size run keeps the units in place, so it is read first
+    read_log(dir "/" top "/synth.log", 1)
+    full_seen = seen; full_cells = cells
+
+    printf("%-12s %10s %10s %8s %10s %10s %10s\n", "Unit", "Cells", "In place", "Macros", "Slack", "Estimate", "Share")
+    for (i = 1; i <= n; i++) {
+      u = unit[i]; g = group[i]
+      read_log(dir "/" u "/synth.log", 0)
+      in_place = (u in kept) ? kept[u] : "-"
+      printf("%-12s %10s %10s %8s %10s %10s %10s\n", u, cells, in_place, macros, slack, estimate, share[i])
+      if (!seen) failed = 1
+      if (g == "top") continue
+      if (seen) { used[g] += cells; units_sum += cells }
+      else { missing[g] = 1; missing_count++ }
+      if (u in kept) kept_sum += kept[u]
+      else kept_missing = 1
+      budget[g] = share[i]
+      if (!(g in order)) { order[g] = ++groups; name[groups] = g; shares_sum += share[i] }
+    }
 
     print ""
     printf("%-20s %10s %10s %6s\n", "Group", "Cells", "Share", "Fit")
@@ -58,25 +85,22 @@ awk -v dir="$synth_dir" '
     }
 
     # The limit applies to the whole instance, so the full-size run stands
-    # beside the sum of the units, and the difference is the top level with
-    # its wrappers.
+    # beside the sum of the units. The difference is the top level with its
+    # wrappers, made up of the growth of the units in place and the cells of
+    # zf_top itself.
     print ""
     printf("%-20s %10s %10s %6s\n", "Design", "Cells", "Share", "Fit")
-    units_complete = (missing_count == 0)
-    if (units_complete) printf("%-20s %10d %10d %6s\n", "Sum of units", units_sum, shares_sum, fit(units_sum, shares_sum))
+    complete = (missing_count == 0)
+    if (complete) printf("%-20s %10d %10d %6s\n", "Sum of units", units_sum, shares_sum, fit(units_sum, shares_sum))
     else printf("%-20s %10s %10d %6s\n", "Sum of units", "-", shares_sum, "-")
-    if (top_share == "") {
-      print "error: syn/units.txt has no row of group top" > "/dev/stderr"
-      exit 1
+    if (full_seen && complete && !kept_missing && (top in kept)) {
+      printf("%-20s %10d\n", "Units in place", kept_sum - units_sum)
+      printf("%-20s %10d\n", "zf_top itself", kept[top])
     }
-    if (full_seen && units_complete)
+    if (full_seen && complete)
       printf("%-20s %10d %10d %6s\n", "Top and wrappers", full_cells - units_sum, top_share,
              fit(full_cells - units_sum, top_share))
     else printf("%-20s %10s %10d %6s\n", "Top and wrappers", "-", top_share, "-")
-    if (limit == "") {
-      print "error: the top row of syn/units.txt has no limit" > "/dev/stderr"
-      exit 1
-    }
     if (full_seen) printf("%-20s %10d %10d %6s\n", "Full size", full_cells, limit, fit(full_cells, limit))
     else printf("%-20s %10s %10d %6s\n", "Full size", "-", limit, "-")
     exit failed

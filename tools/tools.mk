@@ -38,8 +38,9 @@ elab_run = $(GATESYN) lint --top $(1) --rules chip --no-latches --portable \
            --ours $(MACRO_HDL) --ours $(GATE_HDL) --blackbox fakeram_256x64 \
            --blackbox $(GATE_CELL) -f $(2)
 
-# $(call synth_run,TOP,FILELIST,SDC,OUTDIR)
-synth_run = $(GATESYN) tools/synth.tcl $(1) $(2) $(3) $(4)
+# $(call synth_run,TOP,FILELIST,SDC,OUTDIR[,KEPT]): KEPT names modules that are
+# built in place and counted apart
+synth_run = $(if $(5),SYNTH_KEEP="$(strip $(5))" )$(GATESYN) tools/synth.tcl $(1) $(2) $(3) $(4)
 
 # Files that every synthesis log depends on, beside its sources
 SYNTH_SCRIPTS := tools/synth.tcl
