@@ -141,9 +141,14 @@ ifneq ($(MAKECMDGOALS),clean)
 include $(SYNTH_DEPS)
 endif
 
+# The full-size design keeps every unit in place, as the hierarchical layout
+# settings of syn/config.mk do, so that its log also gives the count of each
+# unit within the whole.
+SYNTH_KEPT  := $(filter-out $(TOP),$(SYNTH_UNITS))
+
 $(SYNTH_DIR)/%/synth.log: $(RTL_LIST) $(SYNTH_SDC) $(SYNTH_SCRIPTS)
 	@mkdir -p $(@D)
-	$(call synth_run,$*,$(RTL_LIST),$(SYNTH_SDC),$(@D)) > $@.tmp 2>&1 \
+	$(call synth_run,$*,$(RTL_LIST),$(SYNTH_SDC),$(@D),$(if $(filter $(TOP),$*),$(SYNTH_KEPT))) > $@.tmp 2>&1 \
 	  || { tail -n 20 $@.tmp; echo "error: synthesis of $* failed" >&2; exit 1; }
 	@mv $@.tmp $@
 	@grep -E '^(cells|worst slack) ' $@ | sed 's/^/$*: /'
