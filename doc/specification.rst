@@ -901,18 +901,19 @@ product costs about 190 cells. The estimates are given in the next table.
      - 
      - 16,000
    * - zf_top
-     - Wrappers and glue
+     - Event glue between the units, with the wrappers counted in the units
+       that instantiate them
      - 
-     - 5,000
+     - 20
    * - Sum
      - 
      - 
-     - 652,800
+     - 647,820
 
 14.2 Floor against the limit
 ----------------------------
 
-The sum of the estimates misses the limit by about 203,000 cells. The
+The sum of the estimates misses the limit by about 198,000 cells. The
 structures that set the floor are the syndrome state (the lane banks of
 zf_sched and the accumulators of zf_rx_map, about 141,000 together at three
 to four cells a bit), the Chien engines and the two-path key-equation solver
@@ -921,3 +922,52 @@ the flip storage of zf_xupd and zf_bufctl (about 64,000), whose depth is set
 by the correction cap and the class budgets. The synthesized figures of each
 unit and of the full-size design are given in the README with the make target
 that measured them.
+
+The full-size design is synthesized with every unit kept in place, so that
+its count splits into the units and the top level. The share of the top
+level and its wrappers is 4,000 cells, taken as the full-size count less the
+sum of the units synthesized alone. The next table gives each unit's count
+alone and in place (``make synth``, macros excluded).
+
+.. table:: Units alone and in the full-size design
+
+   ===============  ==========  ==========  ==========
+   Unit             Alone       In place    Difference
+   ===============  ==========  ==========  ==========
+   zf_rx_align      16,572      17,329      +757
+   zf_rx_map        66,646      67,877      +1,231
+   zf_sched         120,386     120,283     -103
+   zf_inner         46,929      47,682      +753
+   zf_outer         175,959     197,941     +21,982
+   zf_xupd          176,103     179,697     +3,594
+   zf_bufctl        65,872      65,962      +90
+   zf_rx_out        6,582       6,735       +153
+   zf_regs          556         561         +5
+   zf_tx            67,080      66,027      -1,053
+   zf_top itself                13          +13
+   Total            742,685     770,107     +27,422
+   ===============  ==========  ==========  ==========
+
+None of the difference is structure that the unit runs leave out. zf_top
+itself holds 13 cells (the uncorrectable event and the gate of the Chien
+deferral count) and no register, and no pipeline register sits between the
+units. The wrappers are instantiated inside the units and are counted there in
+both runs, so the 1,884 clock gates of ``zf_clock_gate`` and the 67 macros
+behind ``zf_ram_sp`` are the same in both. Buffers for fan-out are left to the
+layout in both runs. The difference is the same logic mapped to other cells,
+and 80% of it lies in zf_outer. In place, its XOR trees take 19,109 fewer
+full-adder cells and 32,847 more two-input XOR and XNOR cells than alone. Runs
+of zf_outer made by hand outside make showed that its mapping does not follow
+the port delays of the unit constraints (input delays of up to 70% of the
+period and output delays of half of it left the full-adder count unchanged).
+Further hand runs showed that zf_outer keeps its own mapping inside zf_top
+when the other units are black boxes, and changes to the larger one as soon as
+zf_sched is synthesized beside it. The cause has not been found.
+
+Synthesized flat (``make synth`` before the units were kept in place), the
+same sources gave 782,266 cells, 12,159 more than with the units in place and
+39,581 above the sum of the units. The extra cells were mainly inverters
+(16,772 above the units, against 3,178 in place). The flat run was therefore
+replaced by the run in place, which is also the hierarchy that the layout
+settings keep. The remaining 27,422 cells against the share of 4,000 are a
+miss.
