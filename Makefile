@@ -248,7 +248,7 @@ define write_tb_list
 	   cat dv/tb/files.f; } > $(1)
 endef
 
-$(TB_LIST): $(RTL_LIST) dv/tb/files.f
+$(TB_LIST): $(RTL_LIST) dv/tb/files.f $(wildcard dv/model/model.mk)
 	$(call write_tb_list,$@)
 
 $(CHANNEL_DIR)/%.txt: dv/channel/zf_channel.py $(TOP_TESTS)
