@@ -186,9 +186,9 @@ RESULTS := $(foreach test,$(TOP_VLT),$(RESULT_DIR)/top.$(test).verilator.res) \
 
 # $(call record,RESULT,PASSWORD,COMMAND): runs COMMAND into the log beside
 # RESULT and writes PASS only if it exits 0 and prints the PASS line. Make
-# runs a recipe line that names $(MAKE) even under -n or -q, so a dry run
+# runs a recipe line that names $(MAKE) even under -n, -q or -t, so such a run
 # only prints the command and writes no result.
-DRY_RUN := $(findstring n,$(firstword -$(MAKEFLAGS)))$(findstring q,$(firstword -$(MAKEFLAGS)))
+DRY_RUN := $(foreach flag,n q t,$(findstring $(flag),$(firstword -$(MAKEFLAGS))))
 
 ifneq ($(DRY_RUN),)
 define record
