@@ -835,11 +835,15 @@ product costs about 190 cells. The estimates are given in the next table.
    * - 
      - Inner parity evaluation, slot placement, weights and control
      - 
-     - 8,800
+     - 10,000
    * - 
-     - Outer row registers and Horner accumulators behind 64 gates
-     - 6,144 bits
-     - 10,400
+     - Outer row registers behind 56 gates, one cell a bit
+     - 5,376 bits
+     - 5,400
+   * - 
+     - Outer Horner accumulators behind 8 gates, word terms and steps
+     - 768 bits
+     - 9,000
    * - zf_sched
      - Inner and outer lane banks, rotating behind a gate per codeword
      - 32,768 bits
@@ -889,17 +893,19 @@ product costs about 190 cells. The estimates are given in the next table.
      - 
      - 7,100
    * - zf_tx
-     - Inner encoder states in two rings of 128 codewords
+     - Inner encoder states in two rings of 128 codewords behind 32 gates,
+       three cells a bit
      - 10,240 bits
-     - 34,700
+     - 31,000
    * - 
-     - Held parity of the unsent half block behind 16 gates
+     - Held parity of the unsent half block, moved towards the read word
+       behind 16 gates, two cells a bit
      - 5,120 bits
-     - 11,900
+     - 10,600
    * - 
-     - Outer encoders, scrambler, store ports and control
+     - Outer encoders, scrambler, store ports, lane selects and control
      - 
-     - 16,000
+     - 19,400
    * - zf_top
      - Wrappers and glue
      - 
@@ -907,12 +913,12 @@ product costs about 190 cells. The estimates are given in the next table.
    * - Sum
      - 
      - 
-     - 652,800
+     - 656,400
 
 14.2 Floor against the limit
 ----------------------------
 
-The sum of the estimates misses the limit by about 203,000 cells. The
+The sum of the estimates misses the limit by about 206,000 cells. The
 structures that set the floor are the syndrome state (the lane banks of
 zf_sched and the accumulators of zf_rx_map, about 141,000 together at three
 to four cells a bit), the Chien engines and the two-path key-equation solver
