@@ -23,6 +23,8 @@ module zf_inner_enc
   localparam int PHASE_BITS = 64;
   localparam int SHORT_BITS = PAYLOAD_BITS - (PAYLOAD_WORDS - 1) * WORD_W;  // 192
   localparam int LAST_SLOT = (IN_COLS - 1) % SLOTS;  // slot of codeword 0 after column 955
+  localparam int GATE_GROUPS = 16;
+  localparam int GROUP_SLOTS = SLOTS / GATE_GROUPS;
 
   typedef logic [IN_PAR-1:0] par_t;
 
@@ -46,7 +48,7 @@ module zf_inner_enc
 
   always_comb begin
     for (int o = 0; o < WORD_W; o++) begin
-      word_bits[o] = payload && (o < SHORT_BITS || !i_short) && i_data[WORD_W-1-o];
+      word_bits[o] = (o < SHORT_BITS || !i_short) && i_data[WORD_W-1-o];
     end
   end
 
@@ -79,12 +81,9 @@ module zf_inner_enc
   // sum b_q x^(40 + q_last - q) mod g_in(x). A step of k columns multiplies
   // by x^k and moves every codeword k slots down the ring. The reduction of
   // the step is folded into two feedback terms per codeword, so a state bit
-  // sees one select and one XOR at most.
-  par_t [SLOTS-1:0] state_r;
+  // sees one two-way select and one XOR at most. No step selected clears.
+  par_t [SLOTS-1:0] state;
   par_t [SLOTS-1:0] state_nxt;
-  logic             hold;
-
-  assign hold = !payload;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -93,10 +92,9 @@ module zf_inner_enc
       par_t shifted;
       logic feed;
       logic carry;
-      next1 = state_r[(s+1)%SLOTS];
-      next2 = state_r[(s+2)%SLOTS];
-      shifted = ({IN_PAR{hold}} & state_r[s])
-              | ({IN_PAR{i_step1}} & {next1[IN_PAR-2:0], 1'b0})
+      next1 = state[(s+1)%SLOTS];
+      next2 = state[(s+2)%SLOTS];
+      shifted = ({IN_PAR{i_step1}} & {next1[IN_PAR-2:0], 1'b0})
               | ({IN_PAR{i_step2}} & {next2[IN_PAR-3:0], 2'b00});
       feed = first[s] ^ ((i_step1 && next1[IN_PAR-1])
                          || (i_step2 && (next2[IN_PAR-2] ^ next2[IN_PAR-1])));
@@ -106,15 +104,32 @@ module zf_inner_enc
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    state_r <= state_nxt;
+  // Each group of slots is clocked through its own gate, open on payload
+  // words, so the states need no hold path. The flip-flops keep the
+  // complement, because the library's flip-flops have only an inverted
+  // output.
+  for (genvar g = 0; g < GATE_GROUPS; g++) begin : g_state
+    logic                   gated_clk;
+    par_t [GROUP_SLOTS-1:0] state_inv_r;
+
+    zf_clock_gate u_gate (
+      .i_clk(i_clk),
+      .i_en (payload),
+      .o_clk(gated_clk)
+    );
+
+    always_ff @(posedge gated_clk) begin
+      state_inv_r <= ~state_nxt[GROUP_SLOTS*g+:GROUP_SLOTS];
+    end
+
+    assign state[GROUP_SLOTS*g+:GROUP_SLOTS] = ~state_inv_r;
   end
 
   // After the last word of a block the first column is 955, so codeword m of
   // the half sits in slot (m - 955) mod 128.
   always_comb begin
     for (int m = 0; m < SLOTS; m++) begin
-      o_parity[m] = state_r[(m+SLOTS-LAST_SLOT)%SLOTS];
+      o_parity[m] = state[(m+SLOTS-LAST_SLOT)%SLOTS];
     end
   end
 

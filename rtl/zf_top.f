@@ -47,6 +47,8 @@ rtl/zf_sched_lane.sv
 rtl/zf_scrambler.sv
 rtl/zf_syn_bank.sv
 rtl/zf_top.sv
+rtl/zf_tx_held.sv
+rtl/zf_tx_store.sv
 rtl/zf_tx.sv
 rtl/zf_xupd.sv
 rtl/zf_xupd_budget.sv

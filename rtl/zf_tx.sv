@@ -22,7 +22,6 @@ module zf_tx
   localparam int LAST_WORD = ROW_WORDS - 1;
   localparam int BANKS = 3;  // consecutive words use different banks
   localparam int BANK_ROWS_W = 5;  // store words of a row in one bank, 0..31
-  localparam int STORE_ADDR_W = ROW_W + BANK_ROWS_W;  // 256 macro rows
   localparam int FILL_W = 10;
   localparam int N0_W = 18;
   localparam int COL_W = 10;
@@ -30,10 +29,6 @@ module zf_tx
   localparam int OUT_PAR_WORD = 96;  // first word of outer parity only
   localparam int ROW_CW = OUT_CW / BLOCK_ROWS;
   localparam int PAR_SHORT    = (WORD_W - (PAYLOAD_BITS - (PAYLOAD_WORDS - 1) * WORD_W)) / ROW_CW;  // 16
-  localparam int HALF_CW = IN_CW / 2;
-  localparam int PAR_GROUP = WORD_W / IN_PAR;  // 8 codewords per parity word
-  localparam int HELD_WORDS = HALF_CW / PAR_GROUP;  // 16
-  localparam int HELD_W = $clog2(HELD_WORDS);
 
   // The upper half of the inner states encodes every word a second time,
   // read back from the store TX_LAG words after it was written. A lag of
@@ -43,7 +38,6 @@ module zf_tx
   // lags of 407 to 503 words.
   localparam int TX_LAG = 458;
 
-  typedef logic [STORE_ADDR_W-1:0] store_addr_t;
   typedef logic [IN_CW/2-1:0][IN_PAR-1:0] half_parity_t;
 
   // First column of a stored word and the phase of its first bit in that
@@ -284,7 +278,6 @@ module zf_tx
   logic   [            1:0] upper_phase_r;
   logic   [            7:0] upper_base_r;
   logic                     upper_short_r;
-  logic   [            1:0] upper_bank_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -323,70 +316,28 @@ module zf_tx
 
   always_ff @(posedge i_clk) begin
     upper_short_r <= a_lag_word_r == WORDI_W'(PAYLOAD_WORDS - 1);
-    upper_bank_r  <= a_lag_mod3_r;
   end
 
   // ==========================================================================
   // Transmit store
   // ==========================================================================
 
-  // A word is read for output (the same row and word of the previous block)
-  // in its own cycle and written in the next. Consecutive stored words sit
-  // in different banks, so the write never meets the next read in a macro,
-  // and the lagged read takes the third bank.
-  logic                    wr_pend_r;
-  logic        [      1:0] wr_bank_r;
-  store_addr_t             wr_addr_r;
-  word_t                   wr_data_r;
-  store_addr_t             rd_addr;
-  store_addr_t             lag_addr;
-  logic        [BANKS-1:0] bank_rd;
-  logic        [BANKS-1:0] bank_lag;
-  logic        [BANKS-1:0] bank_wr;
-  store_addr_t             bank_addr [BANKS];
-  word_t                   bank_rdata[BANKS];
+  word_t row_word;
+  word_t lag_data;
 
-  assign rd_addr  = {a_row, a_word_div3_r};
-  assign lag_addr = {a_lag_row_r, a_lag_div3_r};
-
-  always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      bank_rd[b]   = a_valid_r && a_stored && (a_word_mod3_r == 2'(b));
-      bank_lag[b]  = lag_stored && (a_lag_mod3_r == 2'(b));
-      bank_wr[b]   = wr_pend_r && (wr_bank_r == 2'(b));
-      bank_addr[b] = bank_wr[b] ? wr_addr_r : (bank_lag[b] ? lag_addr : rd_addr);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_pend_r <= 1'b0;
-    end else begin
-      wr_pend_r <= a_valid_r && a_stored;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    wr_bank_r <= a_word_mod3_r;
-    wr_addr_r <= rd_addr;
-    wr_data_r <= a_data_r;
-  end
-
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    for (genvar j = 0; j < PIECES; j++) begin : g_piece
-      zf_ram_sp #(
-        .DEPTH(MACRO_DEPTH),
-        .WIDTH(PIECE_W)
-      ) u_ram (
-        .i_clk  (i_clk),
-        .i_en   (bank_rd[b] || bank_lag[b] || bank_wr[b]),
-        .i_we   (bank_wr[b]),
-        .i_addr (bank_addr[b]),
-        .i_wdata(wr_data_r[WORD_W-1-PIECE_W*j-:PIECE_W]),
-        .o_rdata(bank_rdata[b][WORD_W-1-PIECE_W*j-:PIECE_W])
-      );
-    end
-  end
+  zf_tx_store u_store (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_rd      (a_valid_r && a_stored),
+    .i_rd_bank (a_word_mod3_r),
+    .i_rd_addr ({a_row, a_word_div3_r}),
+    .i_wr_data (a_data_r),
+    .i_lag     (lag_stored),
+    .i_lag_bank(a_lag_mod3_r),
+    .i_lag_addr({a_lag_row_r, a_lag_div3_r}),
+    .o_rd_data (row_word),
+    .o_lag_data(lag_data)
+  );
 
   // ==========================================================================
   // Inner encoder
@@ -394,7 +345,6 @@ module zf_tx
 
   half_parity_t lower_parity;
   half_parity_t upper_parity;
-  word_t        lag_data;
 
   zf_inner_enc #(
     .HALF(1'b0)
@@ -409,14 +359,6 @@ module zf_tx
     .i_data  (a_data_r),
     .o_parity(lower_parity)
   );
-
-  always_comb begin
-    case (upper_bank_r)
-      2'd0:    lag_data = bank_rdata[0];
-      2'd1:    lag_data = bank_rdata[1];
-      default: lag_data = bank_rdata[2];
-    endcase
-  end
 
   zf_inner_enc #(
     .HALF(1'b1)
@@ -433,39 +375,6 @@ module zf_tx
   );
 
   // ==========================================================================
-  // Held parity
-  // ==========================================================================
-
-  // A half's parity is taken at the start of its next block, while the states
-  // still hold it: the lower half's for block rows 0 to 3, then the upper
-  // half's for rows 4 to 7. Word h holds codewords 8h to 8h + 7 of the half.
-  // Each word has its own clock gate, so the register needs no hold path.
-  logic                   held_load;
-  word_t [HELD_WORDS-1:0] held;
-
-  assign held_load = lower_clear_r || upper_clear_r;
-
-  for (genvar h = 0; h < HELD_WORDS; h++) begin : g_held
-    logic  gated_clk;
-    word_t parity_r;
-
-    zf_clock_gate u_gate (
-      .i_clk(i_clk),
-      .i_en (held_load),
-      .o_clk(gated_clk)
-    );
-
-    always_ff @(posedge gated_clk) begin
-      for (int t = 0; t < PAR_GROUP; t++) begin
-        parity_r[WORD_W-1-IN_PAR*t-:IN_PAR] <=
-            lower_clear_r ? lower_parity[PAR_GROUP*h+t] : upper_parity[PAR_GROUP*h+t];
-      end
-    end
-
-    assign held[h] = parity_r;
-  end
-
-  // ==========================================================================
   // Output word assembly
   // ==========================================================================
 
@@ -473,7 +382,6 @@ module zf_tx
   logic               b_out_r;
   logic [        1:0] b_frow_r;
   logic [WORDI_W-1:0] b_word_r;
-  logic [        1:0] b_bank_r;
   logic               b_fec_en_r;
   logic               b_scramble_en_r;
 
@@ -490,34 +398,34 @@ module zf_tx
   always_ff @(posedge i_clk) begin
     b_frow_r        <= a_frow_r;
     b_word_r        <= a_word_r;
-    b_bank_r        <= a_word_mod3_r;
     b_fec_en_r      <= a_fec_en_r;
     b_scramble_en_r <= a_scramble_en_r;
   end
 
-  // The held parity is read in this stage. Row r takes held words
-  // 4 (r mod 4) to 4 (r mod 4) + 3 in its words 98 to 101.
-  logic  [       1:0] held_pick;
-  logic  [HELD_W-1:0] held_index;
-  word_t              held_word;
+  // Held parity words are read in order, four in each row. Word 98 of a row
+  // reads an even held word.
+  logic  held_shift;
+  word_t held_word;
 
-  assign held_pick  = b_word_r[1:0] + 2'd2;
-  assign held_index = {b_frow_r, held_pick};
-  assign held_word  = held[held_index];
+  assign held_shift = b_valid_r && (b_word_r >= WORDI_W'(IN_PAR_WORD));
 
-  word_t               row_word;
+  zf_tx_held u_held (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_load_lower  (lower_clear_r),
+    .i_load_upper  (upper_clear_r),
+    .i_lower_parity(lower_parity),
+    .i_upper_parity(upper_parity),
+    .i_shift       (held_shift),
+    .i_odd         (b_word_r[0]),
+    .o_word        (held_word)
+  );
+
   logic                b_stored;
   logic  [OUT_PAR-1:0] outer_rem [ROW_CW];
   word_t               line_word;
 
   assign b_stored = b_word_r < WORDI_W'(PAYLOAD_WORDS);
-  always_comb begin
-    case (b_bank_r)
-      2'd0:    row_word = bank_rdata[0];
-      2'd1:    row_word = bank_rdata[1];
-      default: row_word = bank_rdata[2];
-    endcase
-  end
 
   zf_outer_enc u_outer (
     .i_clk      (i_clk),
@@ -618,18 +526,6 @@ module zf_tx
   // ==========================================================================
 
 `ifndef ZF_NO_ASSERT
-  a_store_port :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (bank_rd & bank_wr) == '0)
-  else $error("zf_tx: read and write meet in one store bank");
-
-  a_lag_port :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (bank_lag & (bank_rd | bank_wr)) == '0)
-  else $error("zf_tx: lagged read meets another access in one store bank");
-
-  a_held_loads :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(lower_clear_r && upper_clear_r))
-  else $error("zf_tx: both halves load the held parity at once");
-
   a_input_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_valid, i_valid && i_sof}))
   else $error("zf_tx: unknown valid or start of frame");

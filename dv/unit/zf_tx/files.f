@@ -6,6 +6,8 @@ rtl/zf_inner_enc.sv
 rtl/zf_inner_step.sv
 rtl/zf_outer_enc.sv
 rtl/zf_scrambler.sv
+rtl/zf_tx_held.sv
+rtl/zf_tx_store.sv
 rtl/zf_tx.sv
 +incdir+dv/model
 dv/model/zf_code.cpp
