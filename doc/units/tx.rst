@@ -26,6 +26,23 @@ later. The parity of each half is taken into a held register of 16 parity
 words when the half starts its next block, so the register holds only the
 parity that is still to be sent.
 
+The unit is split into the modules listed in the next table.
+
+.. table:: Modules
+
+   ==================  =======================================================
+   Module              Content
+   ==================  =======================================================
+   zf_tx               Frame counter, FAS and MFAS, lagged position, output
+                       word, pipeline
+   zf_inner_step       Column step of one encoder half
+   zf_inner_enc        Encoder states of one half (128 codewords)
+   zf_tx_held          Held inner parity of the unsent half block
+   zf_tx_store         Eight-row transmit store and its bank ports
+   zf_outer_enc        Eight 40-bit parallel outer encoders
+   zf_scrambler        Frame-synchronous scrambler
+   ==================  =======================================================
+
 2. Ports
 ========
 
@@ -90,9 +107,15 @@ slot ``s`` takes column bit ``s`` or ``s + 128``, whichever codeword lies in
 the half, and likewise the second column one position lower. A first-column
 bit adds ``x^40 mod g_in(x)`` and a second-column bit ``x^39``. The reduction
 of a step by ``x`` or ``x^2`` is formed from two feedback terms per codeword,
-so each state bit has one three-way select (hold, one step, two steps) and
-one XOR at most. Row 0 word 0 clears the states. After column 955 codeword
-``m`` of the half is in slot ``(m - 955) mod 128``.
+so each state bit has one two-way select (one step, two steps) and one XOR at
+most. Row 0 word 0 selects neither step, which clears the states. After
+column 955 codeword ``m`` of the half is in slot ``(m - 955) mod 128``.
+
+The states of a half are clocked through 16 clock gates (zf_clock_gate), one
+for each group of eight slots, which are open on the payload words and the
+clear only. Gaps and words 96 to 101 therefore leave the states in place
+without a hold path. The flip-flops keep the complement of each state, which
+the inverted output of the library's flip-flops turns back at no cost.
 
 4.2 Two passes
 --------------
@@ -106,13 +129,11 @@ therefore starts a block at row 4 word 50 of the following client block.
 4.3 Held parity
 ---------------
 
-The held register contains 16 parity words. Word ``w`` holds codewords
-``8 w`` to ``8 w + 7`` of one half, codeword ``8 w + t`` at bits
-``319 - 40 t`` down to ``280 - 40 t`` with degree 39 at the top. It is loaded
-as shown in the next table, in the cycle in which the half clears its states
-and before they change. Each held word has its own clock gate (zf_clock_gate),
-enabled by either load, so the flip-flops need no hold path and keep only a
-two-way select of the lower and upper half.
+The held register (zf_tx_held) contains 16 parity words. After a load, word
+``w`` holds codewords ``8 w`` to ``8 w + 7`` of one half, codeword ``8 w + t``
+at bits ``319 - 40 t`` down to ``280 - 40 t`` with degree 39 at the top. It
+is loaded as shown in the next table, in the cycle in which the half clears
+its states and before they change.
 
 .. table:: Held register loads and reads
 
@@ -123,14 +144,24 @@ two-way select of the lower and upper half.
    Upper half of ``B``    Row 4 word 50, cycle after store     4 to 7 of ``B``
    =====================  ===================================  ================================
 
-Line row ``r`` reads words ``4 (r mod 4)`` to ``4 (r mod 4) + 3`` in its
-words 98 to 101. The upper load comes after row 3's last read and before row
-4's first, which holds for any lag from 407 to 503 words that is 2 modulo 3.
+Line row ``r`` sends the next four held words in its words 98 to 101. The
+words are always read from word 0, and every read moves words 1 to 15 one
+place towards it, so there is no read select. Exactly 16 reads fall between
+two loads, and a load in the cycle of a read takes priority. The upper load
+comes after row 3's last read and before row 4's first, which holds for any
+lag from 407 to 503 words that is 2 modulo 3.
+
+Each held word has its own clock gate, enabled by a load or, for words 0 to
+14, by a read. A bit is a flip-flop and a three-way select (lower half,
+upper half, next word). The move takes the inverted output of the next word's
+flip-flop as it is, so a word that has moved ``k`` places is inverted when
+``k`` is odd. The read restores it from the parity of the line word index,
+since word 98 of every row reads an even held word.
 
 5. Transmit store
 =================
 
-The store holds words 0 to 95 of eight block rows, 768 words of five 64-bit
+The store (zf_tx_store) holds words 0 to 95 of eight block rows, 768 words of five 64-bit
 pieces, in 15 single-port macros of 256 words (zf_ram_sp). The macros form
 three banks of five. Word ``w`` of block row ``r`` is kept in bank ``w mod 3``
 at macro row ``32 r + (w div 3)``, and piece ``j`` (bus bits ``319 - 64j`` down
@@ -194,11 +225,43 @@ first word of a frame, and a reset in mid-frame followed by a new lock. It
 also passes with seeds 2 to 5, and from a random start state of the unit
 (seed 7) in the event-driven simulator. Assertions check that the lagged read
 never meets another access in a bank, that each encoder half steps by one or
-two columns, and that the two halves never load the held register in the
-same cycle.
+two columns, that the two halves never load the held register in the same
+cycle, and that no more than 16 reads follow a load of the held register.
 
 8. Synthesis
 ============
+
+8.1 Structure estimate
+----------------------
+
+The share of the unit is 40,000 cells. Before the rework the unit was
+estimated part by part, as shown in the next table, from the bits that each
+part holds and the cells that a bit costs in the ASAP7 slow corner library.
+
+.. table:: Structure estimate of zf_tx
+
+   ===============================================  ===========  ========
+   Part                                             Bits         Cells
+   ===============================================  ===========  ========
+   Encoder states behind 32 gates: flip-flop,       10,240       31,000
+   two-way step select, XOR on 32 of 40 bits
+   Held parity behind 16 gates: flip-flop,          5,120        10,600
+   three-way select, read correction on one word
+   Outer encoders (eight 40 by 96 bit networks)     768          10,500
+   Store ports, lane selects, scrambler, four                    8,900
+   320-bit pipeline registers, control
+   Sum                                                           61,000
+   ===============================================  ===========  ========
+
+Every state bit changes on every payload word, by one or two column steps
+that the word decides, so each bit keeps its step select and its feedback
+XOR. The rule of two cells a bit, written from a shared port, is met by the
+held parity only. The estimate is therefore about 21,000 cells above the
+share, and the encoder states and the outer encoders, which the line rate
+sets, are the structures that keep the unit there.
+
+8.2 Result
+----------
 
 The unit was synthesized alone at the slow corner with the project
 constraints (``make SYNTH_THREADS=2 build/synth/zf_tx/synth.log``). The result
@@ -209,32 +272,36 @@ is given in the next table.
    ==================================  ============
    Result                              Value
    ==================================  ============
-   Cells                               67,095
+   Cells                               61,982
    Flip-flops                          17,593
-   Clock gates                         24
+   Clock gates                         56
    Share                               40,000
-   Worst slack, ideal clock            +555 ps
-   Spare time, layout estimate         48 ps
+   Worst slack, ideal clock            +344 ps
+   Spare time, layout estimate         136 ps
    ==================================  ============
 
-The unit is above its share. The next table gives the cells by part. The
-modules were synthesized alone, and the last row is the rest of the unit.
+The unit stays above its share. The next table gives the cells by part. The
+modules were synthesized alone with the same script, so the encoder half
+includes about 1,280 inverters at its output ports that the whole unit does
+not need. The last row is the unit less the parts above it.
 
 .. table:: Cells of zf_tx by part
 
    ======================================  =======  ==============================================
    Part                                    Cells    Main users
    ======================================  =======  ==============================================
-   Encoder half (zf_inner_enc), twice      17,430   5,120 flip-flops, step select, feedback XOR
+   Encoder half (zf_inner_enc), twice      16,965   5,120 gated flip-flops, step select, feedback
+                                                    XOR, an inverter on the 8 bits of each slot
+                                                    that have no XOR
+   Held parity (zf_tx_held)                10,654   5,120 gated flip-flops with a three-way select
    Outer encoders (zf_outer_enc)           10,550   Eight 40-bit remainder updates, 8 clock gates
+   Transmit store ports (zf_tx_store)      1,373    Write register, bank addresses, read selects
    Scrambler (zf_scrambler)                1,330    320-bit output mask
-   Held parity, store ports, pipeline      20,355   5,120 held flip-flops with a two-way load
-                                                    select behind 16 clock gates, 16:1 read
-                                                    select, four 320-bit word registers
+   Frame counter, lane position, output    4,145    Three 320-bit word registers, output word
+   word and pipeline                                assembly, column step control
    ======================================  =======  ==============================================
 
-The 15,360 bits of encoder and held state set the size. A state bit takes
-about 3.4 cells (flip-flop, select, XOR and an inverter for the inverted
-flip-flop output on part of the bits), and a held bit about 2 cells plus its
-share of the read select. The encoder states are not gated, because they step
-on almost every word and the hold is one term of their step select.
+Before this rework the unit took 67,095 cells. The clock gates of the
+encoder states removed their hold term, and the held register lost its
+16-way read select and the inverters that its load path took when it kept
+the true value.
