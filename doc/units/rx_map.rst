@@ -191,6 +191,52 @@ test also passes with seeds 2 to 5, and from a random start state of the unit
 7. Synthesis
 ============
 
+7.1 Structure estimate
+----------------------
+
+The share of the unit is 45,000 cells. The unit was estimated part by part
+before its rework, as shown in the next table, from the bits that each part
+holds and the cells that a bit costs in the ASAP7 slow corner library.
+
+.. table:: Structure estimate of zf_rx_map
+
+   ===============================================  ===========  ========
+   Part                                             Bits         Cells
+   ===============================================  ===========  ========
+   Inner ring: flip-flop, step select, increment    10,240       41,000
+   select and XOR
+   Parity evaluation and rotation, slot                          10,000
+   placement, column weights, pipeline, control
+   Outer row registers behind 56 gates, one cell    5,376        5,400
+   a bit
+   Outer accumulators behind 8 gates, with their    768          9,000
+   word terms and Horner steps
+   Sum                                                           65,400
+   ===============================================  ===========  ========
+
+The outer row registers already meet the rule of two cells a bit: each is a
+flip-flop behind its own gate, written from the shared accumulator output.
+The accumulators and their networks are set by the line rate. The ring does
+not allow the rule. Every slot receives one or two bits of every payload
+word, so every bit changes on every payload word and keeps an increment
+select and an XOR. Two other forms of the ring were estimated and give no
+gain:
+
+- Accumulators that stay in place behind a 256-lane rotator of the word bits
+  drop the step select but need a clear gate on every bit at row 0 word 0,
+  when every codeword takes a bit. That is again four cells a bit, plus about
+  4,100 cells of rotator.
+- Clock gates on the ring remove the hold only in gaps and in words 96 and 97.
+  A parity word adds to eight slots that do not move, so the step select keeps
+  its own-value term, and a three-way select costs one cell as a two-way one
+  does.
+
+The RTL of the unit is therefore unchanged, and the ring is the structure
+that keeps the unit about 20,000 cells above its share.
+
+7.2 Result
+----------
+
 The unit was synthesized alone at the slow corner with the project
 constraints (``make SYNTH_THREADS=2 build/synth/zf_rx_map/synth.log``). The
 result is given in the next table.
@@ -203,7 +249,7 @@ result is given in the next table.
    Cells                           66,646
    Flip-flops                      17,248
    Clock gates                     64
-   Share                           40,000
+   Share                           45,000
    Worst slack, ideal clock        +758 ps
    Spare time, layout estimate     385 ps
    ==============================  ===========
@@ -224,8 +270,3 @@ logic across the parts, so the parts do not add up to the unit.
                                                    of 96 bits, 64 clock gates
    Slot placement (zf_inner_slots)       1,173     Phase selects and parity slot decode
    ====================================  ========  ========================================
-
-The floor of this structure is about 4 cells for each of the 10,240 ring bits
-and 1 for each of the 6,144 gated outer flip-flops, about 47,100 cells before
-any network. The ring is not gated, because it steps on every payload word and
-its hold is one term of the step select that also clears it.
