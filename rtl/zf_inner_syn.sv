@@ -100,7 +100,7 @@ module zf_inner_syn
   // A slot takes its own value, or that of the slot one or two ahead when the
   // word moves the first column on. No step selected clears the ring. In gaps
   // the step holds and the lanes are zero.
-  in_syn_t [IN_CW-1:0] syn_r;
+  in_syn_t [IN_CW-1:0] syn;
   in_syn_t [IN_CW-1:0] syn_nxt;
 
   always_comb begin
@@ -114,9 +114,9 @@ module zf_inner_syn
       for (int s = 0; s < IN_T; s++) begin
         gf10_t moved;
         gf10_t added;
-        moved = ({IN_M{i_step[0]}} & syn_r[slot][s])
-                | ({IN_M{i_step[1]}} & syn_r[(slot+1)%IN_CW][s])
-                | ({IN_M{i_step[2]}} & syn_r[(slot+2)%IN_CW][s]);
+        moved = ({IN_M{i_step[0]}} & syn[slot][s])
+                | ({IN_M{i_step[1]}} & syn[(slot+1)%IN_CW][s])
+                | ({IN_M{i_step[2]}} & syn[(slot+2)%IN_CW][s]);
         added = ({IN_M{take_first}} & weight_first[slot%PAR_CW][s])
                 | ({IN_M{take_second}} & i_weight_second[s])
                 | ({IN_M{take_both}} & weight_both[s]);
@@ -125,13 +125,19 @@ module zf_inner_syn
     end
   end
 
+  // The register holds the complement. Flip-flops of the library have only
+  // an inverted output, so this saves an inverter on most bits.
+  in_syn_t [IN_CW-1:0] syn_inv_r;
+
   always_ff @(posedge i_clk) begin
-    syn_r <= syn_nxt;
+    syn_inv_r <= ~syn_nxt;
   end
+
+  assign syn = ~syn_inv_r;
 
   always_comb begin
     for (int c = 0; c < IN_CW; c++) begin
-      o_syn[c] = syn_r[(c+IN_CW-END_SLOT)%IN_CW];
+      o_syn[c] = syn[(c+IN_CW-END_SLOT)%IN_CW];
     end
   end
 
