@@ -231,8 +231,10 @@ gain:
   its own-value term, and a three-way select costs one cell as a two-way one
   does.
 
-The RTL of the unit is therefore unchanged, and the ring is the structure
-that keeps the unit about 20,000 cells above its share.
+The ring keeps its form, and its flip-flops now hold the complement of each
+bit, which the inverted output of the library's flip-flops turns back without
+an inverter on most bits. The ring is the structure that keeps the unit about
+20,000 cells above its share.
 
 7.2 Result
 ----------
@@ -246,15 +248,16 @@ result is given in the next table.
    ==============================  ===========
    Result                          Value
    ==============================  ===========
-   Cells                           66,646
+   Cells                           66,009
    Flip-flops                      17,248
    Clock gates                     64
    Share                           45,000
-   Worst slack, ideal clock        +758 ps
-   Spare time, layout estimate     385 ps
+   Worst slack, ideal clock        +296 ps
+   Spare time, layout estimate     241 ps
    ==============================  ===========
 
-The unit is above its share. The next table gives the cells by part, each
+The unit is above its share. It took 66,646 cells before the ring kept the
+complement. The next table gives the cells by part, each
 synthesized alone with the same script. Synthesis of the whole unit shares
 logic across the parts, so the parts do not add up to the unit.
 
@@ -263,7 +266,7 @@ logic across the parts, so the parts do not add up to the unit.
    ====================================  ========  ========================================
    Part                                  Cells     Main users
    ====================================  ========  ========================================
-   Inner syndrome ring (zf_inner_syn)    47,813    10,240 flip-flops, each with a ring step
+   Inner syndrome ring (zf_inner_syn)    47,156    10,240 flip-flops, each with a ring step
                                                    select, an increment select and an XOR,
                                                    and the parity networks
    Outer accumulators (zf_outer_syn)     14,414    6,144 gated flip-flops, 8 Horner steps
