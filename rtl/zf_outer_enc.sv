@@ -18,6 +18,7 @@ module zf_outer_enc
   localparam int ROW_CW = OUT_CW / BLOCK_ROWS;  // 8
   localparam int CHUNK = WORD_W / ROW_CW;  // 40
   localparam int SHORT = (PAYLOAD_BITS - (PAYLOAD_WORDS - 1) * WORD_W) / ROW_CW;  // 24
+  localparam int FIRST_PAR = CHUNK - SHORT;  // parity bits in word 95
 
   typedef logic [OUT_PAR-1:0] rem_t;
 
@@ -71,10 +72,13 @@ module zf_outer_enc
     assign rem[j] = ~rem_inv_r;
   end
 
-  // Word 95 sends the first parity bits in the cycle of its own update.
+  // Word 95 sends the first parity bits in the cycle of its own update. The
+  // rest is read in words 96 and 97, after the update, so only the first
+  // bits need the bypass.
   always_comb begin
     for (int j = 0; j < ROW_CW; j++) begin
-      o_rem[j] = (i_valid && i_short) ? rem_nxt[j] : rem[j];
+      o_rem[j] = rem[j];
+      if (i_valid && i_short) o_rem[j][OUT_PAR-1-:FIRST_PAR] = rem_nxt[j][OUT_PAR-1-:FIRST_PAR];
     end
   end
 
