@@ -272,12 +272,12 @@ is given in the next table.
    ==================================  ============
    Result                              Value
    ==================================  ============
-   Cells                               61,982
+   Cells                               58,252
    Flip-flops                          17,593
    Clock gates                         56
    Share                               40,000
-   Worst slack, ideal clock            +344 ps
-   Spare time, layout estimate         136 ps
+   Worst slack, ideal clock            +617 ps
+   Spare time, layout estimate         335 ps
    ==================================  ============
 
 The unit stays above its share. The next table gives the cells by part. The
@@ -294,14 +294,16 @@ not need. The last row is the unit less the parts above it.
                                                     XOR, an inverter on the 8 bits of each slot
                                                     that have no XOR
    Held parity (zf_tx_held)                10,654   5,120 gated flip-flops with a three-way select
-   Outer encoders (zf_outer_enc)           10,550   Eight 40-bit remainder updates, 8 clock gates
+   Outer encoders (zf_outer_enc)           8,602    Eight 40-bit remainder updates, 8 clock gates
    Transmit store ports (zf_tx_store)      1,373    Write register, bank addresses, read selects
    Scrambler (zf_scrambler)                1,330    320-bit output mask
-   Frame counter, lane position, output    4,145    Three 320-bit word registers, output word
+   Frame counter, lane position, output    2,363    Three 320-bit word registers, output word
    word and pipeline                                assembly, column step control
    ======================================  =======  ==============================================
 
 Before this rework the unit took 67,095 cells. The clock gates of the
 encoder states removed their hold term, and the held register lost its
 16-way read select and the inverters that its load path took when it kept
-the true value.
+the true value. The outer encoders bypass only the 16 parity bits of each
+codeword that word 95 sends, because the other 80 are read from the
+registered remainder, and the full bypass had cost about 3,700 cells.
