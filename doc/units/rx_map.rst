@@ -200,21 +200,19 @@ holds and the cells that a bit costs in the ASAP7 slow corner library.
 
 .. table:: Structure estimate of zf_rx_map
 
-   ===============================================  ===========  ========
-   Part                                             Bits         Cells
-   ===============================================  ===========  ========
-   Inner ring: flip-flop, step select, increment    10,240       41,000
-   select and XOR
-   Parity evaluation and rotation, slot                          10,000
-   placement, column weights, pipeline, control
-   Outer row registers behind 56 gates, one cell    5,376        5,400
-   a bit
-   Outer accumulators behind 8 gates, with their    768          9,000
-   word terms and Horner steps
-   Sum                                                           65,400
-   ===============================================  ===========  ========
+   ==================  ================================================  ======  ======
+   Part                Structure                                         Bits    Cells
+   ==================  ================================================  ======  ======
+   Inner ring          Flip-flop, step select, increment select, XOR     10,240  41,000
+   Outer rows          Flip-flop behind one of 56 gates                  5,376   5,400
+   Outer accumulators  Flip-flop behind one of 8 gates, word terms and   768     9,000
+                       Horner steps
+   Rest                Parity evaluation and rotation, slot placement,           10,000
+                       column weights, pipeline, control
+   Sum                                                                           65,400
+   ==================  ================================================  ======  ======
 
-The outer row registers already meet the rule of two cells a bit: each is a
+The outer row registers already meet the rule of two cells a bit. Each is a
 flip-flop behind its own gate, written from the shared accumulator output.
 The accumulators and their networks are set by the line rate. The ring does
 not allow the rule. Every slot receives one or two bits of every payload

@@ -240,18 +240,18 @@ part holds and the cells that a bit costs in the ASAP7 slow corner library.
 
 .. table:: Structure estimate of zf_tx
 
-   ===============================================  ===========  ========
-   Part                                             Bits         Cells
-   ===============================================  ===========  ========
-   Encoder states behind 32 gates: flip-flop,       10,240       31,000
-   two-way step select, XOR on 32 of 40 bits
-   Held parity behind 16 gates: flip-flop,          5,120        10,600
-   three-way select, read correction on one word
-   Outer encoders (eight 40 by 96 bit networks)     768          10,500
-   Store ports, lane selects, scrambler, four                    8,900
-   320-bit pipeline registers, control
-   Sum                                                           61,000
-   ===============================================  ===========  ========
+   ================  ================================================  ======  ======
+   Part              Structure                                         Bits    Cells
+   ================  ================================================  ======  ======
+   Encoder states    Flip-flop, two-way step select, XOR on 32 of 40   10,240  31,000
+                     bits, 32 clock gates
+   Held parity       Flip-flop, three-way select, 16 clock gates,      5,120   10,600
+                     read correction on one word
+   Outer encoders    Eight networks of 40 by 96 bits                   768     10,500
+   Rest              Store ports, lane selects, scrambler, four                8,900
+                     320-bit pipeline registers, control
+   Sum                                                                         61,000
+   ================  ================================================  ======  ======
 
 Every state bit changes on every payload word, by one or two column steps
 that the word decides, so each bit keeps its step select and its feedback
@@ -297,8 +297,8 @@ not need. The last row is the unit less the parts above it.
    Outer encoders (zf_outer_enc)           8,602    Eight 40-bit remainder updates, 8 clock gates
    Transmit store ports (zf_tx_store)      1,373    Write register, bank addresses, read selects
    Scrambler (zf_scrambler)                1,330    320-bit output mask
-   Frame counter, lane position, output    2,363    Three 320-bit word registers, output word
-   word and pipeline                                assembly, column step control
+   Rest of the unit                        2,363    Frame counter, three 320-bit word registers,
+                                                    output word assembly, column step control
    ======================================  =======  ==============================================
 
 Before this rework the unit took 67,095 cells. The clock gates of the
