@@ -332,13 +332,23 @@ index whose locator length is 4 to 8 with matching degree get a Chien search.
 The rest are deferred to the next iteration and counted as Chien deferrals.
 
 Flip budget. Each half may flip at most ``FLIP_BUDGET_IN`` bits (inner half) or
-``FLIP_BUDGET_OUT`` bits (outer half) of each macro class. A decode that is
-accepted under section 7.1 but would take a class past its budget is deferred
-and counted as a flip deferral. It makes no change, and later decodes of the
-half are still considered. The values are 20 and 13, the largest class loads
-of an inner and an outer half that the model shows at the operating point
-(section 7.6) when no flip budget applies. Section 9.2 derives the flip
-storage and the flip deadline from them.
+``FLIP_BUDGET_OUT`` bits (outer half) of each macro class. The decodes of a
+half also fall into rounds, and each round may flip at most ``FLIP_ROUND_IN``
+(inner) or ``FLIP_ROUND_OUT`` (outer) bits of each class. An inner round is
+32 consecutive inner codewords (``32k`` to ``32k + 31``). An outer round is
+four consecutive Chien decodes in decode order (Chien decodes ``4k`` to
+``4k + 3`` of the half). The decodes of degree 3 or less of an outer half
+form no round and count against the half budget only. A decode that is
+accepted under section 7.1 but would take a class past either budget is
+deferred and counted as a flip deferral. It makes no change, and later
+decodes of the half are still considered. The half budgets are 20 and 13, the
+largest class loads of an inner and an outer half that the model shows at the
+operating point (section 7.6) when no flip budget applies. The round budgets
+are 4 and 4. They bound the flips that the last decodes of a half put on one
+macro, which sets the flip tail of section 9.3. Their effect on the residual
+errors at the operating point has not yet been measured with ``make ber``. The rule needs one counter
+per class for the half and one for the round, for each lane, because a
+decode's class loads are added to the counters in decode order.
 
 Group budget. The crossing corrections of a half are counted per update group
 of the codewords they cross (section 8.6). An inner half may make at most
@@ -357,22 +367,8 @@ point the model gives the same residual errors for caps of 512, 192 and 160,
 with no decode deferred by the cap (``build/model/zf_ber --p 3.83e-3 --blocks
 4000 --budgeted-only --group-in 16 --group-out 12`` with ``--cap-in``).
 
-The cap sets the depth of the inner flip store of the crossing update unit,
-which is written by the inner halves of both lanes. Every slot holds one inner
-half, so the store receives at most ``INNER_CAP`` flips per slot. The inner
-half of a slot takes its first result no earlier than ``INNER_LATENCY`` + 1 =
-13 cycles after the boundary cycle ``B`` of the slot, and its first flips
-enter the store 4 cycles later, at ``B`` + 17. Under the lateness rule of
-section 9.2 every flip of a slot is taken by 32 cycles after the slot's last
-cycle, which is cycle ``B`` + 31 of the next slot. The flips of one inner half
-can therefore still be queued while the inner half of the next slot, which
-belongs to the other lane, writes its first flips. The next inner half of the
-same lane begins two slots later, and its first flips enter the store 122
-cycles after the earlier half's flips must all have been taken. The store thus
-holds the flips of at most two inner halves, 2 x ``INNER_CAP`` = 320, and it
-has 320 entries. The bound rests on the lateness rule, which the requester
-does not enforce by itself. An overflow fails the store's ``a_no_overwrite``
-assertion.
+The cap bounds the flips of an inner half to 160. Flip storage is sized by
+the queues of section 9.1, not by the cap.
 
 A decode is accepted only when every one of these budgets holds after its own
 corrections and those of the accepted decodes before it in decode order. A
@@ -580,112 +576,120 @@ codewords tied to a sub-port by index, shorten no worst-case drain.
 9.1 Flip path
 -------------
 
-Each macro class has its own flip storage, in request order, and its own
-read-modify-write engine. A flip names a macro, a macro row and a macro bit
-(``i_flip``), and its payload mark says whether the corrected-bit counters
-count it (section 11). A class takes at most one flip every two cycles, the rate of its
-engine. ``o_flip_ready`` of a port is therefore low while a lower-numbered port
-offers a flip to the same macro, while that macro's class took a flip in the
-cycle before, and during reset. A flip that is not taken is held by the
-requester until it is. A flip is a read of the 64-bit macro word and a write of
-it with the flip mask, in two consecutive cycles in which the macro has no
-stream access. The write of the input word and the read of the output word
-take 10 of the 52 macros each cycle and always have priority. When the next
-flip of the class names the same macro row as the one being written and
-another bit, both are applied by the same write. No flip is ever pending for a
-word when the word is read for output.
+Every accepted position flips one bit of the receive store. zf_xupd turns it,
+at acceptance, into a flip that names a macro, a macro row, a macro bit and a
+payload mark (section 11), and pushes it into the queue of the
+read-modify-write engine that owns the macro in zf_bufctl. The queues are the
+only flip storage. Engine ``e`` owns the macros ``m`` with ``m mod 8 = e``,
+seven macros for engines 0 to 3 and six for engines 4 to 7. The sizes of the
+flip path are given in the next table.
 
-9.2 Deadline
+.. table:: Flip path sizes
+
+   ====================  =====  ==============================================
+   Name                  Value  Meaning
+   ====================  =====  ==============================================
+   ``FLIP_PORTS``        8      Flips that zf_xupd offers in a cycle
+   ``FLIP_ENGINES``      8      Read-modify-write engines
+   ``FLIP_QUEUE_DEPTH``  8      Queue entries of one engine
+   ``FLIP_PUSH``         2      Flips that one engine queue takes in a cycle
+   ``FLIP_ISSUE``        2      Flips that one engine starts in a cycle
+   ====================  =====  ==============================================
+
+An engine starts a flip in cycle ``x`` when the macro has no stream access in
+cycles ``x`` and ``x + 1`` and no flip of its own in progress. It reads the
+64-bit piece in cycle ``x`` and writes it back with the flip mask in cycle
+``x + 1``. In each cycle it starts the oldest entries of its queue that can
+start, at most ``FLIP_ISSUE`` of them and on distinct macros, so a flip waits
+behind a busy macro only if it names that macro. An entry that names the
+same piece as the oldest entry that starts, and another bit, lands with the
+same write, under a mask of two bits. Two flips of one bit are never merged,
+so both land. The write of the input word and
+the read of the output word take 10 of the 52 macros each cycle and always
+have priority. No flip is ever pending for a word when the word is read for
+output.
+
+Both fronts of zf_xupd offer flips on the same ``FLIP_PORTS`` ports, the
+outer front on the lower ports. A port's flip is taken when the queue of its
+engine has a free entry for it and fewer than ``FLIP_PUSH`` lower ports offer
+flips to the same engine. The flips of a result are offered in decode order,
+and a result whose flips are not all taken offers the rest in the next
+cycles.
+
+9.2 Hold at acceptance
+----------------------
+
+The count rules of section 7.3 decide every decode when its result enters the
+acceptance register of its front. A result leaves that register once all its
+flips are pushed and all its crossings are written into the group FIFOs
+(section 8.6). While it waits, the front holds, and every stage behind the
+acceptance register stalls on its stage enable: the map stages of the front,
+and then the stages of zf_inner and the inner issue of the scheduler for the
+inner front, or the decode output of zf_outer (``i_dec_hold``) for the outer
+front. No decode is lost or taken twice, and a hold changes only the cycle in
+which a flip lands. The fronts hold independently, so a full queue on the
+inner side never holds an outer decode.
+
+The stall counts in the worst case of a half. In any window from a half's
+first result, a macro receives at most ``FLIP_BUDGET_IN + FLIP_BUDGET_OUT`` =
+33 flips of the two halves of the slot, behind at most ``FLIP_QUEUE_DEPTH``
+queued ones, and lands at least ``S(L)`` of them in ``L`` cycles (section
+9.3). Since ``S(136)`` = 51 is above 41, a macro lands every flip of a slot
+within the slot, and the queues never grow from one slot to the next. An
+engine with seven macros receives at most 7 x 33 = 231 flips in a slot and
+can start 272, so no engine falls behind either. The
+hold that a half can see after its last result is the landing of its last
+round's flips and of the queue ahead of them (section 9.3), at most 51 cycles.
+The worst case of each kind of half in section 8.3 must count that figure.
+
+9.3 Deadline
 ------------
 
-The storage depth and the deadline follow from the count rules of section 7.3,
-the offer timing of the decode schedule and the service rate of a class. Full
-rate is the worst case, because gaps in the input only remove stream accesses.
-
-Offers. In every slot one lane runs an inner half and the other an outer half,
-so a class is offered at most ``N = FLIP_BUDGET_IN + FLIP_BUDGET_OUT`` flips
-per slot, and it takes at most one flip every two cycles. A flip taken in
-cycle ``c`` is stored in cycle ``c + 1``. The flips of a slot are those of the
-two halves that run in it. The bounds of this section hold only if the
-requester (zf_xupd) keeps three rules for every macro class:
-
-- Lateness. Every flip of a slot is taken between the first cycle of the slot
-  and ``FLIP_LATE`` = 32 cycles after its last cycle.
-- Age order. No flip of a slot is taken while a flip of an earlier slot to the
-  same class is still to be taken. Within a slot the order is free.
-- One offer per macro. No two ports offer flips to the same macro in the same
-  cycle. The store then takes every offer in its first cycle or, if the class
-  took a flip in the cycle before, in the next one. A flip that must be taken
-  by cycle ``x`` must therefore be offered by cycle ``x - 1``.
-
-The store cannot impose the age order through ``o_flip_ready``. It sees at
-most one offer per macro, a flip carries no slot, and the requester holds an
-offer unchanged until it is taken, so holding back a newer flip only delays it
-and every flip queued behind it. Without the age order, the flips of the next
-slot that are taken ahead of a slot's last flip add to the backlog below. With
-the budgets of section 7.3 the last flip would then land 71 cycles after the
-slot (``B`` = 13, ``L`` = 37), on the read of the block's first word.
-
-Two assertions at the flip ports of zf_bufctl measure the rules in
-simulation. ``a_flip_take_wait`` checks that an offer that no lower port
-contends is taken within one cycle. ``a_flip_take_margin`` checks that, when
-a flip is taken, at least 37 words are still to be written before the word
-that overwrites its target. A flip taken within the lateness rule always meets
-this, because the first word of a block is overwritten by the word presented
-69 cycles after the block's last slot (see Deadline below). The age order is
-not checked at the store, because a flip carries no slot.
+Every flip of a block must land before the block's first word is read. Full
+rate is the worst case, because gaps in the input only remove stream
+accesses. The bound below makes no assumption about the order in which the
+fronts offer flips.
 
 Service. At full rate a macro has a stream read and a stream write in two
-consecutive cycles every 10 or 11 cycles. A class that holds flips through
+consecutive cycles every 10 or 11 cycles. A macro that holds flips through
 ``L`` consecutive cycles lands at least
 
 ``S(L) = floor(20 L / 52) - 1``
 
 of them, from any state of its engine. This was enumerated over all 52 phases
-of the stream for ``L`` up to 300.
+of the stream for ``L`` up to 300. Let ``L(n)`` be the least ``L`` with
+``S(L) >= n``. An engine serves its entries oldest first, so an entry is
+passed only by the entries that were older when it was pushed. There are at
+most ``FLIP_QUEUE_DEPTH - 1`` of them, and they cost it at most
+``C = ceil((FLIP_QUEUE_DEPTH - 1) / FLIP_ISSUE)`` = 4 cycles.
 
-Stability. A class must land a full slot of flips within a slot, so
-``N <= S(136) = 51``. Above that, a run of slots at their budgets outgrows any
-storage.
+Backlog. The queues are the only flip storage, so when the last result of a
+half arrives, at most ``FLIP_QUEUE_DEPTH`` flips are queued ahead of its
+flips on any engine, whichever lane and half they belong to. From the half's
+boundary cycle ``B`` on, a macro receives at most the half budgets of the two
+halves of the slot, so its flips are landed by ``B + L(41) + C + 2`` = B+116
+if no result comes later. The last results of the half add at most the round
+budgets of the two halves on that macro, ``FLIP_ROUND_OUT + FLIP_ROUND_IN`` =
+8 flips, behind at most ``FLIP_QUEUE_DEPTH`` queued ones.
 
-Occupancy. A class that was last empty in cycle ``s`` holds at most the flips
-offered after ``s`` less ``S(t - s)`` in cycle ``t``. The flips offered in any
-window of ``w`` cycles are at most
+Deadline. The last half of a block is an outer half, whose last result comes
+no later than ``B + OUTER_DONE_LATENCY`` = B+127 before stalls. Every flip of
+the block therefore lands by
 
-``W(w) = min(ceil(w / 2), max over window positions of the sum over slots of min(N, ceil(v / 2)))``
+``B + max(L(41), 127 + L(16)) + C + 2``
 
-where ``v`` is the overlap of the window with the cycles in which the slot's
-flips may be offered. The storage of a class therefore needs
+which is B+178 with the budgets of section 7.3 (``L(41)`` = 110, ``L(16)`` =
+45). The slot of the last half ends at B+135, and the block's first word is
+read 71 cycles later, at B+206 (word 1,837 after the block's last word is
+presented 69 cycles after the slot ends, and the old word at its address is
+read two cycles later). The margin is 28 cycles. The flips of the block's
+earlier halves and of the other lane in the same slots are counted in the 41
+flips and in the queue backlog. With the half budgets alone, without round
+budgets, the tail would be ``L(41)`` = 110 cycles after B+127, past the read.
 
-``FLIP_DEPTH = 1 + max(W(w) - S(w))``
-
-entries, over ``w`` from 1 to 544 (four slots, beyond which ``S`` grows faster
-than ``W``). The extra entry covers the cycles between a flip's offer, its
-storing and its read, which the bound does not resolve. With the budgets of
-section 7.3 the depth is 18.
-
-Deadline. Each class applies its flips in the order in which they were stored.
-The flips of a block's earlier halves, and the flips of the other lane in the
-same slots, are therefore counted ahead of those of the block's last half, and
-by the age order no flip of a later slot is. When the last flip of a slot is
-taken, ``FLIP_LATE`` cycles after the slot, the class holds at most
-``B = max(W'(w) - S(w))`` flips, where ``W'`` counts only the flips of that
-slot and the slots before it in windows that end with the take. ``B`` flips
-land within the least ``L`` with ``S(L) >= B``, so the last flip of the slot
-lands at most ``FLIP_LATE + 2 + L`` cycles after the slot: 60 cycles with the
-budgets of section 7.3 (``B`` = 9, ``L`` = 26). The last
-half of a block ends at most 1,768 words after the block's last word, and the
-block's first word is read 71 cycles after the end of that slot (word 1,837
-after the last word is presented 69 cycles after the slot ends, and the old
-word at its address is read two cycles later). Every flip of a block
-therefore lands before the block's first word is read.
-
-A cycle-exact model of one class (``scripts/flip_service.py``) offers the flips
-of a slot and of the slot before as late as allowed, the last one on the
-block's first word, and those of the next slots as early as allowed. For the
-budget pairs that it was run for, from 8 and 4 to 32 and 12, the peak stays
-within ``FLIP_DEPTH`` and the last flip lands before the read (17 entries and
-58 cycles with the budgets of section 7.3).
+The bound was derived by hand. It has not yet been checked with a
+cycle-exact model of the engines (``scripts/flip_service.py`` models the
+earlier flip storage per class).
 
 10. Transmit path
 =================
@@ -869,21 +873,35 @@ product costs about 190 cells. The estimates are given in the next table.
      - 16 units
      - 27,400
    * - 
-     - Group FIFOs, position maps, count rules of two fronts
-     - 224 entries
-     - 32,000
+     - Position maps of 16 inner and 8 outer positions
+     - 24 maps
+     - 6,000
    * - 
-     - Flip stores of 512 inner and 128 outer positions, port choice
-     - 13,440 bits
-     - 34,000
-   * - zf_bufctl
-     - Flip rings of 52 classes, depth 18, behind a gate per entry
-     - 14,040 bits
-     - 29,900
+     - Class counters for half and round, two lanes, two fronts, three
+       cells a bit, and the class-load chain of four decodes
+     - 1,664 bits
+     - 8,500
    * - 
-     - Stream paths, 52 read-modify-write engines, merge, counters
+     - Group FIFOs of four entries, group and cap counters
+     - 1,280 bits
+     - 3,200
+   * - 
+     - Acceptance registers, flip push and hold
      - 
-     - 36,000
+     - 1,500
+   * - zf_bufctl
+     - Engine queues, 8 engines of 8 entries, two cells a bit, push and
+       issue choice
+     - 1,152 bits
+     - 5,300
+   * - 
+     - Flip masks, exclusive-or and write select at 52 macros, counters
+     - 3,328 bits
+     - 13,000
+   * - 
+     - Stream registers, write slots, output word select, pointer
+     - 1,600 bits
+     - 14,000
    * - zf_rx_out, zf_regs
      - Counters, snapshots, registers
      - 
@@ -907,17 +925,19 @@ product costs about 190 cells. The estimates are given in the next table.
    * - Sum
      - 
      - 
-     - 652,800
+     - 572,400
 
 14.2 Floor against the limit
 ----------------------------
 
-The sum of the estimates misses the limit by about 203,000 cells. The
+The sum of the estimates misses the limit by about 122,400 cells. The
 structures that set the floor are the syndrome state (the lane banks of
 zf_sched and the accumulators of zf_rx_map, about 141,000 together at three
 to four cells a bit), the Chien engines and the two-path key-equation solver
 of zf_outer (about 131,000), which the lane bound requires at this rate, and
-the flip storage of zf_xupd and zf_bufctl (about 64,000), whose depth is set
-by the correction cap and the class budgets. The synthesized figures of each
+the power units of zf_xupd (about 27,000). Flip storage is about 2,300 cells
+in the engine queues of zf_bufctl, whose estimate of 32,300 then misses its
+share of 20,000 through the stream path and the write path of each macro,
+which every single-port macro without a write mask needs. The synthesized figures of each
 unit and of the full-size design are given in the README with the make target
 that measured them.

@@ -19,16 +19,16 @@ cycles later, with every flip that was requested for it. The output valid
 pattern repeats the input valid pattern. ``o_rd_valid`` stays low until 2,652
 words have been written since reset.
 
-Every macro class has its own flip storage of ``FLIP_DEPTH`` narrow entries
-(macro row, bit and payload mark) and its own read-modify-write engine.
-``FLIP_DEPTH`` is computed at elaboration from ``FLIP_BUDGET_IN`` and
-``FLIP_BUDGET_OUT`` by the bound of the specification (section 9.2), 18 with
-the budgets 20 and 13, and an elaboration check fails if the budgets break the
-flip deadline. Stream accesses always win the macro, and a flip is carried out
-only in two consecutive cycles in which the macro has no stream access. Every
-flip lands, and only flips marked as payload are counted.
+Flips are applied by ``FLIP_ENGINES`` = 8 read-modify-write engines. Engine
+``e`` owns the macros ``m`` with ``m mod 8 = e`` and keeps a queue of
+``FLIP_QUEUE_DEPTH`` = 8 narrow entries (macro within the engine, macro row,
+bit and payload mark). The queues are the only flip storage of the unit, and
+a flip port is ready only when its engine has room. Stream accesses always
+win the macro, and a flip is carried out only in two consecutive cycles in
+which its macro has no stream access. Every flip lands, and only flips marked
+as payload are counted.
 
-The unit is split into three modules, listed in the next table.
+The unit is split into the modules listed in the next table.
 
 .. table:: Modules
 
@@ -36,9 +36,8 @@ The unit is split into three modules, listed in the next table.
    Module          Content
    ==============  ==========================================================
    zf_bufctl       Pointer, stream pipeline, macro port multiplexers, flip
-                   ports, output word, correction counters, storage depth
-   zf_flip_queue   Flip storage and read-modify-write engine of one class
-   zf_clock_gate   Clock gate wrapper, one per storage entry
+                   ports, output word, correction counters
+   zf_flip_engine  Queue, issue choice and read-modify-write of one engine
    zf_ram_sp       Single-port RAM wrapper, behavioral in simulation and
                    ``fakeram_256x64`` in synthesis
    ==============  ==========================================================
@@ -63,7 +62,8 @@ table.
    i_flip_valid    in     8      Flip request valid, one per port
    i_flip          in     8x21   Macro, macro row, macro bit and payload mark
                                  of each flip
-   o_flip_ready    out    8      Flip taken when valid and ready
+   o_flip_ready    out    8      Flip taken when valid and ready, may depend
+                                 on ``i_flip`` of the same cycle
    o_corr_ones     out    6      Payload flips landed on bits that were one
    o_corr_zeros    out    6      Payload flips landed on bits that were zero
    ==============  =====  =====  ================================================
@@ -123,115 +123,69 @@ content only counts with its valid.
 5.1 Requests
 ------------
 
-A class takes one flip every two cycles, the rate of its engine.
-``o_flip_ready`` of a port is low while a lower-numbered port offers a flip to
-the same macro, while that macro's class took a flip in the cycle before, and
-while reset is asserted. It does not depend on the fill of the storage, because
-the depth covers every sequence that the budgets and the offer timing allow.
-The requester holds an untaken flip unchanged. Taken flips are registered, then
-each class takes the one that names it, and the registered takes give the
-classes that are not ready in the next cycle.
+A port's flip goes to engine ``e = macro mod 8``. ``o_flip_ready`` of a port is
+high when fewer than ``FLIP_PUSH`` = 2 lower-numbered ports offer flips to the
+same engine and the engine has more free entries than those lower offers,
+and low during reset. The free entries are counted from registers, so a flip
+that leaves the queue in this cycle makes room only in the next one. The
+requester holds an untaken flip unchanged. A taken flip is written into the
+queue at the end of its cycle and can start in the next cycle.
 
 A flip may name a word from cycle ``t + 2`` on, where ``t`` is the cycle in
 which the word was presented. A flip of a word must land no later than cycle
 ``t' + 1``, where ``t'`` is the cycle in which the word that overwrites it is
-presented. The requester must meet both rules, and the assertions of section 7
-check them. Section 9.2 of the specification shows that the second rule holds
-if the requester keeps its lateness, age order and one-offer-per-macro rules.
-The store cannot impose the age order, because it sees at most one offer per
-macro and a flip carries no slot. Two assertions measure what the store can
-see: an offer that no lower port contends is taken within one cycle
-(``a_flip_take_wait``), and a flip is taken at least 37 words before the word
-that overwrites its target is presented (``a_flip_take_margin``), which every
-flip taken within ``FLIP_LATE`` = 32 cycles after its slot meets.
+presented. The requester must meet both rules. ``a_flip_live`` checks the
+first and ``a_no_pending_at_read`` the second, in simulation.
 
-5.2 Storage
------------
+5.2 Queue
+---------
 
-The storage of a class is a ring of ``FLIP_DEPTH`` entries of 15 bits (macro
-row, macro bit, payload mark) with one-hot write and head pointers. Each entry is loaded through its own clock
-gate (``zf_clock_gate``) and holds the entry inverted, so that the inverted
-outputs of its flip-flops give the entry with no hold multiplexer and no
-inverter. The head is read through a one-hot multiplexer. A flip is stored in
-the cycle after it is taken and can start its read in the cycle after that.
+The queue of an engine is a ring of eight entries of 18 bits (macro within
+the engine, macro row, macro bit, payload mark) with a valid bit each, a tail
+and a head pointer. Up to two taken flips are written behind the tail in port
+order. Entries leave in any order, so a started entry clears its valid bit
+and the head moves past entries that are no longer valid. The count of
+entries between head and tail, holes included, gives the free entries.
 
 5.3 Read-modify-write
 ---------------------
 
-A class starts a flip in cycle ``x`` when it holds an entry and the macro has
-no stream access in cycles ``x`` and ``x + 1``. The head leaves the storage
-into the write stage (macro row and bit), the macro row is read in cycle
-``x`` and written back in cycle ``x + 1`` with the flip mask, taken straight
-from the macro output. A flip offered in cycle ``y`` lands at the earliest in
-cycle ``y + 3``. The busy inputs of the engines come from a register of the
-stream accesses of the next cycle, so no engine decision waits for the stream
-window decode.
+An entry can start in cycle ``x`` when it is valid and its macro has no
+stream access in cycles ``x`` and ``x + 1`` and no flip write in cycle ``x``.
+The engine starts the oldest entry that can start, counted from the head, and
+the oldest later entry that can start on another macro. Each started flip
+reads its macro row in cycle ``x`` and writes it back in cycle ``x + 1`` with
+the flip mask, taken straight from the macro output. The oldest later entry
+that names the same macro row as the first started entry and another bit
+leaves with it and adds its bit to that write. Two flips of one bit are never
+merged, so both land. A flip taken in cycle ``y`` lands at the earliest in
+cycle ``y + 2``.
 
-When the new head names the same macro row as the flip being written and
-another bit, its bit is added to the mask and it leaves with the write. Two
-flips of one piece then take two cycles instead of four. Two flips of the same
-bit are not merged, so both land and restore the bit. The mask is formed from
-the predecoded halves of the two bit indices, two terms per bit. Each of the
-two flips keeps its own payload mark, so a merged pair can mix a payload and a
-parity flip.
+The busy inputs come from a register of the stream accesses of the next
+cycle, as in the stream pipeline, so no issue decision waits for the stream
+window decode. The mask is formed from the predecoded halves of the bit
+indices, two terms a bit.
 
 5.4 Counters
 ------------
 
-``o_corr_ones`` and ``o_corr_zeros`` count the payload flips that landed two
-cycles earlier, by the value of the bit before the flip. A flip without the
-payload mark (a parity correction) lands but is not counted. A merged second
-flip is counted in the cycle after its write, from registers that hold its bit
-and its mark, so every class reports at most one flip a cycle and the sum
-stays below 64.
+``o_corr_ones`` and ``o_corr_zeros`` count the payload flips that landed one
+cycle earlier, by the value of the bit before the flip. A flip without the
+payload mark (a parity correction) lands but is not counted. An engine lands
+at most three flips a cycle (two writes, one of them with a merged flip), so
+the sum of the 8 engines stays below 64.
 
 6. Service and deadline
 =======================
 
 At full rate the stream occupies each macro for two consecutive cycles (the
 read of a word, then the write of its successor at that address) every 10 or
-11 cycles. Over 52 cycles every macro has five such pairs and free runs of 8,
-8, 9, 8 and 9 cycles, and a busy class starts a flip at the head of every free
-run. A free run of ``n`` cycles then carries ``n div 2`` flips, 20 in every 52
-cycles. A merge shifts the engine within a run, so the guaranteed service is
-that of an engine that starts from idle at any phase, ``floor(20 L / 52) - 1``
-flips in ``L`` cycles. Gaps in the input only add free cycles.
-
-The depth and the deadline of the specification (section 9.2) follow from this
-service and from the spacing of two cycles between the flips of a class. The
-next table gives the depth bound and the last landing bound of a slot's flips
-after the slot for some budget pairs, beside the peak and the last landing
-that a cycle-exact model of the engine gives over all 52 stream phases, with
-the flips of a slot and of the slot before as late as allowed and those of the
-next slots as early as allowed. The block's first word is read 71 cycles after
-its last slot.
-
-.. table:: Flip storage per budget pair
-
-   ==========  ===========  ==========  ===============  ===============  ================
-   Budgets     FLIP_DEPTH   Peak        Last landing     Last landing     Storage bits
-   (in, out)   (bound)      (model)     (bound, cycles)  (model, cycles)  (52 classes)
-   ==========  ===========  ==========  ===============  ===============  ================
-   32, 12      28           26          68               62               21,840
-   28, 12      22           20          66               60               17,160
-   24, 12      19           18          63               58               14,820
-   20, 13      18           17          60               58               14,040
-   20, 12      18           16          60               55               14,040
-   20, 8       16           14          58               53               12,480
-   16, 8       14           12          55               50               10,920
-   12, 6       11           10          53               48               8,580
-   8, 4        8            7           50               43               6,240
-   ==========  ===========  ==========  ===============  ===============  ================
-
-The model is ``scripts/flip_service.py``, which also checks the service bound
-for ``L`` up to 300 and exits with an error if a row breaks the bound or the
-deadline. Without the spacing of two cycles the budgets 32 and 12 needed 45
-entries. Without the age order of the requester the last landing bound of the
-budgets 20 and 13 would be 71 cycles, on the read of the block's first word.
-
-The unit test drives the 20, 13 case on the RTL and measures a peak of 15 and a
-last landing 55 cycles after the slot (section 9). The RTL takes the head out
-of the storage with its read, so its peak is lower than the model's.
+11 cycles, and a macro that holds flips lands at least
+``floor(20 L / 52) - 1`` of them in ``L`` cycles. An engine starts two flips a
+cycle on distinct macros, so a flip is delayed by the other macros of its
+engine only when two older entries start ahead of it, at most four cycles for
+a queue of eight. Gaps in the input only add free cycles. The queue bound and
+the deadline follow from these rates (specification, section 9.3).
 
 7. Assertions
 =============
@@ -241,100 +195,63 @@ are checked once at the start of simulation, the others in every cycle.
 
 .. table:: Assertions
 
-   ======================  =============  ========================================
-   Assertion               Module         Check
-   ======================  =============  ========================================
-   a_depth                 zf_flip_queue  Depth of at least 2
-   a_no_overflow           zf_flip_queue  No flip stored into a full class
-   a_count_range           zf_flip_queue  Count never above ``FLIP_DEPTH``
-   a_write_free            zf_flip_queue  A flip write never meets a stream access
-   a_report_apart          zf_flip_queue  A merged flip is never counted in a
-                                          write cycle
-   a_slots_onehot          zf_flip_queue  Write and head pointers one-hot
-   a_push_known            zf_flip_queue  Stored macro row, bit and payload mark
-                                          are known
-   a_quads                 zf_bufctl      A word fits in two neighbouring quads
-   a_budgets_drain         zf_bufctl      ``FLIP_BUDGET_IN + FLIP_BUDGET_OUT``
-                                          at most 51, the flips a class lands in
-                                          a slot
-   a_flip_deadline         zf_bufctl      Last landing bound of a block's last
-                                          slot below the first read, 71 cycles
-   a_spacing               zf_bufctl      Ready rule and depth bound use the same
-                                          spacing of two cycles
-   a_stream_disjoint       zf_bufctl      Stream read and write on distinct macros
-   a_window_size           zf_bufctl      Five macros per stream word, and the
-                                          window register matches the quad and
-                                          position
-   a_busy_stream           zf_bufctl      Registered busy equals the stream
-                                          accesses of the cycle
-   a_flip_hold             zf_bufctl      An untaken flip stays offered and
-                                          unchanged
-   a_flip_take_wait        zf_bufctl      An offer that no lower port contends is
-                                          taken within one cycle
-   a_flip_take_margin      zf_bufctl      A flip is taken at least 37 words before
-                                          the word that overwrites its target
-   a_flip_range            zf_bufctl      Macro below 52 and row below 255
-   a_push_one              zf_bufctl      At most one flip taken per class and
-                                          cycle
-   a_flip_live             zf_bufctl      No flip to a word that is not held
-                                          (not yet written, or already read out)
-   a_no_pending_at_read    zf_bufctl      No flip pending for a word when it is read
-   a_addr_range            zf_ram_sp      Address within the depth
-   a_ctrl_known            zf_ram_sp      Write enable and address known when enabled
-   ======================  =============  ========================================
+   ======================  ==============  ========================================
+   Assertion               Module          Check
+   ======================  ==============  ========================================
+   a_depth                 zf_flip_engine  Depth of at least 4, a power of two
+   a_no_overflow           zf_flip_engine  No push beyond the free entries
+   a_issue_free            zf_flip_engine  A flip starts only on a free macro
+   a_issue_distinct        zf_flip_engine  Two starts of one cycle name distinct
+                                           macros
+   a_head_valid            zf_flip_engine  The head entry is valid unless the
+                                           queue is empty
+   a_push_known            zf_flip_engine  Pushed entries are known
+   a_quads                 zf_bufctl       A word fits in two neighbouring quads
+   a_stream_disjoint       zf_bufctl       Stream read and write on distinct macros
+   a_window_size           zf_bufctl       Five macros per stream word, and the
+                                           window register matches the quad and
+                                           position
+   a_busy_stream           zf_bufctl       Registered busy equals the stream
+                                           accesses of the cycle
+   a_flip_write_free       zf_bufctl       A flip write never meets a stream access
+   a_flip_hold             zf_bufctl       An untaken flip stays offered and
+                                           unchanged
+   a_flip_range            zf_bufctl       Macro below 52 and row below 255
+   a_flip_live             zf_bufctl       No flip to a word that is not held
+                                           (not yet written, or already read out)
+   a_no_pending_at_read    zf_bufctl       No flip pending for a word when it is read
+   a_addr_range            zf_ram_sp       Address within the depth
+   a_ctrl_known            zf_ram_sp       Write enable and address known when enabled
+   ======================  ==============  ========================================
 
 The last two checks of zf_bufctl keep a shadow state of every macro word in
 simulation: held from its stream write until its stream read, and the number
-of its stored flips. A merged pair leaves the count with its write.
+of its queued flips. A merged flip leaves the count with its write.
 
 8. Area and timing
 ==================
 
-Synthesis at the slow corner with ``syn/zf.sdc`` gave the figures in the next
-table (``make build/synth/zf_bufctl/synth.log``, macros excluded from the cell
-count).
+The structures and their estimates, made before the engines were written,
+are listed in the next table.
 
-.. table:: Synthesis of zf_bufctl
+.. table:: Area of zf_bufctl
 
-   ===========================  ==========
-   Figure                       Value
-   ===========================  ==========
-   Cells                        65,924
-   Registers                    18,996
-   Clock gates                  936
-   Macros                       52
-   Worst slack                  +484 ps
-   Share of the unit            20,000
-   ===========================  ==========
+   ==================================================  ===========
+   Structure                                           Estimate
+   ==================================================  ===========
+   Engine queues, 8 x 8 entries of 19 bits, push and   5,300
+   issue choice
+   Flip masks, exclusive-or and write select at the    13,000
+   52 macros, correction counters
+   Stream registers, write slots, output word select,  14,000
+   pointer
+   Total                                               32,300
+   Share of the unit                                   20,000
+   ==================================================  ===========
 
-The flip storage sets the cell count. An entry costs 15 flip-flops and a clock
-gate, plus its share of the head multiplexer and the ring pointers. Synthesis
-of the unit with other budgets in the package gave the cells in the next
-table. The rows without the payload mark were synthesized before the mark was
-added (entries of 14 bits), about 1,550 cells per entry of depth across the 52
-classes, on top of about 36,000 cells for the stream path, the flip ports and
-the 52 engines. The payload mark adds 2,045 cells at a depth of 18 (20, 13
-against 20, 12 without the mark), about 2 cells per stored mark bit, against an
-estimate of 1,750 made before the change (one gated flip-flop per entry, one
-more bit of the head multiplexer, two mark registers per engine).
-
-.. table:: Cells per budget pair
-
-   ==========  ==========  ============  ==========
-   Budgets     FLIP_DEPTH  Payload mark  Cells
-   (in, out)
-   ==========  ==========  ============  ==========
-   20, 13      18          yes           65,924
-   32, 12      28          no            79,356
-   24, 12      19          no            67,224
-   20, 12      18          no            63,879
-   16, 8       14          no            57,146
-   ==========  ==========  ============  ==========
-
-The share of 20,000 cannot be met with storage per class at any of these
-budgets. One read-modify-write engine with its merge (flip mask,
-exclusive-or of the 64-bit word, the landed-bit selects) takes a few hundred
-cells, so the 52 engines and the stream path alone stay above the share.
+The share is missed by the write path of each macro and by the stream path,
+which every single-port macro without a write mask needs. Flip storage is
+about 2,300 cells of the total.
 
 9. Verification
 ===============
