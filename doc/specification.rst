@@ -599,12 +599,13 @@ flip path are given in the next table.
 An engine starts a flip in cycle ``x`` when the macro has no stream access in
 cycles ``x`` and ``x + 1`` and no flip of its own in progress. It reads the
 64-bit piece in cycle ``x`` and writes it back with the flip mask in cycle
-``x + 1``. In each cycle it starts the oldest entries of its queue that can
-start, at most ``FLIP_ISSUE`` of them and on distinct macros, so a flip waits
-behind a busy macro only if it names that macro. An entry that names the
-same piece as the oldest entry that starts, and another bit, lands with the
-same write, under a mask of two bits. Two flips of one bit are never merged,
-so both land. The write of the input word and
+``x + 1``. The engine has ``FLIP_ISSUE`` = 2 pick slots. Slot ``k`` serves the
+macros ``8j + e`` of the engine with ``j mod 2 = k``, at most four, and in
+each cycle it starts the oldest entry of the queue on those macros that can
+start, so a flip waits behind a busy macro only if it names that macro. An
+entry that names the same piece as a flip being read, and another bit, lands
+with the same write, under a mask of two bits. Two flips of one bit are never
+merged, so both land. The write of the input word and
 the read of the output word take 10 of the 52 macros each cycle and always
 have priority. No flip is ever pending for a word when the word is read for
 output.
@@ -635,11 +636,11 @@ first result, a macro receives at most ``FLIP_BUDGET_IN + FLIP_BUDGET_OUT`` =
 33 flips of the two halves of the slot, behind at most ``FLIP_QUEUE_DEPTH``
 queued ones, and lands at least ``S(L)`` of them in ``L`` cycles (section
 9.3). Since ``S(136)`` = 51 is above 41, a macro lands every flip of a slot
-within the slot, and the queues never grow from one slot to the next. An
-engine with seven macros receives at most 7 x 33 = 231 flips in a slot and
-can start 272, so no engine falls behind either. The
+within the slot, and the queues never grow from one slot to the next. A
+pick slot serves at most four macros, which receive at most 4 x 33 = 132
+flips in a slot, and it can start 136, so no engine falls behind either. The
 hold that a half can see after its last result is the landing of its last
-round's flips and of the queue ahead of them (section 9.3), at most 51 cycles.
+round's flips and of the queue ahead of them (section 9.3), at most 56 cycles.
 The worst case of each kind of half in section 8.3 must count that figure.
 
 9.3 Deadline
@@ -658,34 +659,37 @@ consecutive cycles every 10 or 11 cycles. A macro that holds flips through
 
 of them, from any state of its engine. This was enumerated over all 52 phases
 of the stream for ``L`` up to 300. Let ``L(n)`` be the least ``L`` with
-``S(L) >= n``. An engine serves its entries oldest first, so an entry is
-passed only by the entries that were older when it was pushed. There are at
-most ``FLIP_QUEUE_DEPTH - 1`` of them, and they cost it at most
-``C = ceil((FLIP_QUEUE_DEPTH - 1) / FLIP_ISSUE)`` = 4 cycles.
+``S(L) >= n``. A pick slot serves its entries oldest first, so an entry is
+passed only by the entries of its slot that were older when it was pushed.
+There are at most ``FLIP_QUEUE_DEPTH - 1`` of them, and they cost it at most
+``C`` = 7 cycles. A flip taken at a port in cycle ``y`` enters its queue in
+cycle ``y + 1``, can be picked in ``y + 2`` and lands at the earliest in
+``y + 4``.
 
 Backlog. The queues are the only flip storage, so when the last result of a
 half arrives, at most ``FLIP_QUEUE_DEPTH`` flips are queued ahead of its
 flips on any engine, whichever lane and half they belong to. From the half's
 boundary cycle ``B`` on, a macro receives at most the half budgets of the two
-halves of the slot, so its flips are landed by ``B + L(41) + C + 2`` = B+116
+halves of the slot, so its flips are landed by ``B + L(41) + C + 4`` = B+121
 if no result comes later. The last results of the half add at most the round
 budgets of the two halves on that macro, ``FLIP_ROUND_OUT + FLIP_ROUND_IN`` =
 8 flips, behind at most ``FLIP_QUEUE_DEPTH`` queued ones.
 
 Deadline. The last half of a block is an outer half, whose last result comes
-no later than ``B + OUTER_DONE_LATENCY`` = B+127 before stalls. Every flip of
-the block therefore lands by
+no later than ``B + OUTER_DONE_LATENCY`` = B+127 before stalls, and its flips
+are offered ``XUPD_FLIP_LATENCY`` = 6 cycles later. Every flip of the block
+therefore lands by
 
-``B + max(L(41), 127 + L(16)) + C + 2``
+``B + max(L(41), 133 + L(16)) + C + 4``
 
-which is B+178 with the budgets of section 7.3 (``L(41)`` = 110, ``L(16)`` =
+which is B+189 with the budgets of section 7.3 (``L(41)`` = 110, ``L(16)`` =
 45). The slot of the last half ends at B+135, and the block's first word is
 read 71 cycles later, at B+206 (word 1,837 after the block's last word is
 presented 69 cycles after the slot ends, and the old word at its address is
-read two cycles later). The margin is 28 cycles. The flips of the block's
+read two cycles later). The margin is 17 cycles. The flips of the block's
 earlier halves and of the other lane in the same slots are counted in the 41
 flips and in the queue backlog. With the half budgets alone, without round
-budgets, the tail would be ``L(41)`` = 110 cycles after B+127, past the read.
+budgets, the tail would be ``L(41)`` = 110 cycles after B+133, past the read.
 
 The bound was derived by hand. It has not yet been checked with a
 cycle-exact model of the engines (``scripts/flip_service.py`` models the

@@ -44,105 +44,6 @@ module zf_bufctl
   typedef logic [QUAD_MACROS-1:0] pos_mask_t;
 
   // ==========================================================================
-  // Flip storage depth
-  // ==========================================================================
-
-  // Bound of specification section 9.2. A class that holds flips lands at
-  // least SERVICE_ROUND of them in every RX_MACROS cycles at full rate, less
-  // one. A class takes one flip every FLIP_SPACING cycles, and every flip of a
-  // slot is offered by FLIP_LATE cycles after the slot.
-  localparam int SERVICE_ROUND = 20;
-  localparam int FLIP_SPACING = 2;
-  localparam int FLIP_LATE = 32;
-  localparam int DEPTH_WINDOWS = 4 * SLOT_WORDS;
-
-  function automatic int service(int cycles);
-    int landed;
-    landed = (SERVICE_ROUND * cycles) / RX_MACROS - 1;
-    return (landed > 0) ? landed : 0;
-  endfunction
-
-  function automatic int min2(int a, int b);
-    return (a < b) ? a : b;
-  endfunction
-
-  function automatic int max2(int a, int b);
-    return (a > b) ? a : b;
-  endfunction
-
-  // Most flips of one class offered in any window of `cycles` cycles
-  function automatic int window_flips(int cycles, int budget);
-    int most;
-    int flips;
-    int first;
-    int last;
-    most = 0;
-    for (int offset = 0; offset < SLOT_WORDS; offset++) begin
-      flips = 0;
-      for (int slot = -1; slot * SLOT_WORDS <= offset + cycles; slot++) begin
-        first = max2(offset, slot * SLOT_WORDS);
-        last  = min2(offset + cycles - 1, slot * SLOT_WORDS + SLOT_WORDS - 1 + FLIP_LATE);
-        if (last >= first) flips += min2(budget, (last - first + FLIP_SPACING) / FLIP_SPACING);
-      end
-      most = max2(most, flips);
-    end
-    return min2(most, (cycles + FLIP_SPACING - 1) / FLIP_SPACING);
-  endfunction
-
-  function automatic int flip_depth(int budget);
-    int worst;
-    worst = 0;
-    for (int cycles = 1; cycles <= DEPTH_WINDOWS; cycles++) begin
-      worst = max2(worst, window_flips(cycles, budget) - service(cycles));
-    end
-    return worst + 1;
-  endfunction
-
-  localparam int FLIP_DEPTH = flip_depth(FLIP_BUDGET_IN + FLIP_BUDGET_OUT);
-
-  // Deadline: a block's first word is read READ_AFTER_SLOT cycles after its
-  // last slot, which ends 2 * MAX_ITER + 1 slots after its last word.
-  localparam int READ_AFTER_SLOT = RX_DELAY - (BLOCK_WORDS - 1) - (2 * MAX_ITER + 1) * SLOT_WORDS + 2;
-
-  // Requester rules at the flip ports: an uncontended offer is taken within
-  // FLIP_TAKE_WAIT cycles, and a flip taken by FLIP_LATE cycles after its slot
-  // still has FLIP_TAKE_MARGIN words to go before its target is overwritten.
-  localparam int FLIP_TAKE_WAIT = 1;
-  localparam int FLIP_TAKE_MARGIN = READ_AFTER_SLOT - 2 - FLIP_LATE;
-
-  // Flips of a slot and the slots before it still held when its last flip is
-  // offered, FLIP_LATE cycles after the slot
-  function automatic int last_backlog(int budget);
-    int worst;
-    int flips;
-    int first;
-    int last;
-    int finish;
-    worst  = 0;
-    finish = SLOT_WORDS - 1 + FLIP_LATE;
-    for (int cycles = 1; cycles <= DEPTH_WINDOWS; cycles++) begin
-      flips = 0;
-      for (int slot = -DEPTH_WINDOWS / SLOT_WORDS; slot <= 0; slot++) begin
-        first = max2(finish - cycles + 1, slot * SLOT_WORDS);
-        last  = min2(finish, slot * SLOT_WORDS + SLOT_WORDS - 1 + FLIP_LATE);
-        if (last >= first) flips += min2(budget, (last - first + FLIP_SPACING) / FLIP_SPACING);
-      end
-      worst =
-        max2(worst, min2(flips, (cycles + FLIP_SPACING - 1) / FLIP_SPACING) - service(cycles));
-    end
-    return worst;
-  endfunction
-
-  function automatic int last_landing(int budget);
-    int backlog;
-    int cycles;
-    backlog = last_backlog(budget);
-    cycles  = 1;
-    while (service(cycles) < backlog) cycles++;
-    return FLIP_LATE + 2 + cycles;
-  endfunction
-
-  // ==========================================================================
   // Write pointer
   // ==========================================================================
 
@@ -361,29 +262,68 @@ module zf_bufctl
   end
 
   // ==========================================================================
-  // Flip requests
+  // Flip ports
   // ==========================================================================
 
-  // A class takes one flip every two cycles, the rate of its engine, so a
-  // request waits while a lower port names the same macro or the class took
-  // a flip in the cycle before.
+  // Engine e owns macros e, e + 8, e + 16 and so on. A port's flip is taken
+  // when fewer than FLIP_PUSH lower ports offer to the same engine and the
+  // engine has room for it and for those. Taken flips are registered and
+  // enter their queues in the next cycle, so the room of an engine counts the
+  // registered flips that are still on their way.
 
-  logic        [FLIP_PORTS-1:0] flip_ready;
-  logic        [FLIP_PORTS-1:0] flip_valid_r;
-  flip_req_t   [FLIP_PORTS-1:0] flip_r;
-  macro_mask_t                  push;
+  localparam int ENGINE_W = $clog2(FLIP_ENGINES);
+  localparam int SUB_W = 3;
+  localparam int FREE_W = $clog2(FLIP_QUEUE_DEPTH + 1);
+  localparam int RANK_W = $clog2(FLIP_PORTS);
 
-  always_comb begin
+  typedef logic [ENGINE_W-1:0] engine_t;
+  typedef logic [SUB_W-1:0] sub_t;
+
+  function automatic int engine_macros(int engine);
+    return (RX_MACROS - engine + FLIP_ENGINES - 1) / FLIP_ENGINES;
+  endfunction
+
+  // Rank of each port among the valid lower ports of its engine
+  function automatic logic [FLIP_PORTS-1:0][RANK_W-1:0] port_ranks(logic [FLIP_PORTS-1:0] valid,
+                                                                   flip_req_t [FLIP_PORTS-1:0] req);
+    logic [FLIP_PORTS-1:0][RANK_W-1:0] rank;
     for (int p = 0; p < FLIP_PORTS; p++) begin
-      flip_ready[p] = i_rst_n;
-      for (int m = 0; m < RX_MACROS; m++) begin
-        if (push[m] && (i_flip[p].macro == macro_t'(m))) flip_ready[p] = 1'b0;
-      end
+      rank[p] = '0;
       for (int q = 0; q < p; q++) begin
-        if (i_flip_valid[q] && (i_flip[q].macro == i_flip[p].macro)) begin
-          flip_ready[p] = 1'b0;
+        if (valid[q] && (engine_t'(req[q].macro) == engine_t'(req[p].macro))) begin
+          rank[p] = rank[p] + 1'b1;
         end
       end
+    end
+    return rank;
+  endfunction
+
+  logic       [  FLIP_PORTS-1:0]                flip_ready;
+  logic       [  FLIP_PORTS-1:0][   RANK_W-1:0] port_rank;
+  logic       [FLIP_ENGINES-1:0][   FREE_W-1:0] engine_free;
+  logic       [FLIP_ENGINES-1:0][   FREE_W-1:0] engine_room;
+  logic       [  FLIP_PORTS-1:0]                take_r;
+  flip_req_t  [  FLIP_PORTS-1:0]                take_item_r;
+  logic       [  FLIP_PORTS-1:0][   RANK_W-1:0] take_rank;
+  logic       [FLIP_ENGINES-1:0][FLIP_PUSH-1:0] push_valid;
+  sub_t       [FLIP_ENGINES-1:0][FLIP_PUSH-1:0] push_sub;
+  macro_row_t [FLIP_ENGINES-1:0][FLIP_PUSH-1:0] push_row;
+  piece_bit_t [FLIP_ENGINES-1:0][FLIP_PUSH-1:0] push_bit;
+  logic       [FLIP_ENGINES-1:0][FLIP_PUSH-1:0] push_payload;
+
+  always_comb begin
+    for (int e = 0; e < FLIP_ENGINES; e++) begin
+      engine_room[e] = engine_free[e];
+      for (int p = 0; p < FLIP_PORTS; p++) begin
+        if (take_r[p] && (engine_t'(take_item_r[p].macro) == engine_t'(e))) begin
+          engine_room[e] = engine_room[e] - 1'b1;
+        end
+      end
+    end
+    port_rank = port_ranks(i_flip_valid, i_flip);
+    for (int p = 0; p < FLIP_PORTS; p++) begin
+      flip_ready[p] = i_rst_n && (port_rank[p] < RANK_W'(FLIP_PUSH)) &&
+          (FREE_W'(port_rank[p]) < engine_room[engine_t'(i_flip[p].macro)]);
     end
   end
 
@@ -391,47 +331,142 @@ module zf_bufctl
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      flip_valid_r <= '0;
+      take_r <= '0;
     end else begin
-      flip_valid_r <= i_flip_valid & flip_ready;
+      take_r <= i_flip_valid & flip_ready;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    flip_r <= i_flip;
+    take_item_r <= i_flip;
+  end
+
+  always_comb begin
+    take_rank    = port_ranks(take_r, take_item_r);
+    push_valid   = '0;
+    push_sub     = '0;
+    push_row     = '0;
+    push_bit     = '0;
+    push_payload = '0;
+    for (int e = 0; e < FLIP_ENGINES; e++) begin
+      for (int k = 0; k < FLIP_PUSH; k++) begin
+        for (int p = 0; p < FLIP_PORTS; p++) begin
+          if (take_r[p] && (engine_t'(take_item_r[p].macro) == engine_t'(e)) &&
+              (take_rank[p] == RANK_W'(k))) begin
+            push_valid[e][k] = 1'b1;
+            push_sub[e][k] |= sub_t'(take_item_r[p].macro >> ENGINE_W);
+            push_row[e][k] |= take_item_r[p].row;
+            push_bit[e][k] |= take_item_r[p].bit_index;
+            push_payload[e][k] |= take_item_r[p].payload;
+          end
+        end
+      end
+    end
   end
 
   // ==========================================================================
-  // Macros and flip queues
+  // Engines and macros
   // ==========================================================================
 
-  macro_mask_t                 stream_rd;
-  macro_mask_t                 stream_wr;
-  macro_mask_t                 busy_r;
-  macro_mask_t                 busy_next;
-  macro_mask_t                 land;
-  macro_mask_t                 land_one;
-  macro_mask_t                 land_payload;
-  macro_mask_t                 flip_merge;
-  macro_mask_t                 flip_write;
-  piece_t      [RX_MACROS-1:0] ram_rdata;
-  macro_row_t  [RX_MACROS-1:0] push_row;
-  piece_bit_t  [RX_MACROS-1:0] push_bit;
-  macro_mask_t                 push_payload;
-  macro_row_t  [RX_MACROS-1:0] flip_row;
-  macro_row_t  [RX_MACROS-1:0] ram_row;
+  macro_mask_t                         stream_rd;
+  macro_mask_t                         stream_wr;
+  macro_mask_t                         busy_r;
+  macro_mask_t                         busy_next;
+  macro_mask_t                         busy_later;
+  macro_mask_t                         busy_later_nxt;
+  macro_mask_t                         busy_soon;
+  macro_mask_t                         flip_en;
+  macro_mask_t                         flip_we;
+  macro_mask_t                         flip_two;
+  piece_t      [   RX_MACROS-1:0]      flip_wdata;
+  macro_row_t  [   RX_MACROS-1:0]      flip_row;
+  piece_t      [   RX_MACROS-1:0]      ram_rdata;
+  macro_row_t  [   RX_MACROS-1:0]      ram_row;
+
+  logic        [FLIP_ENGINES-1:0][2:0] land_ones;
+  logic        [FLIP_ENGINES-1:0][2:0] land_zeros;
 
   assign stream_rd = s2_read_r ? s2_win_r : '0;
   assign stream_wr = s3_win;
   assign busy_next = (s1_read_r ? s1_win_r : '0) | s2_win_r;
+  always_comb begin
+    quad_mask_t quad_next_onehot;
+    pos_mask_t  pos_next_onehot;
+    quad_next_onehot = '0;
+    quad_next_onehot[quad_nxt] = 1'b1;
+    pos_next_onehot = '0;
+    pos_next_onehot[pos_nxt] = 1'b1;
+    busy_later_nxt = window_lower(quad_next_onehot, pos_next_onehot) |
+      window_upper(quad_next_onehot, pos_next_onehot) |
+      (i_wr_valid ?
+       (window_lower(quad_onehot, pos_onehot) | window_upper(quad_onehot, pos_onehot)) : '0);
+  end
 
-  // The stream accesses of the next cycle become those of this one
+  // Stream accesses of the next cycle and of the one after, for the flip
+  // picks, and of this cycle, for the checks. The picks take them from
+  // registers loaded two and three cycles ahead with the window of the word
+  // at the pointer whether or not it comes, which keeps the input valid and
+  // the window decode off the picks. A gap then frees no macro for a pick,
+  // which the full-rate service bound allows.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r <= '0;
+      busy_r     <= '0;
+      busy_soon  <= '0;
+      busy_later <= '0;
     end else begin
-      busy_r <= busy_next;
+      busy_r     <= busy_next;
+      busy_soon  <= busy_later;
+      busy_later <= busy_later_nxt;
     end
+  end
+
+  for (genvar e = 0; e < FLIP_ENGINES; e++) begin : g_engine
+    localparam int MACROS = engine_macros(e);
+
+    logic       [MACROS-1:0] engine_busy_next;
+    logic       [MACROS-1:0] engine_busy_later;
+    piece_t     [MACROS-1:0] engine_rdata;
+    logic       [MACROS-1:0] engine_en;
+    logic       [MACROS-1:0] engine_we;
+    logic       [MACROS-1:0] engine_two;
+    macro_row_t [MACROS-1:0] engine_row;
+    piece_t     [MACROS-1:0] engine_wdata;
+
+    for (genvar s = 0; s < MACROS; s++) begin : g_sub
+      localparam int M = FLIP_ENGINES * s + e;
+
+      assign engine_busy_next[s]  = busy_soon[M];
+      assign engine_busy_later[s] = busy_later[M];
+      assign engine_rdata[s]      = ram_rdata[M];
+      assign flip_en[M]           = engine_en[s];
+      assign flip_we[M]           = engine_we[s];
+      assign flip_two[M]          = engine_two[s];
+      assign flip_row[M]          = engine_row[s];
+      assign flip_wdata[M]        = engine_wdata[s];
+    end
+
+    zf_flip_engine #(
+      .MACROS(MACROS)
+    ) u_engine (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_push_valid  (push_valid[e]),
+      .i_push_sub    (push_sub[e]),
+      .i_push_row    (push_row[e]),
+      .i_push_bit    (push_bit[e]),
+      .i_push_payload(push_payload[e]),
+      .o_free        (engine_free[e]),
+      .i_busy_next   (engine_busy_next),
+      .i_busy_later  (engine_busy_later),
+      .i_rdata       (engine_rdata),
+      .o_ram_en      (engine_en),
+      .o_ram_we      (engine_we),
+      .o_ram_row     (engine_row),
+      .o_ram_wdata   (engine_wdata),
+      .o_land_two    (engine_two),
+      .o_land_ones   (land_ones[e]),
+      .o_land_zeros  (land_zeros[e])
+    );
   end
 
   for (genvar m = 0; m < RX_MACROS; m++) begin : g_macro
@@ -439,54 +474,11 @@ module zf_bufctl
     localparam int QUAD = m / QUAD_MACROS;
     localparam int SLOT = m % QUAD_MACROS;
 
-    logic   flip_en;
-    logic   flip_we;
-    piece_t flip_wdata;
     logic   ram_en;
     logic   ram_we;
     piece_t ram_wdata;
     logic   rd_wrap;
     logic   wr_wrap;
-
-    // Port select
-    always_comb begin
-      push[m]         = 1'b0;
-      push_row[m]     = '0;
-      push_bit[m]     = '0;
-      push_payload[m] = 1'b0;
-      for (int p = 0; p < FLIP_PORTS; p++) begin
-        if (flip_valid_r[p] && (flip_r[p].macro == macro_t'(m))) begin
-          push[m] = 1'b1;
-          push_row[m] |= flip_r[p].row;
-          push_bit[m] |= flip_r[p].bit_index;
-          push_payload[m] |= flip_r[p].payload;
-        end
-      end
-    end
-
-    zf_flip_queue #(
-      .DEPTH(FLIP_DEPTH)
-    ) u_queue (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_push        (push[m]),
-      .i_push_row    (push_row[m]),
-      .i_push_bit    (push_bit[m]),
-      .i_push_payload(push_payload[m]),
-      .i_busy        (busy_r[m]),
-      .i_busy_next   (busy_next[m]),
-      .i_rdata       (ram_rdata[m]),
-      .o_ram_en      (flip_en),
-      .o_ram_we      (flip_we),
-      .o_ram_row     (flip_row[m]),
-      .o_ram_wdata   (flip_wdata),
-      .o_merge       (flip_merge[m]),
-      .o_land        (land[m]),
-      .o_land_one    (land_one[m]),
-      .o_land_payload(land_payload[m])
-    );
-
-    assign flip_write[m] = flip_we;
 
     // Only the upper quad of quad 12 lies one macro row further on
     if (QUAD == 0) begin : g_wrap
@@ -498,8 +490,8 @@ module zf_bufctl
     end
 
     always_comb begin
-      ram_en     = stream_rd[m] || stream_wr[m] || flip_en;
-      ram_we     = stream_wr[m] || flip_we;
+      ram_en     = stream_rd[m] || stream_wr[m] || flip_en[m];
+      ram_we     = stream_wr[m] || flip_we[m];
       ram_row[m] = flip_row[m];
       if (stream_rd[m]) begin
         ram_row[m] = rd_wrap ? s2_row_inc_r : s2_row_r;
@@ -514,7 +506,7 @@ module zf_bufctl
       end else if (s3_upper[m]) begin
         ram_wdata = write_slot[QUAD_MACROS+SLOT];
       end else begin
-        ram_wdata = flip_wdata;
+        ram_wdata = flip_wdata[m];
       end
     end
 
@@ -585,32 +577,26 @@ module zf_bufctl
   // Correction counters
   // ==========================================================================
 
-  macro_mask_t              count_r;
-  macro_mask_t              land_one_r;
-  logic        [CORR_W-1:0] corr_ones_r;
-  logic        [CORR_W-1:0] corr_zeros_r;
-  logic        [CORR_W-1:0] corr_ones_nxt;
-  logic        [CORR_W-1:0] corr_zeros_nxt;
-
   // Parity flips land like any other but are left out of the counts
+  logic [CORR_W-1:0] corr_ones_r;
+  logic [CORR_W-1:0] corr_zeros_r;
+  logic [CORR_W-1:0] corr_ones_nxt;
+  logic [CORR_W-1:0] corr_zeros_nxt;
+
   always_comb begin
     corr_ones_nxt  = '0;
     corr_zeros_nxt = '0;
-    for (int m = 0; m < RX_MACROS; m++) begin
-      corr_ones_nxt += CORR_W'(count_r[m] && land_one_r[m]);
-      corr_zeros_nxt += CORR_W'(count_r[m] && !land_one_r[m]);
+    for (int e = 0; e < FLIP_ENGINES; e++) begin
+      corr_ones_nxt += CORR_W'(land_ones[e]);
+      corr_zeros_nxt += CORR_W'(land_zeros[e]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      count_r      <= '0;
-      land_one_r   <= '0;
       corr_ones_r  <= '0;
       corr_zeros_r <= '0;
     end else begin
-      count_r      <= land & land_payload;
-      land_one_r   <= land_one;
       corr_ones_r  <= corr_ones_nxt;
       corr_zeros_r <= corr_zeros_nxt;
     end
@@ -628,15 +614,9 @@ module zf_bufctl
     a_quads :
     assert ((RX_MACROS % QUAD_MACROS == 0) && (PIECES <= QUAD_MACROS + 1))
     else $fatal(1, "zf_bufctl: a word must fit in two neighbouring quads");
-    a_budgets_drain :
-    assert (FLIP_BUDGET_IN + FLIP_BUDGET_OUT <= service(SLOT_WORDS))
-    else $fatal(1, "zf_bufctl: flip budgets above what a class lands in a slot");
-    a_flip_deadline :
-    assert (last_landing(FLIP_BUDGET_IN + FLIP_BUDGET_OUT) < READ_AFTER_SLOT)
-    else $fatal(1, "zf_bufctl: flips of a block's last slot may land after its first read");
-    a_spacing :
-    assert (FLIP_SPACING == 2)
-    else $fatal(1, "zf_bufctl: the ready rule spaces the flips of a class by two cycles");
+    a_engines :
+    assert ((FLIP_ENGINES == 1 << ENGINE_W) && (engine_macros(0) < (1 << SUB_W)))
+    else $fatal(1, "zf_bufctl: engines must be a power of two with at most 8 macros each");
   end
 
   a_stream_disjoint :
@@ -655,13 +635,14 @@ module zf_bufctl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r == (stream_rd | stream_wr))
   else $error("zf_bufctl: registered busy differs from the stream accesses");
 
+  a_flip_write_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (flip_en & (stream_rd | stream_wr)) == '0)
+  else $error("zf_bufctl: flip access meets a stream access");
+
   a_flip_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flip_in_range(i_flip_valid, i_flip))
   else $error("zf_bufctl: flip beyond the store");
-
-  a_push_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) takes_distinct(flip_valid_r, flip_r))
-  else $error("zf_bufctl: two flips taken into one class in one cycle");
 
   for (genvar p = 0; p < FLIP_PORTS; p++) begin : g_hold_check
     a_flip_hold :
@@ -671,77 +652,6 @@ module zf_bufctl
     ))
     else $error("zf_bufctl: flip withdrawn on port %0d before it was taken", p);
   end
-
-  // Offer wait at every port, and whether a lower port named the same macro
-  // during the wait
-  int                    offer_wait_q     [FLIP_PORTS];
-  bit                    offer_contended_q[FLIP_PORTS];
-
-  logic [FLIP_PORTS-1:0] lower_contends;
-
-  always_comb begin
-    for (int p = 0; p < FLIP_PORTS; p++) begin
-      lower_contends[p] = 1'b0;
-      for (int q = 0; q < p; q++) begin
-        if (i_flip_valid[q] && (i_flip[q].macro == i_flip[p].macro)) lower_contends[p] = 1'b1;
-      end
-    end
-  end
-
-  // Words still to be presented before the one that overwrites the target
-  function automatic int words_ahead(macro_t macro, macro_row_t row, rx_addr_t pointer);
-    int address;
-    address = (RX_MACROS * int'(row) + int'(macro)) / PIECES;
-    return (address - int'(pointer) + RX_DELAY) % RX_DELAY;
-  endfunction
-
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int p = 0; p < FLIP_PORTS; p++) begin
-        offer_wait_q[p]      <= 0;
-        offer_contended_q[p] <= 1'b0;
-      end
-    end else begin
-      for (int p = 0; p < FLIP_PORTS; p++) begin
-        if (i_flip_valid[p] && o_flip_ready[p]) begin
-          a_flip_take_wait :
-          assert (offer_contended_q[p] || lower_contends[p] || (offer_wait_q[p] <= FLIP_TAKE_WAIT))
-          else
-            $error(
-              "zf_bufctl: flip on port %0d taken %0d cycles after its offer with no port ahead",
-              p,
-              offer_wait_q[p]
-            );
-          a_flip_take_margin :
-          assert (words_ahead(i_flip[p].macro, i_flip[p].row, ptr_r) >= FLIP_TAKE_MARGIN)
-          else
-            $error(
-              "zf_bufctl: flip on port %0d taken %0d words before its target is overwritten, %0d needed",
-              p,
-              words_ahead(
-                i_flip[p].macro, i_flip[p].row, ptr_r
-              ),
-              FLIP_TAKE_MARGIN
-            );
-          offer_wait_q[p]      <= 0;
-          offer_contended_q[p] <= 1'b0;
-        end else if (i_flip_valid[p]) begin
-          offer_wait_q[p]      <= offer_wait_q[p] + 1;
-          offer_contended_q[p] <= offer_contended_q[p] || lower_contends[p];
-        end
-      end
-    end
-  end
-
-  function automatic logic takes_distinct(logic [FLIP_PORTS-1:0] valid,
-                                          flip_req_t [FLIP_PORTS-1:0] req);
-    for (int p = 0; p < FLIP_PORTS; p++) begin
-      for (int q = p + 1; q < FLIP_PORTS; q++) begin
-        if (valid[p] && valid[q] && (req[p].macro == req[q].macro)) return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
 
   function automatic logic flip_in_range(logic [FLIP_PORTS-1:0] valid,
                                          flip_req_t [FLIP_PORTS-1:0] req);
@@ -755,15 +665,50 @@ module zf_bufctl
   endfunction
 
   // Shadow state of every macro word: live from its stream write until its
-  // stream read, and the number of flips queued for it.
-  bit live_q   [RX_MACROS][MACRO_DEPTH];
-  int pending_q[RX_MACROS][MACRO_DEPTH];
+  // stream read, and the number of flips queued for it. Several ports can
+  // queue flips for one word in a cycle, and one of its flips can land in
+  // the same cycle, so each word gets one update with the sum.
+  bit                    live_q   [RX_MACROS][MACRO_DEPTH];
+  int                    pending_q[RX_MACROS][MACRO_DEPTH];
+  logic [FLIP_PORTS-1:0] taken;
+
+  assign taken = i_flip_valid & flip_ready;
+
+  // A flip may name a word two cycles before its stream write, so it is
+  // checked a cycle after its take against the held words and the word being
+  // written.
+  logic      [FLIP_PORTS-1:0] taken_q;
+  flip_req_t [FLIP_PORTS-1:0] flip_q;
+
+  always @(posedge i_clk) begin
+    taken_q <= i_rst_n ? taken : '0;
+    flip_q  <= i_flip;
+  end
+
+  function automatic int taken_for(macro_t macro, macro_row_t row);
+    int count;
+    count = 0;
+    for (int p = 0; p < FLIP_PORTS; p++) begin
+      if (taken[p] && (i_flip[p].macro == macro) && (i_flip[p].row == row)) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic logic first_taken(int port);
+    for (int q = 0; q < port; q++) begin
+      if (taken[q] && (i_flip[q].macro == i_flip[port].macro) &&
+          (i_flip[q].row == i_flip[port].row)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
 
   initial begin
     for (int m = 0; m < RX_MACROS; m++) begin
       for (int r = 0; r < MACRO_DEPTH; r++) begin
-        live_q[m][r] = 1'b0;
-        pending_q[m][r] <= 0;
+        live_q[m][r]    = 1'b0;
+        pending_q[m][r] = 0;
       end
     end
   end
@@ -778,11 +723,6 @@ module zf_bufctl
       end
     end else begin
       for (int m = 0; m < RX_MACROS; m++) begin
-        if (push[m]) begin
-          a_flip_live :
-          assert (live_q[m][push_row[m]])
-          else $error("zf_bufctl: flip to macro %0d row %0d, which is not held", m, push_row[m]);
-        end
         if (stream_rd[m]) begin
           a_no_pending_at_read :
           assert (pending_q[m][ram_row[m]] == 0)
@@ -794,21 +734,31 @@ module zf_bufctl
               pending_q[m][ram_row[m]]
             );
         end
-      end
-      for (int m = 0; m < RX_MACROS; m++) begin
+        if (flip_we[m]) begin
+          pending_q[m][ram_row[m]] <= pending_q[m][ram_row[m]] - 1 - int'(flip_two[m]) +
+            taken_for(macro_t'(m), ram_row[m]);
+        end
         if (stream_rd[m]) live_q[m][ram_row[m]] <= 1'b0;
         if (stream_wr[m]) live_q[m][ram_row[m]] <= 1'b1;
       end
-      // A merged pair lands with its write
-      for (int m = 0; m < RX_MACROS; m++) begin
-        if (push[m] && flip_write[m] && (push_row[m] == flip_row[m])) begin
-          pending_q[m][push_row[m]] <= pending_q[m][push_row[m]] - int'(flip_merge[m]);
-        end else begin
-          if (push[m]) begin
-            pending_q[m][push_row[m]] <= pending_q[m][push_row[m]] + 1;
-          end
-          if (flip_write[m]) begin
-            pending_q[m][flip_row[m]] <= pending_q[m][flip_row[m]] - 1 - int'(flip_merge[m]);
+      for (int p = 0; p < FLIP_PORTS; p++) begin
+        if (taken_q[p]) begin
+          a_flip_live :
+          assert (live_q[flip_q[p].macro][flip_q[p].row] || (stream_wr[flip_q[p].macro] &&
+                                                              (ram_row[flip_q[p].macro] == flip_q[p].row)))
+          else
+            $error(
+              "zf_bufctl: flip to macro %0d row %0d, which is not held",
+              flip_q[p].macro,
+              flip_q[p].row
+            );
+        end
+        if (taken[p]) begin
+          if (first_taken(
+              p
+            ) && !(flip_we[i_flip[p].macro] && (ram_row[i_flip[p].macro] == i_flip[p].row))) begin
+            pending_q[i_flip[p].macro][i_flip[p].row] <= pending_q[i_flip[p].macro][i_flip[p].row] +
+                taken_for(i_flip[p].macro, i_flip[p].row);
           end
         end
       end

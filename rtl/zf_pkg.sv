@@ -105,6 +105,10 @@ package zf_pkg;
   localparam int CHIEN_WIDTH     = 128;                   // positions per cycle and engine
   localparam int UPDATE_PORTS    = 8;                     // syndrome increments per bank and cycle
   localparam int FLIP_PORTS      = 8;                     // flip requests per cycle
+  localparam int FLIP_ENGINES    = 8;                     // read-modify-write engines, macro m to m mod 8
+  localparam int FLIP_QUEUE_DEPTH = 8;                    // queue entries per engine
+  localparam int FLIP_PUSH       = 2;                     // flips taken per engine and cycle
+  localparam int FLIP_ISSUE      = 2;                     // flips started per engine and cycle
 
   // Update groups. Outer group g holds the outer codewords with cw mod 8 = g
   // and inner group g the inner codewords 32g to 32g+31, so the crossings of

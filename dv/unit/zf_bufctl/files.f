@@ -1,6 +1,6 @@
 rtl/zf_pkg.sv
 rtl/zf_ram_sp.sv
 rtl/zf_clock_gate.sv
-rtl/zf_flip_queue.sv
+rtl/zf_flip_engine.sv
 rtl/zf_bufctl.sv
 dv/unit/zf_bufctl/tb_zf_bufctl.sv

@@ -13,16 +13,21 @@ module tb_zf_bufctl;
   localparam int CONFLICT_PCT = 40;
   localparam int PAYLOAD_PCT = 75;  // share of random flips marked as payload
 
-  // Least flips that one class lands in any window of L cycles at full rate
-  // while its queue holds flips, 20 * L / 52 - 1 (specification section
-  // 9.2), and the windows that the burst measures
+  localparam int BURST_ENGINE = BURST_MACRO % FLIP_ENGINES;
+
+  // Least flips that one macro lands in any window of L cycles at full rate
+  // while its engine holds flips for it, 20 * L / 52 - 1 (specification
+  // section 9.3), and the windows that the burst measures
   localparam int SERVICE_LEAD = 12;
   localparam int SERVICE_ROUND = 20;
 
-  // Slot timing of the flip deadline (specification section 9.2). The first
-  // word of a block is read 71 cycles after its last slot cycle.
-  localparam int SLOT_CYCLES = SLOT_WORDS;
-  localparam int READ_AFTER_SLOT = 71;
+  // Tail of a block's last half (specification section 9.3): its last flips
+  // are offered 133 cycles after the half's boundary, the block's first word
+  // is read 73 cycles later, and the queue and the round budgets put at most
+  // 16 flips on one macro from then on, which land within 56 cycles.
+  localparam int TAIL_FLIPS = FLIP_QUEUE_DEPTH + 8;
+  localparam int TAIL_READ = 73;
+  localparam int TAIL_BOUND = 56;
 
   // ==========================================================================
   // Clock, reset and design
@@ -172,32 +177,42 @@ module tb_zf_bufctl;
   end
 
   // A take applies the flip to the reference and checks the ready rule: a
-  // port is ready unless a lower port offers a flip to the same macro or the
-  // macro's class took a flip in the cycle before.
-  bit took_last[RX_MACROS];
-  bit took_now [RX_MACROS];
+  // port is never ready while FLIP_PUSH lower ports offer to its engine, nor
+  // while a lower port of its engine waits, and it is always ready when
+  // fewer lower ports offer to its engine and the engine's queue is empty.
+  int engine_used[FLIP_ENGINES];
+
+  for (genvar e = 0; e < FLIP_ENGINES; e++) begin : g_used
+    always_comb engine_used[e] = int'(u_dut.g_engine[e].u_engine.used);
+  end
 
   always @(posedge clk) begin
-    took_now = '{default: 1'b0};
     if (rst_n) begin
       for (int p = 0; p < FLIP_PORTS; p++) begin
-        bit expect_ready;
-        expect_ready = !took_last[flip[p].macro];
+        int rank;
+        bit lower_waits;
+        int engine;
+        engine      = int'(flip[p].macro) % FLIP_ENGINES;
+        rank        = 0;
+        lower_waits = 1'b0;
         for (int q = 0; q < p; q++) begin
-          if (flip_valid[q] && flip_valid[p] && flip[q].macro == flip[p].macro) begin
-            expect_ready = 1'b0;
+          if (flip_valid[q] && (int'(flip[q].macro) % FLIP_ENGINES == engine)) begin
+            rank++;
+            if (!flip_ready[q]) lower_waits = 1'b1;
           end
         end
-        if (flip_valid[p] && flip_ready[p] !== expect_ready) begin
-          $fatal(1, "port %0d ready %b, expected %b at cycle %0d", p, flip_ready[p], expect_ready,
-                 cycle);
+        if (flip_valid[p] && flip_ready[p] && (rank >= FLIP_PUSH || lower_waits)) begin
+          $fatal(1, "port %0d ready behind %0d lower offers to engine %0d at cycle %0d", p, rank,
+                 engine, cycle);
+        end
+        if (flip_valid[p] && !flip_ready[p] && rank < FLIP_PUSH && engine_used[engine] == 0) begin
+          $fatal(1, "port %0d not ready for the empty engine %0d at cycle %0d", p, engine, cycle);
         end
         if (flip_valid[p] && flip_ready[p]) begin
           offer_t item;
           int     bus_index;
-          item                    = port_q[p].pop_front();
-          took_now[flip[p].macro] = 1'b1;
-          bus_index               = bus_bit(item.piece, item.bit_index);
+          item      = port_q[p].pop_front();
+          bus_index = bus_bit(item.piece, item.bit_index);
           if (item.payload) begin
             if (hist[item.index%HIST_SIZE][bus_index]) model_ones++;
             else model_zeros++;
@@ -208,7 +223,6 @@ module tb_zf_bufctl;
         end
       end
     end
-    took_last = took_now;
   end
 
   // ==========================================================================
@@ -256,34 +270,44 @@ module tb_zf_bufctl;
     end
   end
 
-  // Occupancy, writes and merges of every class
-  int max_count[RX_MACROS];
-  int writes   [RX_MACROS];
-  int merges   [RX_MACROS];
-  int mixed    [RX_MACROS];
-  int last_land[RX_MACROS];
+  // Occupancy of every engine, writes, merges and last landing of every macro
+  int max_used [FLIP_ENGINES];
+  int writes   [   RX_MACROS];
+  int merges   [   RX_MACROS];
+  int mixed    [   RX_MACROS];
+  int last_land[   RX_MACROS];
 
-  for (genvar m = 0; m < RX_MACROS; m++) begin : g_class
-    always @(posedge clk) begin
-      if (rst_n) begin
-        if (int'(u_dut.g_macro[m].u_queue.count_r) > max_count[m]) begin
-          max_count[m] = int'(u_dut.g_macro[m].u_queue.count_r);
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int e = 0; e < FLIP_ENGINES; e++) begin
+        if (engine_used[e] > max_used[e]) max_used[e] = engine_used[e];
+      end
+      for (int m = 0; m < RX_MACROS; m++) begin
+        if (u_dut.flip_we[m]) begin
+          writes[m]++;
+          last_land[m] = cycle;
         end
-        if (u_dut.flip_write[m]) writes[m]++;
-        if (u_dut.flip_write[m] && u_dut.flip_merge[m]) begin
-          merges[m]++;
-          if (u_dut.g_macro[m].u_queue.flip_payload_r != u_dut.g_macro[m].u_queue.head.payload) begin
-            mixed[m]++;
-          end
+        if (u_dut.flip_we[m] && u_dut.flip_two[m]) merges[m]++;
+      end
+    end
+  end
+
+  // A merged pair whose two flips carry different payload marks
+  for (genvar e = 0; e < FLIP_ENGINES; e++) begin : g_mixed
+    for (genvar k = 0; k < 2; k++) begin : g_slot
+      always @(posedge clk) begin
+        if (rst_n && u_dut.g_engine[e].u_engine.merge_valid_r[k] &&
+            (u_dut.g_engine[e].u_engine.write_entry_r[k].payload !=
+             u_dut.g_engine[e].u_engine.merge_payload_r[k])) begin
+          mixed[FLIP_ENGINES*int'(u_dut.g_engine[e].u_engine.write_entry_r[k].sub)+e]++;
         end
-        if (u_dut.land[m]) last_land[m] = cycle;
       end
     end
   end
 
   function automatic void clear_class_stats();
+    for (int e = 0; e < FLIP_ENGINES; e++) max_used[e] = 0;
     for (int m = 0; m < RX_MACROS; m++) begin
-      max_count[m] = 0;
       writes[m]    = 0;
       merges[m]    = 0;
       mixed[m]     = 0;
@@ -368,7 +392,7 @@ module tb_zf_bufctl;
     for (int n = 0; n < cycles; n++) begin
       @(negedge clk);
       if (burst_macro >= 0) begin
-        count = int'(u_dut.g_macro[BURST_MACRO].u_queue.count_r) + offers_left();
+        count = engine_used[BURST_ENGINE] + offers_left();
         drive(gap_pct, (count + 3 <= depth) ? 1 : 0, burst_macro, conflict_pct);
       end else begin
         drive(gap_pct, $urandom_range(flip_max), burst_macro, conflict_pct);
@@ -408,37 +432,48 @@ module tb_zf_bufctl;
   // Budget scenarios
   // ==========================================================================
 
-  // Every class takes FLIP_BUDGET_IN + FLIP_BUDGET_OUT flips on distinct
-  // rows, eight classes at a time at one flip a cycle each.
-  task automatic fill_all_classes();
+  // Every macro takes FLIP_BUDGET_IN + FLIP_BUDGET_OUT flips on distinct
+  // rows, the most that the two halves of a slot can put on it, offered on
+  // all ports at once.
+  task automatic fill_all_macros();
     int base;
     int start;
+    int finish;
     int deepest;
+    int port;
+    int index   [RX_MACROS];
     clear_class_stats();
     base  = lowest_target() + 600;
     start = cycle + 2;
-    for (int group = 0; group * FLIP_PORTS < RX_MACROS; group++) begin
-      for (int p = 0; p < FLIP_PORTS && group * FLIP_PORTS + p < RX_MACROS; p++) begin
-        int macro;
-        int index;
-        macro = group * FLIP_PORTS + p;
-        index = base;
-        for (int n = 0; n < FLIP_BUDGET_IN + FLIP_BUDGET_OUT; n++) begin
-          index = next_word_in(macro, index);
-          offer(p, index, piece_in(index, macro), $urandom_range(PIECE_W - 1), start + n);
-          index++;
-        end
+    for (int m = 0; m < RX_MACROS; m++) index[m] = base;
+    port = 0;
+    for (int n = 0; n < FLIP_BUDGET_IN + FLIP_BUDGET_OUT; n++) begin
+      for (int m = 0; m < RX_MACROS; m++) begin
+        index[m] = next_word_in(m, index[m]);
+        offer(port, index[m], piece_in(index[m], m), $urandom_range(PIECE_W - 1), start);
+        index[m]++;
+        port = (port + 1) % FLIP_PORTS;
       end
-      start += FLIP_BUDGET_IN + FLIP_BUDGET_OUT;
     end
-    settle(100);
+    settle(40);
+    finish  = 0;
     deepest = 0;
     for (int m = 0; m < RX_MACROS; m++) begin
-      if (max_count[m] > depth) $fatal(1, "class %0d held %0d flips", m, max_count[m]);
-      if (max_count[m] > deepest) deepest = max_count[m];
+      if (last_land[m] > finish) finish = last_land[m];
+      if (writes[m] + merges[m] != FLIP_BUDGET_IN + FLIP_BUDGET_OUT) begin
+        $fatal(1, "macro %0d landed %0d flips", m, writes[m] + merges[m]);
+      end
     end
-    $display("all classes filled: %0d flips a class, deepest class %0d of %0d entries",
-             FLIP_BUDGET_IN + FLIP_BUDGET_OUT, deepest, depth);
+    for (int e = 0; e < FLIP_ENGINES; e++) begin
+      if (max_used[e] > deepest) deepest = max_used[e];
+    end
+    $display("all macros filled: %0d flips a macro landed in %0d cycles, fullest queue %0d of %0d",
+             FLIP_BUDGET_IN + FLIP_BUDGET_OUT, finish - start, deepest, FLIP_QUEUE_DEPTH);
+    // The ports carry FLIP_PORTS flips a cycle, and the engines must keep up
+    if (finish - start > RX_MACROS * (FLIP_BUDGET_IN + FLIP_BUDGET_OUT) / FLIP_PORTS + 20) begin
+      $fatal(1, "all macros filled: last flip landed %0d cycles after the first offer",
+             finish - start);
+    end
   endtask
 
   // Flips of one piece behind a backlog: pairs on distinct bits are merged
@@ -526,79 +561,50 @@ module tb_zf_bufctl;
     check_counts("parity flips");
   endtask
 
-  // The worst slots for one class at full rate, one flip every two cycles:
-  // the flips of the slot before and of the slot as late as allowed, the
-  // last one on the word that is read 71 cycles after the slot, then two
-  // slots whose flips come as early as allowed.
-  task automatic deadline_slot();
-    int slot_start;
-    int deadline_index;
+  // Tail of a block's last half on one macro at full rate: the engine's queue
+  // full of flips for the macro when the last result comes, then the round
+  // budgets' flips on it, the last one on the word that is read TAIL_READ
+  // cycles later.
+  task automatic tail_deadline();
     int macro;
     int index;
-    int budget;
-    int late;
-    int first_offer;
-    int offer_cycle;
+    int deadline_index;
+    int last_result;
     int landed_after;
     clear_class_stats();
     settle(0);
-    budget = FLIP_BUDGET_IN + FLIP_BUDGET_OUT;
-    late = u_dut.FLIP_LATE;
-    slot_start = cycle + 2 * budget + 20;
-    // Word presented at slot_start + k has index words_in + (slot_start - cycle) + k
-    deadline_index = words_in + (slot_start - cycle) + SLOT_CYCLES - 1 + READ_AFTER_SLOT - 2 -
-        RX_DELAY;
-    macro = (5 * (deadline_index % RX_DELAY)) % RX_MACROS;
+    last_result    = cycle + 4;
+    deadline_index = words_in + (last_result - cycle) + TAIL_READ - 2 - RX_DELAY;
+    macro          = (5 * (deadline_index % RX_DELAY)) % RX_MACROS;
     deadline_macro = macro;
-    deadline_row = (5 * (deadline_index % RX_DELAY)) / RX_MACROS;
-    deadline_land = 0;
-    index = deadline_index + 1;
-    // Slot before, ending LATE cycles after its own end
-    first_offer = slot_start - 1 + late - 2 * (budget - 1);
-    for (int n = 0; n < budget; n++) begin
+    deadline_row   = (5 * (deadline_index % RX_DELAY)) / RX_MACROS;
+    deadline_land  = 0;
+    index          = deadline_index + 1;
+    for (int n = 0; n < TAIL_FLIPS - 1; n++) begin
       index = next_word_in(macro, index);
-      offer(0, index, piece_in(index, macro), $urandom_range(PIECE_W - 1), first_offer + 2 * n);
+      offer(n % FLIP_PORTS, index, piece_in(index, macro), $urandom_range(PIECE_W - 1),
+            last_result - 2);
       index++;
     end
-    // The slot, its last flip on the deadline word
-    first_offer = slot_start + SLOT_CYCLES - 1 + late - 2 * (budget - 1);
-    for (int n = 0; n < budget - 1; n++) begin
-      index = next_word_in(macro, index);
-      offer(0, index, piece_in(index, macro), $urandom_range(PIECE_W - 1), first_offer + 2 * n);
-      index++;
-    end
-    offer_cycle = first_offer + 2 * (budget - 1);
-    offer(0, deadline_index, 0, $urandom_range(PIECE_W - 1), offer_cycle);
-    // Two slots as early as allowed
-    for (int slot = 1; slot <= 2; slot++) begin
-      offer_cycle = (slot_start + slot * SLOT_CYCLES > offer_cycle + 2) ?
-          slot_start + slot * SLOT_CYCLES : offer_cycle + 2;
-      for (int n = 0; n < budget; n++) begin
-        index = next_word_in(macro, index);
-        offer(0, index, piece_in(index, macro), $urandom_range(PIECE_W - 1), offer_cycle);
-        index++;
-        offer_cycle += 2;
-      end
-      offer_cycle -= 2;
-    end
-    while (cycle < slot_start + SLOT_CYCLES + READ_AFTER_SLOT) begin
+    offer((TAIL_FLIPS - 1) % FLIP_PORTS, deadline_index, 0, $urandom_range(PIECE_W - 1),
+          last_result);
+    while (cycle < last_result + TAIL_READ) begin
       @(negedge clk);
       drive(0, 0, -1);
     end
-    landed_after   = deadline_land - (slot_start + SLOT_CYCLES - 1);
+    landed_after   = deadline_land - last_result;
     deadline_macro = -1;
     settle(20);
     $display(
-      "deadline: class %0d, last flip of the slot landed %0d cycles after the slot, read at %0d; deepest %0d of %0d entries",
-      macro, landed_after, READ_AFTER_SLOT, max_count[macro], depth);
-    if (landed_after >= READ_AFTER_SLOT) $fatal(1, "deadline missed");
-    if (max_count[macro] > depth) $fatal(1, "class %0d held %0d flips", macro, max_count[macro]);
+      "tail: macro %0d, %0d flips, the last landed %0d cycles after the last result, bound %0d, read at %0d",
+      macro, TAIL_FLIPS, landed_after, TAIL_BOUND, TAIL_READ);
+    if (deadline_land == 0 || landed_after > TAIL_BOUND) $fatal(1, "tail bound missed");
   endtask
 
   // Cycle in which the flip of the deadline word was written
   always @(posedge clk) begin
     if (rst_n && deadline_macro >= 0) begin
-      if (u_dut.flip_write[deadline_macro] && int'(u_dut.flip_row[deadline_macro]) == deadline_row)
+      if (u_dut.flip_we[deadline_macro] && int'(u_dut.ram_row[deadline_macro]) == deadline_row)
       begin
         deadline_land = cycle;
       end
@@ -613,12 +619,14 @@ module tb_zf_bufctl;
   // busy and whether a flip landed there.
   bit measuring;
   bit service_busy[$];
-  bit service_land[$];
+  int service_land[$];
 
   always @(posedge clk) begin
     if (rst_n && measuring) begin
-      service_busy.push_back(u_dut.g_macro[BURST_MACRO].u_queue.count_r != '0);
-      service_land.push_back(u_dut.land[BURST_MACRO]);
+      service_busy.push_back(engine_used[BURST_ENGINE] != 0);
+      service_land.push_back(
+        int'(u_dut.flip_we[BURST_MACRO]) + int'(
+                             u_dut.flip_we[BURST_MACRO] && u_dut.flip_two[BURST_MACRO]));
     end
   end
 
@@ -636,7 +644,7 @@ module tb_zf_bufctl;
       starved = 1'b0;
       for (int n = start - SERVICE_LEAD; n < start + length; n++) begin
         if (!service_busy[n]) starved = 1'b1;
-        if (n >= start && service_land[n]) landed++;
+        if (n >= start) landed += service_land[n];
       end
       if (!starved) begin
         windows++;
@@ -675,27 +683,14 @@ module tb_zf_bufctl;
     measuring      = 1'b0;
     deadline_macro = -1;
     payload_pct    = PAYLOAD_PCT;
-    depth          = u_dut.FLIP_DEPTH;
+    depth          = FLIP_QUEUE_DEPTH;
     clear_model();
     clear_class_stats();
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-    $display("flip storage depth %0d for budgets %0d and %0d, last landing bound %0d", depth,
-             FLIP_BUDGET_IN, FLIP_BUDGET_OUT, u_dut.last_landing(FLIP_BUDGET_IN + FLIP_BUDGET_OUT));
-    // Depth and landing bound of the budgets 20 and 13, from the class
-    // service model of the specification
-    if (FLIP_BUDGET_IN == 20 && FLIP_BUDGET_OUT == 13) begin
-      if (depth != 18) $fatal(1, "flip storage depth %0d, expected 18", depth);
-      if (u_dut.last_landing(FLIP_BUDGET_IN + FLIP_BUDGET_OUT) != 60) begin
-        $fatal(1, "last landing bound %0d, expected 60", u_dut.last_landing(
-               FLIP_BUDGET_IN + FLIP_BUDGET_OUT));
-      end
-    end
-    if (u_dut.READ_AFTER_SLOT != READ_AFTER_SLOT) begin
-      $fatal(1, "first read %0d cycles after the last slot, expected %0d", u_dut.READ_AFTER_SLOT,
-             READ_AFTER_SLOT);
-    end
+    $display("%0d engines of %0d queue entries, %0d pushes and %0d starts a cycle", FLIP_ENGINES,
+             FLIP_QUEUE_DEPTH, FLIP_PUSH, FLIP_ISSUE);
 
     // Fill at full rate, then random gaps with random flips
     run(RX_DELAY, 0, 0, -1);
@@ -719,11 +714,11 @@ module tb_zf_bufctl;
     repeat_flips(words_in - 1000);
 
     // Budgets, merges and the deadline
-    fill_all_classes();
+    fill_all_macros();
     merge_piece();
     merge_payload();
     parity_only();
-    deadline_slot();
+    tail_deadline();
 
     // Reset under traffic once every offered flip has landed, then refill
     // with a word in the first cycle out of reset
