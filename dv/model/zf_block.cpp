@@ -72,11 +72,19 @@ int BlockDecoder::unclean_outer() const {
 // ============================================================================
 
 bool BlockDecoder::apply(const std::vector<RowBit>& positions, const Budgets& budgets, HalfResult& result,
-                         BlockBits& bits, std::vector<Flip>* flips, bool inner_half) {
+                         BlockBits& bits, std::vector<Flip>* flips, bool inner_half, int round) {
   const BlockMap& map = block_map();
   const PowerTables& tables = power_tables();
   int class_budget = inner_half ? budgets.flip_in : budgets.flip_out;
+  int round_budget = inner_half ? budgets.flip_round_in : budgets.flip_round_out;
   int group_budget = inner_half ? budgets.group_in : budgets.group_out;
+
+  // A new round restarts its class counts, whether or not the decode is
+  // taken. A decode outside the rounds neither restarts nor adds to them.
+  if (round >= 0 && round != result.round) {
+    result.round_flips.fill(0);
+    result.round = round;
+  }
 
   // Correction cap of the half
   if (inner_half && budgets.cap_in > 0 && result.corrections + static_cast<int>(positions.size()) > budgets.cap_in) {
@@ -94,13 +102,13 @@ bool BlockDecoder::apply(const std::vector<RowBit>& positions, const Budgets& bu
     if (inner_half && map.outer_cw[i] >= 0) group_need[out_group(map.outer_cw[i])]++;
     if (!inner_half && map.inner_cw[i] >= 0) group_need[in_group(map.inner_cw[i])]++;
   }
-  if (class_budget > 0) {
-    for (int c = 0; c < RX_MACROS; c++) {
-      if (class_need[c] && result.class_flips[c] + class_need[c] > class_budget) {
-        result.flip_defer++;
-        result.class_defer++;
-        return false;
-      }
+  for (int c = 0; c < RX_MACROS; c++) {
+    bool over_half = class_budget > 0 && result.class_flips[c] + class_need[c] > class_budget;
+    bool over_round = round >= 0 && round_budget > 0 && result.round_flips[c] + class_need[c] > round_budget;
+    if (class_need[c] && (over_half || over_round)) {
+      result.flip_defer++;
+      result.class_defer++;
+      return false;
     }
   }
   if (group_budget > 0) {
@@ -118,6 +126,7 @@ bool BlockDecoder::apply(const std::vector<RowBit>& positions, const Budgets& bu
   for (const RowBit& bit : positions) {
     int i = BlockMap::index(bit.row, bit.p);
     result.class_flips[map.cls[i]]++;
+    if (round >= 0) result.round_flips[map.cls[i]]++;
     int before = bits.flip(bit.row, bit.p);
     if (bit.p < PAYLOAD_BITS) {
       if (before) result.ones++;
@@ -166,7 +175,7 @@ HalfResult BlockDecoder::inner_half(int iteration, const Budgets& budgets, Block
       inner_to_row(cw, degree, bit, ocw, odeg);
       positions.push_back(bit);
     }
-    if (apply(positions, budgets, result, bits, flips, true)) inner[cw] = Syndromes{};
+    if (apply(positions, budgets, result, bits, flips, true, cw / IN_ROUND_CW)) inner[cw] = Syndromes{};
   }
   return result;
 }
@@ -220,7 +229,9 @@ HalfResult BlockDecoder::outer_half(int iteration, const Budgets& budgets, Block
     }
   }
 
-  // Closed-form decodes by index, then Chien decodes by index
+  // Closed-form decodes by index, then Chien decodes by index. Only the
+  // Chien decodes that find their roots form rounds.
+  int chien_solved = 0;
   std::vector<Decode>* lists[2] = {&closed, &searched};
   std::vector<int>* indices[2] = {&closed_cw, &searched_cw};
   for (int list = 0; list < 2; list++) {
@@ -239,7 +250,8 @@ HalfResult BlockDecoder::outer_half(int iteration, const Budgets& budgets, Block
         outer_to_row(cw, degree, bit, icw, ideg);
         positions.push_back(bit);
       }
-      if (apply(positions, budgets, result, bits, flips, false)) outer[cw] = Syndromes{};
+      int round = (list == 0) ? -1 : chien_solved++ / OUT_ROUND_DECODES;
+      if (apply(positions, budgets, result, bits, flips, false, round)) outer[cw] = Syndromes{};
     }
   }
   return result;

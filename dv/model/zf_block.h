@@ -31,8 +31,10 @@ struct Budgets {
   bool skip_unchanged = false;
   bool split_first = false;
   int limited_iterations = LIMIT_ITERS;
+  int flip_round_in = FLIP_ROUND_IN;
+  int flip_round_out = FLIP_ROUND_OUT;
 
-  static Budgets none() { return Budgets{0, 0, 0, 0, 0, 0, false, false, LIMIT_ITERS}; }
+  static Budgets none() { return Budgets{0, 0, 0, 0, 0, 0, false, false, LIMIT_ITERS, 0, 0}; }
 
   // No budgets, same candidate rules and iteration limit
   Budgets unbudgeted() const {
@@ -69,6 +71,10 @@ struct HalfResult {
   int chien_defer = 0;
   int flip_defer = 0;
   std::array<int, RX_MACROS> class_flips{};
+
+  // Flips per class in the current round of decodes, and that round
+  std::array<int, RX_MACROS> round_flips{};
+  int round = -1;
 
   // Crossing corrections per group of the other code
   std::array<int, UPD_GROUPS> group_updates{};
@@ -123,8 +129,9 @@ class BlockDecoder {
   HalfResult half(int index, const Budgets& budgets, BlockBits& bits, std::vector<Flip>* flips);
 
  private:
+  // round is the decode's round of the flip round budget, or -1 for none
   bool apply(const std::vector<RowBit>& positions, const Budgets& budgets, HalfResult& result, BlockBits& bits,
-             std::vector<Flip>* flips, bool inner_half);
+             std::vector<Flip>* flips, bool inner_half, int round);
 };
 
 // Runs halves until the block is clean or its iterations are done

@@ -43,6 +43,10 @@ constexpr int CHIEN_BUDGET  = 16;
 constexpr int FLIP_BUDGET_IN  = 20;
 constexpr int INNER_CAP       = 160;
 constexpr int FLIP_BUDGET_OUT = 13;
+constexpr int FLIP_ROUND_IN   = 8;   // per class and 32 inner codewords
+constexpr int FLIP_ROUND_OUT  = 8;   // per class and 4 Chien decodes
+constexpr int IN_ROUND_CW     = 32;
+constexpr int OUT_ROUND_DECODES = 4;
 constexpr int GROUP_BUDGET_IN  = 16;
 constexpr int GROUP_BUDGET_OUT = 12;
 

@@ -1120,7 +1120,8 @@ void test_holding_bank() {
 
 void test_flip_budget() {
   // Inner codewords with three errors each, all in macro class 0, two more
-  // than the inner flip budget takes
+  // than the inner flip budget takes, at most two in a round of 32 codewords
+  // so that the round budget takes them all
   const int fit = FLIP_BUDGET_IN / 3;
   const size_t count = static_cast<size_t>(fit) + 2;
   const BlockMap& map = block_map();
@@ -1135,8 +1136,10 @@ void test_flip_budget() {
   std::vector<LineError> errors;
   std::vector<int> chosen;
   std::set<int> outer_used;
+  std::map<int, int> per_round;
   for (auto& entry : in_class) {
     if (chosen.size() == count) break;
+    if (3 * (per_round[entry.first / IN_ROUND_CW] + 1) > FLIP_ROUND_IN) continue;
     std::vector<RowBit> picked;
     for (const RowBit& bit : entry.second) {
       int outer = map.outer_cw[BlockMap::index(bit.row, bit.p)];
@@ -1151,6 +1154,7 @@ void test_flip_budget() {
       errors.push_back({4, bit.row, bit.p});
     }
     chosen.push_back(entry.first);
+    per_round[entry.first / IN_ROUND_CW]++;
   }
   check(chosen.size() == count, "codewords in class 0", static_cast<long>(chosen.size()));
 

@@ -323,8 +323,9 @@ bool report(const Settings& settings, double probability, const PointTotals& tot
   std::printf("raw p %.4g (measured %.4g), Eb/N0 %.2f dB per line bit or %.2f dB per payload bit, %ld blocks, %.4g payload bits\n",
               probability, totals.raw_errors / (static_cast<double>(totals.blocks) * BLOCK_BITS), ebn0,
               ebn0 - 10.0 * std::log10(CODE_RATE), totals.blocks, payload);
-  std::printf("  iterations %d, budgets: Chien %d, flip inner %d outer %d, inner cap %d, group inner %d outer %d\n",
-              settings.iterations, b.chien, b.flip_in, b.flip_out, b.cap_in, b.group_in, b.group_out);
+  std::printf("  iterations %d, budgets: Chien %d, flip inner %d outer %d, flip round inner %d outer %d, inner cap %d, group inner %d outer %d\n",
+              settings.iterations, b.chien, b.flip_in, b.flip_out, b.flip_round_in, b.flip_round_out, b.cap_in,
+              b.group_in, b.group_out);
   std::printf("  Chien candidate rules: unchanged skip %s, split test first %s; limited inner iterations %d\n",
               b.skip_unchanged ? "on" : "off", b.split_first ? "on" : "off", b.limited_iterations);
   print_schedule("budgeted", totals.budgeted, payload);
@@ -348,6 +349,7 @@ void usage() {
   std::fprintf(stderr,
                "usage: zf_ber [--p P | --ebn0 DB | --sweep FROM:TO:STEP] [--blocks N] [--report-p P] [--report-blocks N]\n"
                "              [--threads N] [--seed N] [--iterations N] [--chien N] [--flip-in N] [--flip-out N]\n"
+               "              [--flip-round-in N] [--flip-round-out N]\n"
                "              [--cap-in N] [--group-in N] [--group-out N] [--group N] [--skip-unchanged] [--split-first]\n"
                "              [--limited-iterations N] [--budgeted-only] [--no-loads]\n"
                "Eb/N0 is per line bit, a budget of 0 is none\n");
@@ -400,6 +402,8 @@ int main(int argc, char** argv) {
     else if (option == "--chien") settings.budgets.chien = std::stoi(value);
     else if (option == "--flip-in") settings.budgets.flip_in = std::stoi(value);
     else if (option == "--flip-out") settings.budgets.flip_out = std::stoi(value);
+    else if (option == "--flip-round-in") settings.budgets.flip_round_in = std::stoi(value);
+    else if (option == "--flip-round-out") settings.budgets.flip_round_out = std::stoi(value);
     else if (option == "--cap-in") settings.budgets.cap_in = std::stoi(value);
     else if (option == "--group-in") settings.budgets.group_in = std::stoi(value);
     else if (option == "--group-out") settings.budgets.group_out = std::stoi(value);
