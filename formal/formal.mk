@@ -14,7 +14,7 @@ SBY            ?= sby
 
 FORMAL_SCHED_RTL := rtl/zf_pkg.sv rtl/zf_sched_lane.sv rtl/zf_sched_ctrl.sv rtl/zf_sched.sv
 FORMAL_XUPD_RTL  := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_xupd_tables_pkg.sv rtl/zf_xupd_map.sv \
-                    rtl/zf_xupd_budget.sv rtl/zf_xupd_front.sv rtl/zf_xupd_group.sv \
+                    rtl/zf_xupd_front.sv rtl/zf_xupd_group.sv \
                     rtl/zf_xupd_power12.sv rtl/zf_xupd_power10.sv rtl/zf_xupd.sv
 
 # Small update unit for the drain and group proofs: flip stores of 4 and 2

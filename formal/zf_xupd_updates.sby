@@ -36,7 +36,6 @@ strip/zf_pkg.sv
 strip/zf_xupd_pkg.sv
 strip/zf_xupd_tables_pkg.sv
 strip/zf_xupd_map.sv
-strip/zf_xupd_budget.sv
 strip/zf_xupd_front.sv
 strip/zf_xupd_group.sv
 strip/zf_xupd_power12.sv
@@ -51,7 +50,6 @@ small/zf_pkg.sv
 small/zf_xupd_pkg.sv
 small/zf_xupd_tables_pkg.sv
 small/zf_xupd_map.sv
-small/zf_xupd_budget.sv
 small/zf_xupd_front.sv
 small/zf_xupd_group.sv
 small/zf_xupd_power12.sv
@@ -66,7 +64,6 @@ strip/zf_pkg.sv build/formal/strip/zf_pkg.sv
 strip/zf_xupd_pkg.sv build/formal/strip/zf_xupd_pkg.sv
 strip/zf_xupd_tables_pkg.sv build/formal/strip/zf_xupd_tables_pkg.sv
 strip/zf_xupd_map.sv build/formal/strip/zf_xupd_map.sv
-strip/zf_xupd_budget.sv build/formal/strip/zf_xupd_budget.sv
 strip/zf_xupd_front.sv build/formal/strip/zf_xupd_front.sv
 strip/zf_xupd_group.sv build/formal/strip/zf_xupd_group.sv
 strip/zf_xupd_power12.sv build/formal/strip/zf_xupd_power12.sv
@@ -76,7 +73,6 @@ small/zf_pkg.sv build/formal/strip_xupd_small/zf_pkg.sv
 small/zf_xupd_pkg.sv build/formal/strip_xupd_small/zf_xupd_pkg.sv
 small/zf_xupd_tables_pkg.sv build/formal/strip_xupd_small/zf_xupd_tables_pkg.sv
 small/zf_xupd_map.sv build/formal/strip_xupd_small/zf_xupd_map.sv
-small/zf_xupd_budget.sv build/formal/strip_xupd_small/zf_xupd_budget.sv
 small/zf_xupd_front.sv build/formal/strip_xupd_small/zf_xupd_front.sv
 small/zf_xupd_group.sv build/formal/strip_xupd_small/zf_xupd_group.sv
 small/zf_xupd_power12.sv build/formal/strip_xupd_small/zf_xupd_power12.sv

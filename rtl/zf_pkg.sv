@@ -99,6 +99,8 @@ package zf_pkg;
   localparam int CHIEN_BUDGET    = 16;
   localparam int FLIP_BUDGET_IN  = 20;
   localparam int FLIP_BUDGET_OUT = 13;
+  localparam int FLIP_ROUND_IN   = 8;                     // per class and 32 inner codewords
+  localparam int FLIP_ROUND_OUT  = 8;                     // per class and 4 Chien decodes
   localparam int INNER_CAP       = 160;                   // corrected bits per inner half
   localparam int INNER_ENGINES   = 4;
   localparam int CHIEN_ENGINES   = 4;
@@ -106,7 +108,7 @@ package zf_pkg;
   localparam int UPDATE_PORTS    = 8;                     // syndrome increments per bank and cycle
   localparam int FLIP_PORTS      = 8;                     // flip requests per cycle
   localparam int FLIP_ENGINES    = 8;                     // read-modify-write engines, macro m to m mod 8
-  localparam int FLIP_QUEUE_DEPTH = 8;                    // queue entries per engine
+  localparam int FLIP_QUEUE_DEPTH = 4;                    // queue entries per engine
   localparam int FLIP_PUSH       = 2;                     // flips taken per engine and cycle
   localparam int FLIP_ISSUE      = 2;                     // flips started per engine and cycle
 

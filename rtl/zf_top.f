@@ -49,7 +49,6 @@ rtl/zf_syn_bank.sv
 rtl/zf_top.sv
 rtl/zf_tx.sv
 rtl/zf_xupd.sv
-rtl/zf_xupd_budget.sv
 rtl/zf_xupd_front.sv
 rtl/zf_xupd_group.sv
 rtl/zf_xupd_map.sv

@@ -54,13 +54,9 @@ module zf_xupd_front
 
   localparam int MAP_CW_W = OUTER ? $bits(out_cw_t) : $bits(in_cw_t);
   localparam int MATCH_W = $clog2(POSITIONS + 1);
-  localparam int PATTERNS = 1 << (DECODES - 1);
-  localparam int ROOM_W = BUDGET_W + 1;
   localparam int CAP_W = $clog2(INNER_CAP + 1);
-  localparam int NEED_W = $clog2(ITEMS + 1);
   localparam logic [BUDGET_W-1:0] LIMIT = BUDGET_W'(OUTER ? FLIP_BUDGET_OUT : FLIP_BUDGET_IN);
   localparam logic [GROUP_W-1:0] GROUP_LIMIT = GROUP_W'(OUTER ? GROUP_BUDGET_OUT : GROUP_BUDGET_IN);
-  localparam int GROUP_ROOM_W = GROUP_W + 1;
 
   typedef struct packed {
     logic                valid;
@@ -151,18 +147,16 @@ module zf_xupd_front
   end
 
   // ==========================================================================
-  // Placement, class and group matches
+  // Placement
   // ==========================================================================
 
-  // Same-class and same-group counts are taken here, a stage ahead of the
-  // budget, so that the decodes of one result chain through muxes only.
-
-  drain_item_t [ITEMS-1:0]                            place_item;
-  logic        [ITEMS-1:0][ MATCH_W-1:0]              own_match;
-  logic        [ITEMS-1:0][ DECODES-1:0][MATCH_W-1:0] prior_match;
-  logic        [ITEMS-1:0][PATTERNS-1:0][ ROOM_W-1:0] item_used;
-  drain_item_t [ITEMS-1:0]                            place_item_r;
-  logic        [ITEMS-1:0][ CLASS_W-1:0]              class_r;
+  drain_item_t [  ITEMS-1:0]              place_item;
+  drain_item_t [  ITEMS-1:0]              place_item_r;
+  logic        [  ITEMS-1:0][CLASS_W-1:0] class_r;
+  logic        [  ITEMS-1:0][        2:0] group_r;
+  logic        [  ITEMS-1:0]              cross_r;
+  logic        [DECODES-1:0][MATCH_W-1:0] dec_items;
+  logic        [DECODES-1:0][MATCH_W-1:0] dec_items_r;
 
   always_comb begin
     for (int x = 0; x < ITEMS; x++) begin
@@ -187,132 +181,12 @@ module zf_xupd_front
       place_item[x].target         = map_item[x].target;
       place_item[x].degree         = map_item[x].degree;
     end
-
-    for (int x = 0; x < ITEMS; x++) begin
-      own_match[x]   = '0;
-      prior_match[x] = '0;
-      for (int y = 0; y < ITEMS; y++) begin
-        if (ctx2_r.item_valid[y] && (map_item[y].class_index == map_item[x].class_index)) begin
-          if (y / POSITIONS == x / POSITIONS) begin
-            own_match[x] = own_match[x] + 1'b1;
-          end else if (y / POSITIONS < x / POSITIONS) begin
-            prior_match[x][y/POSITIONS] = prior_match[x][y/POSITIONS] + 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // Positions of the result in the class of item x, up to its own decode,
-  // when the earlier decodes of the result are taken as in pattern. Only the
-  // patterns of the decodes before the item's own are formed.
-  always_comb begin
-    item_used = '0;
-    for (int x = 0; x < ITEMS; x++) begin
-      for (int pattern = 0; pattern < (1 << (x / POSITIONS)); pattern++) begin
-        item_used[x][pattern] = ROOM_W'(own_match[x]);
-        for (int prior = 0; prior < DECODES - 1; prior++) begin
-          if (pattern[prior] && (prior < x / POSITIONS)) begin
-            item_used[x][pattern] = item_used[x][pattern] + ROOM_W'(prior_match[x][prior]);
-          end
-        end
-      end
-    end
-  end
-
-  // Same-group crossings of the result, as for the classes
-  logic [ITEMS-1:0][ MATCH_W-1:0]                   own_group_match;
-  logic [ITEMS-1:0][ DECODES-1:0][     MATCH_W-1:0] prior_group_match;
-  logic [ITEMS-1:0][PATTERNS-1:0][GROUP_ROOM_W-1:0] group_used;
-  logic [ITEMS-1:0][         2:0]                   group_r;
-  logic [ITEMS-1:0]                                 cross_r;
-
-  always_comb begin
-    for (int x = 0; x < ITEMS; x++) begin
-      own_group_match[x]   = '0;
-      prior_group_match[x] = '0;
-      for (int y = 0; y < ITEMS; y++) begin
-        if (ctx2_r.item_valid[y] && map_item[y].crosses &&
-            (map_item[y].target[GROUP_LSB+:3] == map_item[x].target[GROUP_LSB+:3])) begin
-          if (y / POSITIONS == x / POSITIONS) begin
-            own_group_match[x] = own_group_match[x] + 1'b1;
-          end else if (y / POSITIONS < x / POSITIONS) begin
-            prior_group_match[x][y/POSITIONS] = prior_group_match[x][y/POSITIONS] + 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    group_used = '0;
-    for (int x = 0; x < ITEMS; x++) begin
-      for (int pattern = 0; pattern < (1 << (x / POSITIONS)); pattern++) begin
-        group_used[x][pattern] = GROUP_ROOM_W'(own_group_match[x]);
-        for (int prior = 0; prior < DECODES - 1; prior++) begin
-          if (pattern[prior] && (prior < x / POSITIONS)) begin
-            group_used[x][pattern] = group_used[x][pattern] +
-                GROUP_ROOM_W'(prior_group_match[x][prior]);
-          end
-        end
-      end
-    end
-  end
-
-  // Positions that the half holds after decode e for each pattern of the
-  // decodes before it, for the correction cap
-  logic [DECODES-1:0][PATTERNS-1:0][NEED_W-1:0] cap_need;
-  logic [DECODES-1:0][ MATCH_W-1:0]             dec_items;
-  logic [DECODES-1:0][ MATCH_W-1:0]             dec_items_r;
-
-  always_comb begin
     for (int e = 0; e < DECODES; e++) begin
       dec_items[e] = '0;
       for (int k = 0; k < POSITIONS; k++) begin
         dec_items[e] = dec_items[e] + MATCH_W'(ctx2_r.item_valid[e*POSITIONS+k]);
       end
     end
-    cap_need = '0;
-    for (int e = 0; e < DECODES; e++) begin
-      for (int pattern = 0; pattern < (1 << e); pattern++) begin
-        cap_need[e][pattern] = NEED_W'(dec_items[e]);
-        for (int prior = 0; prior < DECODES - 1; prior++) begin
-          if (pattern[prior] && (prior < e)) begin
-            cap_need[e][pattern] = cap_need[e][pattern] + NEED_W'(dec_items[prior]);
-          end
-        end
-      end
-    end
-  end
-
-  // Class and group matches between each item entering the budget stage and
-  // each item of the result leaving it, summed by decode of the leaving
-  // result
-  logic                                         forward_nxt;
-  logic [  ITEMS-1:0][DECODES-1:0][MATCH_W-1:0] forward_match;
-  logic [  ITEMS-1:0][DECODES-1:0][MATCH_W-1:0] forward_group_match;
-  logic [DECODES-1:0][MATCH_W-1:0]              forward_items;
-
-  always_comb begin
-    forward_nxt = ctx3_r.valid && (ctx3_r.lane == ctx2_r.lane) && (ctx3_r.epoch == ctx2_r.epoch);
-    for (int x = 0; x < ITEMS; x++) begin
-      for (int e = 0; e < DECODES; e++) begin
-        logic [MATCH_W-1:0] sum;
-        logic [MATCH_W-1:0] group_sum;
-        sum       = '0;
-        group_sum = '0;
-        for (int k = 0; k < POSITIONS; k++) begin
-          sum = sum + MATCH_W'(ctx3_r.item_valid[e*POSITIONS+k] &&
-              (map_item[x].class_index == class_r[e*POSITIONS+k]));
-          group_sum = group_sum + MATCH_W'(ctx3_r.item_valid[e*POSITIONS+k] &&
-              cross_r[e*POSITIONS+k] &&
-              (map_item[x].target[GROUP_LSB+:3] == group_r[e*POSITIONS+k]));
-        end
-        forward_match[x][e]       = sum;
-        forward_group_match[x][e] = group_sum;
-      end
-    end
-    forward_items = dec_items_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -329,315 +203,156 @@ module zf_xupd_front
   // Count rules
   // ==========================================================================
 
-  localparam int SLACK_W = ROOM_W + 2;
-  localparam int CAP_SLACK_W = CAP_W + 1;
+  // Each lane keeps the room left in every class for the half and for the
+  // round, in every group and under the cap. The decodes of a result are
+  // taken in order through their class, group and cap loads, and the room
+  // left after the last one is stored in the same cycle, so the next result
+  // reads it from registers. No position is compared with another one.
 
-  logic [DECODES-1:0]               accept;
-  logic [  ITEMS-1:0]               accept_item;
-  logic [  ITEMS-1:0][PATTERNS-1:0] item_fits;
-  logic [DECODES-1:0][PATTERNS-1:0] cap_fits;
+  localparam int ROUND_W = 4;
+  localparam logic [ROUND_W-1:0] ROUND_LIMIT = ROUND_W'(OUTER ? FLIP_ROUND_OUT : FLIP_ROUND_IN);
+  localparam int ROUND_ID_W = 3;
 
-  zf_xupd_budget #(
-    .DECODES  (DECODES),
-    .POSITIONS(POSITIONS)
-  ) u_budget (
-    .i_dec_valid(ctx3_r.dec_valid),
-    .i_item_fits(item_fits),
-    .i_cap_fits (cap_fits),
-    .o_accept   (accept)
-  );
+  typedef logic [RX_MACROS-1:0][BUDGET_W-1:0] class_room_t;
+  typedef logic [RX_MACROS-1:0][ROUND_W-1:0] round_room_t;
+  typedef logic [UPD_GROUPS-1:0][GROUP_W-1:0] group_room_t;
 
-  // The counters take a result's positions one cycle after its check, which
-  // keeps the per-class and per-group sums off the budget path. The next
-  // result sees them through a forward. A lane's counters move to a new
-  // epoch with the first result that carries it.
+  logic        [        1:0]                              count_epoch_r;
+  class_room_t [        1:0]                              class_room_r;
+  round_room_t [        1:0]                              round_room_r;
+  group_room_t [        1:0]                              group_room_r;
+  logic        [        1:0][     CAP_W-1:0]              cap_room_r;
+  logic        [        1:0][ROUND_ID_W-1:0]              round_id_r;
+  logic        [        1:0]                              count_epoch_nxt;
+  class_room_t [        1:0]                              class_room_nxt;
+  round_room_t [        1:0]                              round_room_nxt;
+  group_room_t [        1:0]                              group_room_nxt;
+  logic        [        1:0][     CAP_W-1:0]              cap_room_nxt;
+  logic        [        1:0][ROUND_ID_W-1:0]              round_id_nxt;
 
-  logic                                                 pend_valid_r;
-  lane_t                                                pend_lane_r;
-  logic                                                 pend_epoch_r;
-  logic  [     ITEMS-1:0]                               pend_item_r;
-  logic  [     ITEMS-1:0][   CLASS_W-1:0]               pend_class_r;
-  logic  [     ITEMS-1:0][           2:0]               pend_group_r;
-  logic  [     ITEMS-1:0]                               pend_cross_r;
-  logic  [ RX_MACROS-1:0][ITEM_CNT_W-1:0]               pend_add;
-  logic  [UPD_GROUPS-1:0][ITEM_CNT_W-1:0]               pend_group_add;
-  logic  [     CAP_W-1:0]                               pend_total;
-  logic  [           1:0]                               count_epoch_r;
-  logic  [           1:0][ RX_MACROS-1:0][BUDGET_W-1:0] count_r;
-  logic  [           1:0][UPD_GROUPS-1:0][ GROUP_W-1:0] group_count_r;
-  logic  [           1:0][     CAP_W-1:0]               cap_room_r;
-  logic  [           1:0]                               count_epoch_nxt;
-  logic  [           1:0][ RX_MACROS-1:0][BUDGET_W-1:0] count_nxt;
-  logic  [           1:0][UPD_GROUPS-1:0][ GROUP_W-1:0] group_count_nxt;
-  logic  [           1:0][     CAP_W-1:0]               cap_room_nxt;
-  logic  [   DECODES-1:0]                               pend_accept_r;
-  logic  [   DECODES-1:0][   MATCH_W-1:0]               pend_items_r;
+  logic        [DECODES-1:0]                              accept;
+  logic        [  ITEMS-1:0]                              accept_item;
+  logic        [DECODES-1:0][ RX_MACROS-1:0][MATCH_W-1:0] class_need;
+  logic        [DECODES-1:0][UPD_GROUPS-1:0][MATCH_W-1:0] group_need;
 
-  // Class and group sums of each decode of the result in the budget stage,
-  // so that its acceptance selects whole sums a cycle later
-  logic  [   DECODES-1:0][ RX_MACROS-1:0][ MATCH_W-1:0] dec_add;
-  logic  [   DECODES-1:0][UPD_GROUPS-1:0][ MATCH_W-1:0] dec_group_add;
-  logic  [   DECODES-1:0][ RX_MACROS-1:0][ MATCH_W-1:0] pend_dec_add_r;
-  logic  [   DECODES-1:0][UPD_GROUPS-1:0][ MATCH_W-1:0] pend_dec_group_add_r;
-  logic  [     ITEMS-1:0]                               pend_present_r;
-
+  // Loads of each decode by class and by group
   always_comb begin
+    class_need = '0;
+    group_need = '0;
     for (int e = 0; e < DECODES; e++) begin
-      for (int c = 0; c < RX_MACROS; c++) begin
-        logic [MATCH_W-1:0] sum;
-        sum = '0;
-        for (int k = 0; k < POSITIONS; k++) begin
-          sum = sum + MATCH_W'(ctx3_r.item_valid[e*POSITIONS+k] &&
-              (class_r[e*POSITIONS+k] == CLASS_W'(c)));
-        end
-        dec_add[e][c] = sum;
-      end
-      for (int g = 0; g < UPD_GROUPS; g++) begin
-        logic [MATCH_W-1:0] sum;
-        sum = '0;
-        for (int k = 0; k < POSITIONS; k++) begin
-          sum = sum + MATCH_W'(ctx3_r.item_valid[e*POSITIONS+k] && cross_r[e*POSITIONS+k] &&
-              (group_r[e*POSITIONS+k] == 3'(g)));
-        end
-        dec_group_add[e][g] = sum;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    pend_dec_add_r       <= dec_add;
-    pend_dec_group_add_r <= dec_group_add;
-    pend_present_r       <= ctx3_r.item_valid;
-  end
-
-  always_comb begin
-    pend_add       = '0;
-    pend_group_add = '0;
-    for (int e = 0; e < DECODES; e++) begin
-      if (pend_accept_r[e]) begin
+      for (int k = 0; k < POSITIONS; k++) begin
         for (int c = 0; c < RX_MACROS; c++) begin
-          pend_add[c] = pend_add[c] + ITEM_CNT_W'(pend_dec_add_r[e][c]);
+          class_need[e][c] = class_need[e][c] + MATCH_W'(ctx3_r.item_valid[e*POSITIONS+k] &&
+                                                         (class_r[e*POSITIONS+k] == CLASS_W'(c)));
         end
         for (int g = 0; g < UPD_GROUPS; g++) begin
-          pend_group_add[g] = pend_group_add[g] + ITEM_CNT_W'(pend_dec_group_add_r[e][g]);
+          group_need[e][g] = group_need[e][g] + MATCH_W'(ctx3_r.item_valid[e*POSITIONS+k] &&
+                                                         cross_r[e*POSITIONS+k] &&
+                                                         (group_r[e*POSITIONS+k] == 3'(g)));
         end
       end
     end
-    pend_total = '0;
-    for (int e = 0; e < DECODES; e++) begin
-      if (pend_accept_r[e]) pend_total = pend_total + CAP_W'(pend_items_r[e]);
-    end
   end
 
-  // A half start marks the lane's counters as belonging to the half that
-  // ends. Without it, a half that brings no result would leave counts that
-  // the epoch bit takes for those of the half after next.
+  // A lane restarts its rooms with the first result of a new epoch. A half
+  // start marks the lane's rooms as those of the half that ends, since a half
+  // that brings no result would otherwise leave rooms that the epoch bit of
+  // the half after next takes for its own.
+  //
+  // Inner rounds are the codeword index over 32. An outer round starts with
+  // every fourth decode of four or more positions, which are the Chien
+  // decodes, and the round id then counts them modulo four.
   always_comb begin
+    class_room_t                  class_room;
+    round_room_t                  round_room;
+    group_room_t                  group_room;
+    logic        [     CAP_W-1:0] cap_room;
+    logic                         restart;
+    logic                         new_round;
+    logic                         round_rule;
+    logic        [ROUND_ID_W-1:0] round_id;
+    lane_t                        lane;
+
     count_epoch_nxt = count_epoch_r;
-    count_nxt       = count_r;
-    group_count_nxt = group_count_r;
+    class_room_nxt  = class_room_r;
+    round_room_nxt  = round_room_r;
+    group_room_nxt  = group_room_r;
     cap_room_nxt    = cap_room_r;
-    for (int lane = 0; lane < 2; lane++) begin
-      if (pend_valid_r && (pend_lane_r == lane_t'(lane))) begin
-        if (pend_epoch_r != count_epoch_r[lane]) begin
-          count_epoch_nxt[lane] = pend_epoch_r;
-          cap_room_nxt[lane]    = CAP_W'(INNER_CAP) - pend_total;
-          for (int c = 0; c < RX_MACROS; c++) begin
-            count_nxt[lane][c] = BUDGET_W'(pend_add[c]);
-          end
-          for (int g = 0; g < UPD_GROUPS; g++) begin
-            group_count_nxt[lane][g] = GROUP_W'(pend_group_add[g]);
-          end
-        end else begin
-          cap_room_nxt[lane] = cap_room_r[lane] - pend_total;
-          for (int c = 0; c < RX_MACROS; c++) begin
-            count_nxt[lane][c] = count_r[lane][c] + BUDGET_W'(pend_add[c]);
-          end
-          for (int g = 0; g < UPD_GROUPS; g++) begin
-            group_count_nxt[lane][g] = group_count_r[lane][g] + GROUP_W'(pend_group_add[g]);
-          end
-        end
-      end else if (i_half_start[lane]) begin
-        count_epoch_nxt[lane] = lane_epoch_r[lane];
-      end
-    end
-  end
+    round_id_nxt    = round_id_r;
+    accept          = '0;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      count_r       <= '0;
-      group_count_r <= '0;
-      cap_room_r    <= {2{CAP_W'(INNER_CAP)}};
-      count_epoch_r <= '0;
+    lane            = ctx3_r.lane;
+    restart         = (ctx3_r.epoch != count_epoch_r[lane]);
+    class_room      = restart ? {RX_MACROS{BUDGET_W'(LIMIT)}} : class_room_r[lane];
+    round_room      = round_room_r[lane];
+    group_room      = restart ? {UPD_GROUPS{GROUP_W'(GROUP_LIMIT)}} : group_room_r[lane];
+    cap_room        = restart ? CAP_W'(INNER_CAP) : cap_room_r[lane];
+    round_id        = restart ? '0 : round_id_r[lane];
+    if (OUTER) begin
+      round_rule = ctx3_r.item_valid[3];
+      new_round  = round_rule && (round_id[1:0] == 2'd0);
+      round_id   = round_rule ? ROUND_ID_W'(round_id[1:0] + 2'd1) : round_id;
     end else begin
-      count_r       <= count_nxt;
-      group_count_r <= group_count_nxt;
-      cap_room_r    <= cap_room_nxt;
-      count_epoch_r <= count_epoch_nxt;
+      round_rule = 1'b1;
+      new_round  = restart || (ctx3_r.cw_base[7:5] != round_id);
+      round_id   = ctx3_r.cw_base[7:5];
     end
-  end
+    if (new_round) round_room = {RX_MACROS{ROUND_LIMIT}};
 
-  // Room left for each item and pattern once the counters are known, taken
-  // a stage ahead of the check. The counters are read as they will stand
-  // when the result reaches the check: the registered count, by class decode
-  // to keep the unused codes 52..63 out of the arrays, plus the matches of
-  // the result that the counters take in this cycle. Only the forward of
-  // the result ahead is left for the check itself.
-  logic signed [     ITEMS-1:0][PATTERNS-1:0][    SLACK_W-1:0] item_slack;
-  logic signed [     ITEMS-1:0][PATTERNS-1:0][    SLACK_W-1:0] item_slack_r;
-  logic signed [     ITEMS-1:0][PATTERNS-1:0][    SLACK_W-1:0] group_slack;
-  logic signed [     ITEMS-1:0][PATTERNS-1:0][    SLACK_W-1:0] group_slack_r;
-  logic signed [   DECODES-1:0][PATTERNS-1:0][CAP_SLACK_W-1:0] cap_slack;
-  logic signed [   DECODES-1:0][PATTERNS-1:0][CAP_SLACK_W-1:0] cap_slack_r;
-  logic        [     ITEMS-1:0][ DECODES-1:0][    MATCH_W-1:0] forward_match_r;
-  logic        [     ITEMS-1:0][ DECODES-1:0][    MATCH_W-1:0] forward_group_match_r;
-  logic        [   DECODES-1:0][ MATCH_W-1:0]                  forward_items_r;
-
-  // The lane's counters, and whether the result ahead of the one in this
-  // stage lands on them, are taken a cycle early, so that the lane select
-  // and its fan-out stay off the room path. The sums below assume that the
-  // epoch matches, and the epoch picks them or the bare room last.
-  logic        [ RX_MACROS-1:0][BUDGET_W-1:0]                  lane_count_r;
-  logic        [UPD_GROUPS-1:0][ GROUP_W-1:0]                  lane_group_count_r;
-  logic                                                        pend_hit_r;
-  logic                                                        pend_restart_r;
-
-  always_ff @(posedge i_clk) begin
-    lane_count_r <= count_nxt[ctx1_r.lane];
-    lane_group_count_r <= group_count_nxt[ctx1_r.lane];
-    pend_hit_r <= ctx3_r.valid && (ctx3_r.lane == ctx1_r.lane);
-    pend_restart_r     <= ctx3_r.valid && (ctx3_r.lane == ctx1_r.lane) &&
-        (ctx3_r.epoch != count_epoch_nxt[ctx1_r.lane]);
-  end
-
-  always_comb begin
-    logic                         epoch_match;
-    logic        [  BUDGET_W-1:0] base_count;
-    logic        [   GROUP_W-1:0] base_group_count;
-    logic        [ITEM_CNT_W-1:0] pend_count;
-    logic        [ITEM_CNT_W-1:0] pend_group_count;
-    logic        [     CAP_W-1:0] base_cap_room;
-    logic        [   MATCH_W-1:0] match;
-    logic        [   MATCH_W-1:0] group_match;
-    logic signed [   SLACK_W-1:0] counter_room;
-    logic signed [   SLACK_W-1:0] group_counter_room;
-    epoch_match   = (ctx2_r.epoch == count_epoch_nxt[ctx2_r.lane]);
-    base_cap_room = epoch_match ? cap_room_nxt[ctx2_r.lane] : CAP_W'(INNER_CAP);
-    item_slack    = '0;
-    group_slack   = '0;
-    match         = '0;
-    group_match   = '0;
-    for (int x = 0; x < ITEMS; x++) begin
-      base_count       = '0;
-      base_group_count = '0;
-      pend_count       = '0;
-      pend_group_count = '0;
-      if (!pend_restart_r) begin
+    for (int e = 0; e < DECODES; e++) begin
+      logic fits;
+      fits = ctx3_r.dec_valid[e] && (OUTER || (CAP_W'(dec_items_r[e]) <= cap_room));
+      for (int c = 0; c < RX_MACROS; c++) begin
+        if (BUDGET_W'(class_need[e][c]) > class_room[c]) fits = 1'b0;
+        if (round_rule && ((ROUND_W + 1)'(class_need[e][c]) > (ROUND_W + 1)'(round_room[c]))) begin
+          fits = 1'b0;
+        end
+      end
+      for (int g = 0; g < UPD_GROUPS; g++) begin
+        if (GROUP_W'(group_need[e][g]) > group_room[g]) fits = 1'b0;
+      end
+      accept[e] = fits;
+      if (fits) begin
+        cap_room = cap_room - CAP_W'(dec_items_r[e]);
         for (int c = 0; c < RX_MACROS; c++) begin
-          base_count = base_count |
-              (lane_count_r[c] & {BUDGET_W{map_item[x].class_index == CLASS_W'(c)}});
+          class_room[c] = class_room[c] - BUDGET_W'(class_need[e][c]);
+          if (round_rule) round_room[c] = round_room[c] - ROUND_W'(class_need[e][c]);
         end
-        base_group_count = lane_group_count_r[map_item[x].target[GROUP_LSB+:3]];
-      end
-      if (pend_hit_r) begin
-        for (int e = 0; e < DECODES; e++) begin
-          match       = '0;
-          group_match = '0;
-          for (int k = 0; k < POSITIONS; k++) begin
-            match = match + MATCH_W'(pend_present_r[e*POSITIONS+k] &&
-                (pend_class_r[e*POSITIONS+k] == map_item[x].class_index) &&
-                (map_item[x].class_index < CLASS_W'(RX_MACROS)));
-            group_match = group_match + MATCH_W'(pend_present_r[e*POSITIONS+k] &&
-                pend_cross_r[e*POSITIONS+k] &&
-                (pend_group_r[e*POSITIONS+k] == map_item[x].target[GROUP_LSB+:3]));
-          end
-          if (pend_accept_r[e]) begin
-            pend_count       = pend_count + ITEM_CNT_W'(match);
-            pend_group_count = pend_group_count + ITEM_CNT_W'(group_match);
-          end
-        end
-      end
-      counter_room = $signed(SLACK_W'(LIMIT)) - $signed(SLACK_W'(base_count)) -
-        $signed(SLACK_W'(pend_count));
-      group_counter_room = $signed(SLACK_W'(GROUP_LIMIT)) - $signed(SLACK_W'(base_group_count)) -
-        $signed(SLACK_W'(pend_group_count));
-      for (int pattern = 0; pattern < (1 << (x / POSITIONS)); pattern++) begin
-        item_slack[x][pattern]  = counter_room - $signed(SLACK_W'(item_used[x][pattern]));
-        group_slack[x][pattern] = group_counter_room - $signed(SLACK_W'(group_used[x][pattern]));
-        if (!epoch_match) begin
-          item_slack[x][pattern] = $signed(SLACK_W'(LIMIT)) -
-            $signed(SLACK_W'(item_used[x][pattern]));
-          group_slack[x][pattern] = $signed(SLACK_W'(GROUP_LIMIT)) -
-            $signed(SLACK_W'(group_used[x][pattern]));
+        for (int g = 0; g < UPD_GROUPS; g++) begin
+          group_room[g] = group_room[g] - GROUP_W'(group_need[e][g]);
         end
       end
     end
-    cap_slack = '0;
-    for (int e = 0; e < DECODES; e++) begin
-      for (int pattern = 0; pattern < (1 << e); pattern++) begin
-        cap_slack[e][pattern] = $signed({1'b0, base_cap_room}) -
-          $signed(CAP_SLACK_W'(cap_need[e][pattern]));
+
+    for (int l = 0; l < 2; l++) begin
+      if (ctx3_r.valid && (lane == lane_t'(l))) begin
+        count_epoch_nxt[l] = ctx3_r.epoch;
+        class_room_nxt[l]  = class_room;
+        round_room_nxt[l]  = round_room;
+        group_room_nxt[l]  = group_room;
+        cap_room_nxt[l]    = cap_room;
+        round_id_nxt[l]    = round_id;
+      end else if (i_half_start[l]) begin
+        count_epoch_nxt[l] = lane_epoch_r[l];
       end
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    item_slack_r          <= item_slack;
-    group_slack_r         <= group_slack;
-    cap_slack_r           <= cap_slack;
-    forward_match_r       <= forward_match;
-    forward_group_match_r <= forward_group_match;
-    forward_items_r       <= forward_items;
-  end
-
-  // The check takes its own copy of the acceptance of the result ahead,
-  // cleared when that result does not forward, so that the wide fan-out of
-  // the pending acceptance stays off the check.
-  logic [DECODES-1:0] forward_accept_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      forward_accept_r <= '0;
+      count_epoch_r <= '0;
+      class_room_r  <= {2 * RX_MACROS{BUDGET_W'(LIMIT)}};
+      round_room_r  <= {2 * RX_MACROS{ROUND_LIMIT}};
+      group_room_r  <= {2 * UPD_GROUPS{GROUP_W'(GROUP_LIMIT)}};
+      cap_room_r    <= {2{CAP_W'(INNER_CAP)}};
+      round_id_r    <= '0;
     end else begin
-      forward_accept_r <= forward_nxt ? accept : '0;
-    end
-  end
-
-  // Item x fits for a pattern of the decodes before it when its class, and
-  // its group if it crosses, stay within their limits. The forward counts
-  // only the decodes of the result ahead that were accepted.
-  always_comb begin
-    item_fits = '1;
-    for (int x = 0; x < ITEMS; x++) begin
-      logic [SLACK_W-1:0] forward_count;
-      logic [SLACK_W-1:0] forward_group_count;
-      forward_count       = '0;
-      forward_group_count = '0;
-      for (int e = 0; e < DECODES; e++) begin
-        if (forward_accept_r[e]) begin
-          forward_count       = forward_count + SLACK_W'(forward_match_r[x][e]);
-          forward_group_count = forward_group_count + SLACK_W'(forward_group_match_r[x][e]);
-        end
-      end
-      for (int pattern = 0; pattern < (1 << (x / POSITIONS)); pattern++) begin
-        item_fits[x][pattern] = !ctx3_r.item_valid[x] ||
-          (($signed(forward_count) <= $signed(item_slack_r[x][pattern])) &&
-           (!cross_r[x] || ($signed(forward_group_count) <= $signed(group_slack_r[x][pattern]))));
-      end
-    end
-  end
-
-  always_comb begin
-    logic [CAP_SLACK_W-1:0] cap_forward;
-    cap_forward = '0;
-    for (int e = 0; e < DECODES; e++) begin
-      if (forward_accept_r[e]) cap_forward = cap_forward + CAP_SLACK_W'(forward_items_r[e]);
-    end
-    cap_fits = '1;
-    for (int e = 0; e < DECODES; e++) begin
-      for (int pattern = 0; pattern < (1 << e); pattern++) begin
-        cap_fits[e][pattern] = OUTER || ($signed(cap_forward) <= $signed(cap_slack_r[e][pattern]));
-      end
+      count_epoch_r <= count_epoch_nxt;
+      class_room_r  <= class_room_nxt;
+      round_room_r  <= round_room_nxt;
+      group_room_r  <= group_room_nxt;
+      cap_room_r    <= cap_room_nxt;
+      round_id_r    <= round_id_nxt;
     end
   end
 
@@ -651,6 +366,13 @@ module zf_xupd_front
   // Accepted result
   // ==========================================================================
 
+  logic                                    pend_valid_r;
+  lane_t                                   pend_lane_r;
+  logic        [  ITEMS-1:0]               pend_item_r;
+  logic        [  ITEMS-1:0]               pend_cross_r;
+  logic        [DECODES-1:0]               pend_accept_r;
+  logic        [DECODES-1:0][ MATCH_W-1:0] pend_items_r;
+  logic        [  CAP_W-1:0]               pend_total;
   drain_item_t [  ITEMS-1:0]               pend_data_r;
   logic        [DECODES-1:0]               clear_valid_r;
   logic        [DECODES-1:0][TARGET_W-1:0] clear_cw_r;
@@ -673,16 +395,20 @@ module zf_xupd_front
 
   always_ff @(posedge i_clk) begin
     pend_lane_r  <= ctx3_r.lane;
-    pend_epoch_r <= ctx3_r.epoch;
     pend_iter_r  <= ctx3_r.iter;
-    pend_class_r <= class_r;
-    pend_group_r <= group_r;
     pend_cross_r <= cross_r;
     pend_data_r  <= place_item_r;
     pend_defer_r <= ctx3_r.dec_valid & ~accept;
     pend_items_r <= dec_items_r;
     for (int e = 0; e < DECODES; e++) begin
       clear_cw_r[e] <= ctx3_r.cw_base | TARGET_W'(e);
+    end
+  end
+
+  always_comb begin
+    pend_total = '0;
+    for (int e = 0; e < DECODES; e++) begin
+      if (pend_accept_r[e]) pend_total = pend_total + CAP_W'(pend_items_r[e]);
     end
   end
 
@@ -908,26 +634,20 @@ module zf_xupd_front
   else $error("zf_xupd_front: a flip was taken from an empty bank");
 
   a_budget_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) counts_held(count_r))
-  else $error("zf_xupd_front: a class count passed its flip budget");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rooms_held(
+    class_room_r, round_room_r, group_room_r
+  ))
+  else $error("zf_xupd_front: a class, round or group room above its budget");
 
-  function automatic logic counts_held(logic [1:0][RX_MACROS-1:0][BUDGET_W-1:0] count);
+  function automatic logic rooms_held(class_room_t [1:0] class_room, round_room_t [1:0] round_room,
+                                      group_room_t [1:0] group_room);
     for (int lane = 0; lane < 2; lane++) begin
       for (int c = 0; c < RX_MACROS; c++) begin
-        if (count[lane][c] > LIMIT) return 1'b0;
+        if (class_room[lane][c] > BUDGET_W'(LIMIT)) return 1'b0;
+        if (!OUTER && (round_room[lane][c] > ROUND_LIMIT)) return 1'b0;
       end
-    end
-    return 1'b1;
-  endfunction
-
-  a_group_budget_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) groups_held(group_count_r))
-  else $error("zf_xupd_front: a group count passed its update budget");
-
-  function automatic logic groups_held(logic [1:0][UPD_GROUPS-1:0][GROUP_W-1:0] count);
-    for (int lane = 0; lane < 2; lane++) begin
       for (int g = 0; g < UPD_GROUPS; g++) begin
-        if (count[lane][g] > GROUP_LIMIT) return 1'b0;
+        if (group_room[lane][g] > GROUP_W'(GROUP_LIMIT)) return 1'b0;
       end
     end
     return 1'b1;

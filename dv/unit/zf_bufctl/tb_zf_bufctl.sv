@@ -24,10 +24,10 @@ module tb_zf_bufctl;
   // Tail of a block's last half (specification section 9.3): its last flips
   // are offered 133 cycles after the half's boundary, the block's first word
   // is read 73 cycles later, and the queue and the round budgets put at most
-  // 16 flips on one macro from then on, which land within 56 cycles.
-  localparam int TAIL_FLIPS = FLIP_QUEUE_DEPTH + 8;
+  // 20 flips on one macro from then on, which land within 62 cycles.
+  localparam int TAIL_FLIPS = FLIP_QUEUE_DEPTH + FLIP_ROUND_IN + FLIP_ROUND_OUT;
   localparam int TAIL_READ = 73;
-  localparam int TAIL_BOUND = 56;
+  localparam int TAIL_BOUND = 62;
 
   // ==========================================================================
   // Clock, reset and design
@@ -469,8 +469,10 @@ module tb_zf_bufctl;
     end
     $display("all macros filled: %0d flips a macro landed in %0d cycles, fullest queue %0d of %0d",
              FLIP_BUDGET_IN + FLIP_BUDGET_OUT, finish - start, deepest, FLIP_QUEUE_DEPTH);
-    // The ports carry FLIP_PORTS flips a cycle, and the engines must keep up
-    if (finish - start > RX_MACROS * (FLIP_BUDGET_IN + FLIP_BUDGET_OUT) / FLIP_PORTS + 20) begin
+    // A slot carries at most FLIP_BUDGET_IN + FLIP_BUDGET_OUT flips per macro
+    // class and 432 in all (160 capped inner and 272 outer flips), so these
+    // 1,716 flips are about four slots' worth and must land within four slots.
+    if (finish - start > 4 * SLOT_WORDS) begin
       $fatal(1, "all macros filled: last flip landed %0d cycles after the first offer",
              finish - start);
     end

@@ -2,7 +2,6 @@ rtl/zf_pkg.sv
 rtl/zf_xupd_pkg.sv
 rtl/zf_xupd_tables_pkg.sv
 rtl/zf_xupd_map.sv
-rtl/zf_xupd_budget.sv
 rtl/zf_xupd_front.sv
 rtl/zf_xupd_group.sv
 rtl/zf_xupd_power12.sv

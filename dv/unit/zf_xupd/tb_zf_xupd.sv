@@ -113,6 +113,9 @@ module tb_zf_xupd;
 
   int            budget_count    [       2]          [ RX_MACROS];
   int            budget_limit    [       2];
+  int            round_count     [       2]          [ RX_MACROS];
+  int            round_id        [       2];
+  int            chien_seen      [       2];
   int            group_count     [       2]          [UPD_GROUPS];
   int            group_limit     [       2];
   int            group_defers;
@@ -164,6 +167,7 @@ module tb_zf_xupd;
     int row[OUT_T], p[OUT_T], cross_cw[OUT_T], cross_deg[OUT_T], crosses[OUT_T];
     int word[OUT_T], piece[OUT_T], piece_bit[OUT_T], class_index[OUT_T];
     bit accept;
+    int round;
     foreach (class_need[c]) class_need[c] = 0;
     foreach (group_need[g]) group_need[g] = 0;
     for (int k = 0; k < count; k++) begin
@@ -176,6 +180,17 @@ module tb_zf_xupd;
       class_need[class_index[k]]++;
       if (crosses[k] != 0) group_need[outer?cross_cw[k]/IN_GROUP_CW : cross_cw[k]%UPD_GROUPS]++;
     end
+    // Round of the flip round budget: 32 inner codewords, or four decodes of
+    // four or more positions in an outer half. A new round restarts its
+    // counts whether or not the decode is taken. Other outer decodes are
+    // outside the rounds.
+    round = -1;
+    if (!outer) round = cw / 32;
+    else if (count >= 4) round = chien_seen[lane]++ / 4;
+    if (round >= 0 && round != round_id[lane]) begin
+      foreach (round_count[lane][c]) round_count[lane][c] = 0;
+      round_id[lane] = round;
+    end
     if (!outer && half_bits[lane] + count > INNER_CAP) begin
       exp_defer++;
       cap_defers++;
@@ -184,6 +199,10 @@ module tb_zf_xupd;
     accept = 1'b1;
     foreach (class_need[c]) begin
       if (budget_count[lane][c] + class_need[c] > budget_limit[lane]) accept = 1'b0;
+      if (round >= 0 && round_count[lane][c] + class_need[c] > (outer ? FLIP_ROUND_OUT :
+                                                                FLIP_ROUND_IN)) begin
+        accept = 1'b0;
+      end
     end
     if (!accept) begin
       exp_defer++;
@@ -202,6 +221,7 @@ module tb_zf_xupd;
     decodes_taken++;
     positions_taken += count;
     foreach (class_need[c]) budget_count[lane][c] += class_need[c];
+    if (round >= 0) foreach (class_need[c]) round_count[lane][c] += class_need[c];
     foreach (group_need[g]) group_count[lane][g] += group_need[g];
     if (!outer) half_bits[lane] += count;
     exp_clears[{outer, lane[0], cw[7:0]}]++;
@@ -397,6 +417,9 @@ module tb_zf_xupd;
     for (int lane = 0; lane < 2; lane++) begin
       foreach (budget_count[lane][c]) budget_count[lane][c] = 0;
       foreach (group_count[lane][g]) group_count[lane][g] = 0;
+      foreach (round_count[lane][c]) round_count[lane][c] = 0;
+      round_id[lane]     = -1;
+      chien_seen[lane]   = 0;
       half_bits[lane]    = 0;
       budget_limit[lane] = ((lane == 0) == lane0_inner) ? FLIP_BUDGET_IN : FLIP_BUDGET_OUT;
       group_limit[lane]  = ((lane == 0) == lane0_inner) ? GROUP_BUDGET_IN : GROUP_BUDGET_OUT;
@@ -708,6 +731,9 @@ module tb_zf_xupd;
     for (int lane = 0; lane < 2; lane++) begin
       foreach (budget_count[lane][c]) budget_count[lane][c] = 0;
       foreach (group_count[lane][g]) group_count[lane][g] = 0;
+      foreach (round_count[lane][c]) round_count[lane][c] = 0;
+      round_id[lane]     = -1;
+      chien_seen[lane]   = 0;
       half_bits[lane]    = 0;
       budget_limit[lane] = FLIP_BUDGET_IN;
       group_limit[lane]  = GROUP_BUDGET_IN;

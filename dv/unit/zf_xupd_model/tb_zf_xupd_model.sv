@@ -46,6 +46,13 @@ module tb_zf_xupd_model;
   localparam int SPLIT_COUNTS[INNER_ENGINES] = '{2, 3, 1, 1};
   localparam int SPLIT_DEFERRED = 2;
 
+  // Parity degrees of the cap halves. Neighbouring codewords put their 40
+  // parity bits side by side, so a 64-bit piece can hold three of them and
+  // more than a round budget of flips. Degrees 12 to 27 keep each codeword to
+  // 16 bits in the middle of its span, two codewords a piece at most.
+  localparam int CAP_DEGREE_LOW = 12;
+  localparam int CAP_DEGREE_HIGH = 27;
+
   // ==========================================================================
   // Clock, reset and DUT
   // ==========================================================================
@@ -138,6 +145,9 @@ module tb_zf_xupd_model;
   int               base             [       2];
   int               iteration        [       2];
   int               class_count      [       2]                                      [ RX_MACROS];
+  int               round_count      [       2]                                      [ RX_MACROS];
+  int               round_of_lane    [       2];
+  int               chien_seen       [       2];
   int               group_count      [       2]                                      [UPD_GROUPS];
   int               half_bits        [       2];  // corrected bits of the inner half
 
@@ -206,8 +216,8 @@ module tb_zf_xupd_model;
     return (macro << 14) | (macro_row << 6) | piece_bit;
   endfunction
 
-  // Applies the correction cap and the flip budget of the half in decode
-  // order; true when accepted
+  // Applies the correction cap, the flip budgets of the half and the round
+  // and the group budget in decode order; true when accepted
   function automatic bit add_decode(int lane, bit inner, int cw, int count, int degrees[8]);
     int        rows          [         8];
     int        ps            [         8];
@@ -219,10 +229,13 @@ module tb_zf_xupd_model;
     int        need          [ RX_MACROS];
     int        group_need    [UPD_GROUPS];
     int        limit;
+    int        round_limit;
+    int        round;
     int        group_limit;
     bit [95:0] out_syn;
     bit [39:0] in_syn;
     limit       = inner ? FLIP_BUDGET_IN : FLIP_BUDGET_OUT;
+    round_limit = inner ? FLIP_ROUND_IN : FLIP_ROUND_OUT;
     group_limit = inner ? GROUP_BUDGET_IN : GROUP_BUDGET_OUT;
     foreach (need[c]) need[c] = 0;
     foreach (group_need[g]) group_need[g] = 0;
@@ -236,6 +249,17 @@ module tb_zf_xupd_model;
       if (crosses[k] != 0) group_need[inner?targets[k]%UPD_GROUPS : targets[k]/IN_GROUP_CW]++;
     end
 
+    // Rounds: 32 inner codewords, or four outer decodes of four or more
+    // positions. A new round restarts its counts whether or not the decode
+    // is taken, and other outer decodes are outside the rounds.
+    round = -1;
+    if (inner) round = cw / 32;
+    else if (count >= 4) round = chien_seen[lane]++ / 4;
+    if (round >= 0 && round != round_of_lane[lane]) begin
+      for (int c = 0; c < RX_MACROS; c++) round_count[lane][c] = 0;
+      round_of_lane[lane] = round;
+    end
+
     // Correction cap, inner halves only
     if (inner && half_bits[lane] + count > INNER_CAP) begin
       expect_defer++;
@@ -245,7 +269,8 @@ module tb_zf_xupd_model;
 
     // Flip budget
     for (int c = 0; c < RX_MACROS; c++) begin
-      if (need[c] != 0 && class_count[lane][c] + need[c] > limit) begin
+      if (need[c] != 0 && (class_count[lane][c] + need[c] > limit ||
+                           (round >= 0 && round_count[lane][c] + need[c] > round_limit))) begin
         expect_defer++;
         return 1'b0;
       end
@@ -261,6 +286,7 @@ module tb_zf_xupd_model;
     end
 
     for (int c = 0; c < RX_MACROS; c++) class_count[lane][c] += need[c];
+    if (round >= 0) for (int c = 0; c < RX_MACROS; c++) round_count[lane][c] += need[c];
     for (int g = 0; g < UPD_GROUPS; g++) group_count[lane][g] += group_need[g];
     if (inner) begin
       half_bits[lane] += count;
@@ -646,7 +672,11 @@ module tb_zf_xupd_model;
         entry.dec[e].ok    = 1'b1;
         entry.dec[e].count = 3'(counts[cw]);
         for (int k = 0; k < counts[cw]; k++) begin
-          do degree = $urandom_range(IN_PAR - 1); while (taken(degrees, k, degree));
+          do
+          degree = $urandom_range(CAP_DEGREE_HIGH, CAP_DEGREE_LOW);
+          while (taken(
+            degrees, k, degree
+          ));
           degrees[k]          = degree;
           entry.dec[e].pos[k] = in_deg_t'(degree);
         end
@@ -714,10 +744,13 @@ module tb_zf_xupd_model;
         iteration[lane] = iteration[lane] + 1;
       end
       for (int c = 0; c < RX_MACROS; c++) class_count[lane][c] = 0;
+      for (int c = 0; c < RX_MACROS; c++) round_count[lane][c] = 0;
       for (int g = 0; g < UPD_GROUPS; g++) group_count[lane][g] = 0;
-      half_bits[lane] = 0;
-      lane_base[lane] = rx_addr_t'(base[lane]);
-      lane_iter[lane] = iter_t'(iteration[lane]);
+      round_of_lane[lane] = -1;
+      chien_seen[lane]    = 0;
+      half_bits[lane]     = 0;
+      lane_base[lane]     = rx_addr_t'(base[lane]);
+      lane_iter[lane]     = iter_t'(iteration[lane]);
     end
     half_start = 2'b11;
     half_inner = (inner_lane == 0) ? 2'b01 : 2'b10;
