@@ -336,17 +336,24 @@ Flip budget. Each half may flip at most ``FLIP_BUDGET_IN`` bits (inner half) or
 half also fall into rounds, and each round may flip at most ``FLIP_ROUND_IN``
 (inner) or ``FLIP_ROUND_OUT`` (outer) bits of each class. An inner round is
 32 consecutive inner codewords (``32k`` to ``32k + 31``). An outer round is
-four consecutive Chien decodes in decode order (Chien decodes ``4k`` to
-``4k + 3`` of the half). The decodes of degree 3 or less of an outer half
-form no round and count against the half budget only. A decode that is
+four consecutive accepted Chien decodes in decode order (decodes ``4k`` to
+``4k + 3`` of those with four or more positions). The decodes of three or
+fewer positions of an outer half form no round and count against the half
+budget only. A decode that starts a new round restarts the round counts,
+whether or not it is deferred. A decode that is
 accepted under section 7.1 but would take a class past either budget is
 deferred and counted as a flip deferral. It makes no change, and later
 decodes of the half are still considered. The half budgets are 20 and 13, the
 largest class loads of an inner and an outer half that the model shows at the
 operating point (section 7.6) when no flip budget applies. The round budgets
-are 4 and 4. They bound the flips that the last decodes of a half put on one
-macro, which sets the flip tail of section 9.3. Their effect on the residual
-errors at the operating point has not yet been measured with ``make ber``. The rule needs one counter
+``FLIP_ROUND_IN`` and ``FLIP_ROUND_OUT`` are both 8. They bound the flips that
+the last decodes of a half put on one macro, which sets the flip tail of
+section 9.3. At the operating point the model defers no decode by them and
+leaves the same residual errors as without them (178,268 in 1,000 blocks with
+``build/model/zf_ber --p 3.83e-3 --blocks 1000 --threads 2 --seed 1
+--budgeted-only``, and with ``--flip-round-in 0 --flip-round-out 0``). Round
+budgets of 4 and 4 deferred 351 decodes in the same run, 6 and 4 deferred 48,
+and 6 and 6 deferred 4. The full ``make ber`` run was not repeated. The rule needs one counter
 per class for the half and one for the round, for each lane, because a
 decode's class loads are added to the counters in decode order.
 
@@ -591,7 +598,7 @@ flip path are given in the next table.
    ====================  =====  ==============================================
    ``FLIP_PORTS``        8      Flips that zf_xupd offers in a cycle
    ``FLIP_ENGINES``      8      Read-modify-write engines
-   ``FLIP_QUEUE_DEPTH``  8      Queue entries of one engine
+   ``FLIP_QUEUE_DEPTH``  4      Queue entries of one engine
    ``FLIP_PUSH``         2      Flips that one engine queue takes in a cycle
    ``FLIP_ISSUE``        2      Flips that one engine starts in a cycle
    ====================  =====  ==============================================
@@ -635,12 +642,12 @@ The stall counts in the worst case of a half. In any window from a half's
 first result, a macro receives at most ``FLIP_BUDGET_IN + FLIP_BUDGET_OUT`` =
 33 flips of the two halves of the slot, behind at most ``FLIP_QUEUE_DEPTH``
 queued ones, and lands at least ``S(L)`` of them in ``L`` cycles (section
-9.3). Since ``S(136)`` = 51 is above 41, a macro lands every flip of a slot
+9.3). Since ``S(136)`` = 51 is above 37, a macro lands every flip of a slot
 within the slot, and the queues never grow from one slot to the next. A
 pick slot serves at most four macros, which receive at most 4 x 33 = 132
 flips in a slot, and it can start 136, so no engine falls behind either. The
 hold that a half can see after its last result is the landing of its last
-round's flips and of the queue ahead of them (section 9.3), at most 56 cycles.
+round's flips and of the queue ahead of them (section 9.3), at most 62 cycles.
 The worst case of each kind of half in section 8.3 must count that figure.
 
 9.3 Deadline
@@ -662,7 +669,7 @@ of the stream for ``L`` up to 300. Let ``L(n)`` be the least ``L`` with
 ``S(L) >= n``. A pick slot serves its entries oldest first, so an entry is
 passed only by the entries of its slot that were older when it was pushed.
 There are at most ``FLIP_QUEUE_DEPTH - 1`` of them, and they cost it at most
-``C`` = 7 cycles. A flip taken at a port in cycle ``y`` enters its queue in
+``C`` = 3 cycles. A flip taken at a port in cycle ``y`` enters its queue in
 cycle ``y + 1``, can be picked in ``y + 2`` and lands at the earliest in
 ``y + 4``.
 
@@ -670,26 +677,28 @@ Backlog. The queues are the only flip storage, so when the last result of a
 half arrives, at most ``FLIP_QUEUE_DEPTH`` flips are queued ahead of its
 flips on any engine, whichever lane and half they belong to. From the half's
 boundary cycle ``B`` on, a macro receives at most the half budgets of the two
-halves of the slot, so its flips are landed by ``B + L(41) + C + 4`` = B+121
+halves of the slot, so its flips are landed by ``B + L(37) + C + 4`` = B+106
 if no result comes later. The last results of the half add at most the round
 budgets of the two halves on that macro, ``FLIP_ROUND_OUT + FLIP_ROUND_IN`` =
-8 flips, behind at most ``FLIP_QUEUE_DEPTH`` queued ones.
+16 flips, behind at most ``FLIP_QUEUE_DEPTH`` queued ones.
 
 Deadline. The last half of a block is an outer half, whose last result comes
 no later than ``B + OUTER_DONE_LATENCY`` = B+127 before stalls, and its flips
 are offered ``XUPD_FLIP_LATENCY`` = 6 cycles later. Every flip of the block
 therefore lands by
 
-``B + max(L(41), 133 + L(16)) + C + 4``
+``B + max(L(37), 133 + L(20)) + C + 4``
 
-which is B+189 with the budgets of section 7.3 (``L(41)`` = 110, ``L(16)`` =
-45). The slot of the last half ends at B+135, and the block's first word is
+which is B+195 with the budgets of section 7.3 (``L(37)`` = 99, ``L(20)`` =
+55). The slot of the last half ends at B+135, and the block's first word is
 read 71 cycles later, at B+206 (word 1,837 after the block's last word is
 presented 69 cycles after the slot ends, and the old word at its address is
-read two cycles later). The margin is 17 cycles. The flips of the block's
-earlier halves and of the other lane in the same slots are counted in the 41
+read two cycles later). The margin is 11 cycles. The flips of the block's
+earlier halves and of the other lane in the same slots are counted in the 37
 flips and in the queue backlog. With the half budgets alone, without round
-budgets, the tail would be ``L(41)`` = 110 cycles after B+133, past the read.
+budgets, the tail would be ``L(37)`` = 99 cycles after B+133, past the read.
+Round budgets of 8 with queues of 8 entries would reach B+209, which is why
+the queues have four.
 
 The bound was derived by hand. It has not yet been checked with a
 cycle-exact model of the engines (``scripts/flip_service.py`` models the
@@ -881,10 +890,10 @@ product costs about 190 cells. The estimates are given in the next table.
      - 24 maps
      - 6,000
    * - 
-     - Class counters for half and round, two lanes, two fronts, three
+     - Class rooms for half and round, two lanes, two fronts, three
        cells a bit, and the class-load chain of four decodes
-     - 1,664 bits
-     - 8,500
+     - 2,080 bits
+     - 9,800
    * - 
      - Group FIFOs of four entries, group and cap counters
      - 1,280 bits
@@ -894,10 +903,10 @@ product costs about 190 cells. The estimates are given in the next table.
      - 
      - 1,500
    * - zf_bufctl
-     - Engine queues, 8 engines of 8 entries, two cells a bit, push and
+     - Engine queues, 8 engines of 4 entries, two cells a bit, push and
        issue choice
-     - 1,152 bits
-     - 5,300
+     - 608 bits
+     - 3,500
    * - 
      - Flip masks, exclusive-or and write select at 52 macros, counters
      - 3,328 bits
@@ -929,18 +938,18 @@ product costs about 190 cells. The estimates are given in the next table.
    * - Sum
      - 
      - 
-     - 572,400
+     - 571,900
 
 14.2 Floor against the limit
 ----------------------------
 
-The sum of the estimates misses the limit by about 122,400 cells. The
+The sum of the estimates misses the limit by about 121,900 cells. The
 structures that set the floor are the syndrome state (the lane banks of
 zf_sched and the accumulators of zf_rx_map, about 141,000 together at three
 to four cells a bit), the Chien engines and the two-path key-equation solver
 of zf_outer (about 131,000), which the lane bound requires at this rate, and
-the power units of zf_xupd (about 27,000). Flip storage is about 2,300 cells
-in the engine queues of zf_bufctl, whose estimate of 32,300 then misses its
+the power units of zf_xupd (about 27,000). Flip storage is about 1,200 cells
+in the engine queues of zf_bufctl, whose estimate of 30,500 then misses its
 share of 20,000 through the stream path and the write path of each macro,
 which every single-port macro without a write mask needs. The synthesized figures of each
 unit and of the full-size design are given in the README with the make target

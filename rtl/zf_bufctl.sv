@@ -577,26 +577,34 @@ module zf_bufctl
   // Correction counters
   // ==========================================================================
 
-  // Parity flips land like any other but are left out of the counts
-  logic [CORR_W-1:0] corr_ones_r;
-  logic [CORR_W-1:0] corr_zeros_r;
-  logic [CORR_W-1:0] corr_ones_nxt;
-  logic [CORR_W-1:0] corr_zeros_nxt;
+  // Parity flips land like any other but are left out of the counts. The
+  // counts of each engine are registered before the sum, which keeps the
+  // landed-bit selects and the adder in separate cycles.
+  logic [FLIP_ENGINES-1:0][2:0] land_ones_r;
+  logic [FLIP_ENGINES-1:0][2:0] land_zeros_r;
+  logic [      CORR_W-1:0]      corr_ones_r;
+  logic [      CORR_W-1:0]      corr_zeros_r;
+  logic [      CORR_W-1:0]      corr_ones_nxt;
+  logic [      CORR_W-1:0]      corr_zeros_nxt;
 
   always_comb begin
     corr_ones_nxt  = '0;
     corr_zeros_nxt = '0;
     for (int e = 0; e < FLIP_ENGINES; e++) begin
-      corr_ones_nxt += CORR_W'(land_ones[e]);
-      corr_zeros_nxt += CORR_W'(land_zeros[e]);
+      corr_ones_nxt += CORR_W'(land_ones_r[e]);
+      corr_zeros_nxt += CORR_W'(land_zeros_r[e]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      land_ones_r  <= '0;
+      land_zeros_r <= '0;
       corr_ones_r  <= '0;
       corr_zeros_r <= '0;
     end else begin
+      land_ones_r  <= land_ones;
+      land_zeros_r <= land_zeros;
       corr_ones_r  <= corr_ones_nxt;
       corr_zeros_r <= corr_zeros_nxt;
     end

@@ -152,8 +152,6 @@ module zf_xupd_front
 
   drain_item_t [  ITEMS-1:0]              place_item;
   drain_item_t [  ITEMS-1:0]              place_item_r;
-  logic        [  ITEMS-1:0][CLASS_W-1:0] class_r;
-  logic        [  ITEMS-1:0][        2:0] group_r;
   logic        [  ITEMS-1:0]              cross_r;
   logic        [DECODES-1:0][MATCH_W-1:0] dec_items;
   logic        [DECODES-1:0][MATCH_W-1:0] dec_items_r;
@@ -193,8 +191,6 @@ module zf_xupd_front
     place_item_r <= place_item;
     dec_items_r  <= dec_items;
     for (int x = 0; x < ITEMS; x++) begin
-      class_r[x] <= map_item[x].class_index;
-      group_r[x] <= map_item[x].target[GROUP_LSB+:3];
       cross_r[x] <= map_item[x].crosses;
     end
   end
@@ -234,24 +230,32 @@ module zf_xupd_front
   logic        [  ITEMS-1:0]                              accept_item;
   logic        [DECODES-1:0][ RX_MACROS-1:0][MATCH_W-1:0] class_need;
   logic        [DECODES-1:0][UPD_GROUPS-1:0][MATCH_W-1:0] group_need;
+  logic        [DECODES-1:0][ RX_MACROS-1:0][MATCH_W-1:0] class_need_nxt;
+  logic        [DECODES-1:0][UPD_GROUPS-1:0][MATCH_W-1:0] group_need_nxt;
 
-  // Loads of each decode by class and by group
+  // Loads of each decode by class and by group, a stage ahead of the check
+  // so that the in-order chain starts from registers
   always_comb begin
-    class_need = '0;
-    group_need = '0;
+    class_need_nxt = '0;
+    group_need_nxt = '0;
     for (int e = 0; e < DECODES; e++) begin
       for (int k = 0; k < POSITIONS; k++) begin
         for (int c = 0; c < RX_MACROS; c++) begin
-          class_need[e][c] = class_need[e][c] + MATCH_W'(ctx3_r.item_valid[e*POSITIONS+k] &&
-                                                         (class_r[e*POSITIONS+k] == CLASS_W'(c)));
+          class_need_nxt[e][c] = class_need_nxt[e][c] + MATCH_W'(ctx2_r.item_valid[e*POSITIONS+k] &&
+                                                                 (map_item[e*POSITIONS+k].class_index == CLASS_W'(c)));
         end
         for (int g = 0; g < UPD_GROUPS; g++) begin
-          group_need[e][g] = group_need[e][g] + MATCH_W'(ctx3_r.item_valid[e*POSITIONS+k] &&
-                                                         cross_r[e*POSITIONS+k] &&
-                                                         (group_r[e*POSITIONS+k] == 3'(g)));
+          group_need_nxt[e][g] = group_need_nxt[e][g] + MATCH_W'(ctx2_r.item_valid[e*POSITIONS+k] &&
+                                                                 map_item[e*POSITIONS+k].crosses &&
+                                                                 (map_item[e*POSITIONS+k].target[GROUP_LSB+:3] == 3'(g)));
         end
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    class_need <= class_need_nxt;
+    group_need <= group_need_nxt;
   end
 
   // A lane restarts its rooms with the first result of a new epoch. A half

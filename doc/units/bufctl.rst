@@ -21,7 +21,7 @@ words have been written since reset.
 
 Flips are applied by ``FLIP_ENGINES`` = 8 read-modify-write engines. Engine
 ``e`` owns the macros ``m`` with ``m mod 8 = e`` and keeps a queue of
-``FLIP_QUEUE_DEPTH`` = 8 narrow entries (macro within the engine, macro row,
+``FLIP_QUEUE_DEPTH`` = 4 narrow entries (macro within the engine, macro row,
 bit and payload mark). The queues are the only flip storage of the unit, and
 a flip port is ready only when its engine has room. Stream accesses always
 win the macro, and a flip is carried out only in two consecutive cycles in
@@ -125,11 +125,14 @@ content only counts with its valid.
 
 A port's flip goes to engine ``e = macro mod 8``. ``o_flip_ready`` of a port is
 high when fewer than ``FLIP_PUSH`` = 2 lower-numbered ports offer flips to the
-same engine and the engine has more free entries than those lower offers,
-and low during reset. The free entries are counted from registers, so a flip
-that leaves the queue in this cycle makes room only in the next one. The
-requester holds an untaken flip unchanged. A taken flip is written into the
-queue at the end of its cycle and can start in the next cycle.
+same engine and the engine has more room than those lower offers, and low
+during reset. Taken flips are registered and written into their queues in the
+next cycle, so the room of an engine is its free entries less the registered
+flips still on their way. The free entries are counted from registers, and
+the head of a queue moves past entries that have left one cycle late, so a
+flip that leaves makes room two cycles later at the earliest. The requester
+holds an untaken flip unchanged. A flip taken in cycle ``y`` can be picked in
+cycle ``y + 2``.
 
 A flip may name a word from cycle ``t + 2`` on, where ``t`` is the cycle in
 which the word was presented. A flip of a word must land no later than cycle
@@ -140,7 +143,7 @@ first and ``a_no_pending_at_read`` the second, in simulation.
 5.2 Queue
 ---------
 
-The queue of an engine is a ring of eight entries of 18 bits (macro within
+The queue of an engine is a ring of four entries of 18 bits (macro within
 the engine, macro row, macro bit, payload mark) with a valid bit each, a tail
 and a head pointer. Up to two taken flips are written behind the tail in port
 order. Entries leave in any order, so a started entry clears its valid bit
@@ -150,30 +153,34 @@ entries between head and tail, holes included, gives the free entries.
 5.3 Read-modify-write
 ---------------------
 
-An entry can start in cycle ``x`` when it is valid and its macro has no
-stream access in cycles ``x`` and ``x + 1`` and no flip write in cycle ``x``.
-The engine starts the oldest entry that can start, counted from the head, and
-the oldest later entry that can start on another macro. Each started flip
-reads its macro row in cycle ``x`` and writes it back in cycle ``x + 1`` with
-the flip mask, taken straight from the macro output. The oldest later entry
-that names the same macro row as the first started entry and another bit
-leaves with it and adds its bit to that write. Two flips of one bit are never
-merged, so both land. A flip taken in cycle ``y`` lands at the earliest in
-cycle ``y + 2``.
+A flip is picked in cycle ``c``, reads its macro row in cycle ``c + 1`` and
+writes it back in cycle ``c + 2`` with the flip mask, taken straight from the
+macro output. An entry can be picked when it is valid and its macro has no
+stream access in cycles ``c + 1`` and ``c + 2`` and is not being read by a
+flip in cycle ``c``. The engine has two pick slots. Slot ``k`` serves the
+macros of the engine whose index ``m div 8`` has ``k`` as its low bit, at
+most four, and picks the oldest entry on them, counted from the head, so the
+two picks never meet on a macro. In the read cycle of a pick, the oldest
+entry that names the same macro row and another bit is chosen to join its
+write and leaves the queue. Two flips of one bit are never merged, so both
+land. A flip taken at a port in cycle ``y`` lands at the earliest in cycle
+``y + 4``.
 
-The busy inputs come from a register of the stream accesses of the next
-cycle, as in the stream pipeline, so no issue decision waits for the stream
-window decode. The mask is formed from the predecoded halves of the bit
-indices, two terms a bit.
+The picks take the stream accesses of the next two cycles from registers
+loaded two and three cycles ahead with the window of the word at the pointer,
+whether or not that word arrives. A gap therefore frees no macro for a pick,
+which the full-rate service bound allows, and no pick waits for the input
+valid or the window decode. The mask is formed from the predecoded halves of
+the bit indices, two terms a bit.
 
 5.4 Counters
 ------------
 
-``o_corr_ones`` and ``o_corr_zeros`` count the payload flips that landed one
-cycle earlier, by the value of the bit before the flip. A flip without the
+``o_corr_ones`` and ``o_corr_zeros`` count the payload flips that landed two
+cycles earlier, by the value of the bit before the flip. A flip without the
 payload mark (a parity correction) lands but is not counted. An engine lands
-at most three flips a cycle (two writes, one of them with a merged flip), so
-the sum of the 8 engines stays below 64.
+at most four flips a cycle (two writes, each with a merged flip), so the sum
+of the 8 engines stays below 64.
 
 6. Service and deadline
 =======================
@@ -181,10 +188,9 @@ the sum of the 8 engines stays below 64.
 At full rate the stream occupies each macro for two consecutive cycles (the
 read of a word, then the write of its successor at that address) every 10 or
 11 cycles, and a macro that holds flips lands at least
-``floor(20 L / 52) - 1`` of them in ``L`` cycles. An engine starts two flips a
-cycle on distinct macros, so a flip is delayed by the other macros of its
-engine only when two older entries start ahead of it, at most four cycles for
-a queue of eight. Gaps in the input only add free cycles. The queue bound and
+``floor(20 L / 52) - 1`` of them in ``L`` cycles. A pick slot starts one flip a
+cycle, so a flip is delayed by the other macros of its slot only when an
+older entry starts ahead of it, at most three cycles for a queue of four. The queue bound and
 the deadline follow from these rates (specification, section 9.3).
 
 7. Assertions
@@ -198,22 +204,26 @@ are checked once at the start of simulation, the others in every cycle.
    ======================  ==============  ========================================
    Assertion               Module          Check
    ======================  ==============  ========================================
-   a_depth                 zf_flip_engine  Depth of at least 4, a power of two
+   a_depth                 zf_flip_engine  Depth a power of two of at least 4
    a_no_overflow           zf_flip_engine  No push beyond the free entries
-   a_issue_free            zf_flip_engine  A flip starts only on a free macro
-   a_issue_distinct        zf_flip_engine  Two starts of one cycle name distinct
-                                           macros
-   a_head_valid            zf_flip_engine  The head entry is valid unless the
-                                           queue is empty
+   a_push_order            zf_flip_engine  Push slots filled in order
+   a_merge_with_write      zf_flip_engine  A merged flip only with the write it
+                                           joins
+   a_pick_slot             zf_flip_engine  Each pick slot reads only its own macros
+   a_head_settles          zf_flip_engine  The head leaves an entry that has left
+                                           in the next cycle
+   a_used_range            zf_flip_engine  Queue never holds more than its depth
    a_push_known            zf_flip_engine  Pushed entries are known
    a_quads                 zf_bufctl       A word fits in two neighbouring quads
+   a_engines               zf_bufctl       A power of two of engines, at most 8
+                                           macros each
    a_stream_disjoint       zf_bufctl       Stream read and write on distinct macros
    a_window_size           zf_bufctl       Five macros per stream word, and the
                                            window register matches the quad and
                                            position
    a_busy_stream           zf_bufctl       Registered busy equals the stream
                                            accesses of the cycle
-   a_flip_write_free       zf_bufctl       A flip write never meets a stream access
+   a_flip_write_free       zf_bufctl       A flip access never meets a stream access
    a_flip_hold             zf_bufctl       An untaken flip stays offered and
                                            unchanged
    a_flip_range            zf_bufctl       Macro below 52 and row below 255
@@ -259,11 +269,13 @@ about 2,300 cells of the total.
 The unit testbench ``dv/unit/zf_bufctl`` keeps its own copy of every input
 word and applies each flip to it when the flip is taken, and computes the
 placement of pieces from the formulas of section 3. Each port offers flips from
-its own queue and holds an offer until it is taken, and the testbench checks
-``o_flip_ready`` against the rule of section 5.1 in every cycle. Random flips
-carry the payload mark three times in four, and the reference counts only
-marked flips. Random flips name no word that is overwritten within 300 words.
-It runs in both simulators (``make build/test/results/unit.zf_bufctl.sim.res``
+its own queue and holds an offer until it is taken. In every cycle the
+testbench checks that no port is ready behind ``FLIP_PUSH`` lower offers to
+its engine or behind a lower offer of its engine that waits, and that a port
+with fewer lower offers to an empty engine is ready. Random flips carry the
+payload mark three times in four, and the reference counts only marked
+flips. Random flips name no word that is overwritten within 300 words. It
+runs in both simulators (``make build/test/results/unit.zf_bufctl.sim.res``
 and ``unit.zf_bufctl.verilator.res``). The cases are listed in the next table,
 with the figures of the event-driven simulator run.
 
@@ -276,24 +288,24 @@ with the figures of the event-driven simulator run.
    Random gaps (30 %) with random flips    Every output word and its cycle, flips landed
    Ports that name one macro (40 % of      Ready rule, held offers taken later, every word
    offers) at full rate                    and cycle
-   240 cycles of offers into one class,    At least ``floor(20 L / 52) - 1`` flips in every
-   kept three entries below full           window of 70 and of 48 busy cycles
+   240 cycles of offers into one macro,    At least ``floor(20 L / 52) - 1`` flips in every
+   kept three entries below full           window of 70 and of 48 busy cycles (measured 26
+                                           and 18)
    Repeated flips of two bits of a word    Both bits land as often as requested
-   All 52 classes given 33 flips, eight    No class beyond ``FLIP_DEPTH``, every flip landed
-   at a time, offered every cycle
-   Ten flips on other rows, then twelve    At least four merged writes (measured 5), every
+   All 52 macros given 33 flips, offered   Every flip landed within four slots, 544 cycles
+   on all ports at once                    (measured 440)
+   Ten flips on other rows, then twelve    At least four merged writes (measured 6), every
    on distinct bits and two on one bit of  flip landed, both flips of the one bit land
    one piece
    Marked and unmarked flips in turn, ten  At least two merged writes that pair a marked and
-   on other rows and sixteen on distinct   an unmarked flip (measured 6), counters equal to
+   on other rows and sixteen on distinct   an unmarked flip (measured 8), counters equal to
    bits of one piece                       the reference
-   600 cycles of random flips, all         Flips land (2,140), counters do not move
+   600 cycles of random flips, all         Flips land (1,944), counters do not move
    unmarked, at full rate
-   Worst slots of one class: the flips of  Last landing before the first word of the block
-   the slot before and of the slot as      is read, 71 cycles after the slot (measured 55),
-   late as allowed, one every two cycles,  peak occupancy within ``FLIP_DEPTH`` (measured 15
-   the last one on the word read first,    of 18), while the stream reads and writes the
-   then two slots as early as allowed      macro at full rate
+   Tail of a block's last half: 20 flips   The last flip lands within 62 cycles (measured
+   on one macro, the queue's depth and     30), before its word is read 73 cycles after it
+   both round budgets, offered at once,    is offered
+   the last on the word read first
    Reset under traffic, a word in the      Output restarts after 2,652 new words
    first cycle out of reset
    End of test                             ``o_corr_ones`` and ``o_corr_zeros`` summed
