@@ -697,12 +697,14 @@ read two cycles later). The margin is 11 cycles. The flips of the block's
 earlier halves and of the other lane in the same slots are counted in the 37
 flips and in the queue backlog. With the half budgets alone, without round
 budgets, the tail would be ``L(37)`` = 99 cycles after B+133, past the read.
-Round budgets of 8 with queues of 8 entries would reach B+209, which is why
-the queues have four.
 
-The bound was derived by hand. It has not yet been checked with a
-cycle-exact model of the engines (``scripts/flip_service.py`` models the
-earlier flip storage per class).
+A cycle-exact model of one macro (``scripts/flip_service.py``) checks ``S(L)``
+over all 52 stream phases and queues the tail of the deadline on one macro at
+once: the 20 flips land within 52 cycles at every phase, against ``L(20)`` =
+55. It models neither the other macros of a pick slot, which ``C`` covers,
+nor the backlog of a whole half, which the closed form covers with
+``L(37)``. With queues of eight entries and the same round budgets the bound
+reaches B+209, past the read.
 
 10. Transmit path
 =================

@@ -18,10 +18,11 @@ FORMAL_XUPD_RTL  := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_xupd_tables_pkg.sv r
                     rtl/zf_xupd_power12.sv rtl/zf_xupd_power10.sv rtl/zf_xupd.sv
 
 # Small update unit for the drain and group proofs: flip stores of 4 and 2
-# rows, enough for the results of the first two cycles, and group budgets of
-# 4 and 3, the second a ring that is not a power of two.
+# rows, enough for the results of the first two cycles, group budgets of 4
+# and 3, the second a ring that is not a power of two, and 4 macro classes,
+# which keeps the class rooms of the count rules small.
 FORMAL_XUPD_SMALL_SET := --set IN_QUEUE_ROWS=4 --set OUT_QUEUE_ROWS=2 --set GROUP_BUDGET_IN=4 \
-                         --set GROUP_BUDGET_OUT=3
+                         --set GROUP_BUDGET_OUT=3 --set RX_MACROS=4
 
 # Reduced scheduler sizes: 4 inner and 2 outer codewords in one update group,
 # an inner latency of 1 and a 10-word slot, which leaves the same kind of

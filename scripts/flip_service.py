@@ -1,25 +1,25 @@
 #!/usr/bin/env python3
 # ============================================================================
 # flip_service.py
-# Flip storage depth and deadline of one macro class
+# Flip service bound and deadline of the engines
 # ============================================================================
-"""Check the flip storage bound of the specification (section 9.2).
+"""Check the flip service bound and deadline of the specification (section 9.3).
 
-A cycle-exact model of one class of the receive store at full rate: the
+A cycle-exact model of one macro of the receive store at full rate: the
 stream reads word a - 2652 in cycle a + 2 and writes word a in cycle a + 3 on
-macros 5a .. 5a + 4 (mod 52), and the engine starts a flip when it holds one
-and its macro is free in this cycle and the next. A class takes at most one
-flip every SPACING cycles, and the flips of a slot are offered from the slot's
-first cycle up to LATE cycles after its last one. The script checks the
-service bound S(L) over all 52 stream phases, then offers the flips of one
-slot as late as allowed and those of the following slots as early as allowed,
-and prints the closed-form depth and last landing bound (with the backlog B
-and the drain L of the specification) beside the enumerated peak and the last
-landing of the first slot's flips after that slot. The last column gives the
-landing bound if the next slot's flips could be taken ahead of the slot's last
-flip, as they could be without the age order of the requester.
+macros 5a .. 5a + 4 (mod 52), and a flip reads its macro row in a cycle in
+which the macro has no stream access in that cycle and the next, and writes
+it back in the next. The script checks the service bound S(L) over all 52
+stream phases, then prints the closed-form bounds of the specification for
+the given queue depth and budgets beside the last landing that the model
+gives for the tail of a block's last half: the queue and both round budgets
+on one macro at once.
 
-Usage: scripts/flip_service.py [IN,OUT ...]
+Usage: scripts/flip_service.py [DEPTH,ROUND_IN,ROUND_OUT ...]
+
+The first set is taken as the design's, and the script exits with an error if
+the service bound fails, the model lands later than the closed form, or the
+design's last landing bound reaches the read.
 """
 
 import sys
@@ -27,10 +27,13 @@ import sys
 MACROS = 52
 PIECES = 5
 SLOT = 136
-SPACING = 2  # cycles between two flips taken into one class
-LATE = 32  # cycles after its slot by which every flip of a slot is offered
-SERVICE_ROUND = 20  # flips per 52 cycles of a busy class
-READ_AFTER_SLOT = 71  # first word of the block read after its last slot
+SERVICE_ROUND = 20  # flips per 52 cycles of a busy macro
+BUDGET_IN = 20
+BUDGET_OUT = 13
+OUTER_DONE = 127  # last result of an outer half after its boundary
+FLIP_LATENCY = 6  # result to flip offer
+TAKE_TO_LAND = 4  # earliest landing after a take
+READ_AFTER_BOUNDARY = 206  # first word of the block read after the last half's boundary
 
 # ============================================================================
 # Closed form
@@ -41,60 +44,20 @@ def service(cycles):
     return max(0, SERVICE_ROUND * cycles // MACROS - 1)
 
 
-def window_flips(cycles, budget):
-    """Most flips of one class offered in any window of `cycles` cycles."""
-    most = 0
-    for offset in range(SLOT):
-        flips = 0
-        slot = -1
-        while slot * SLOT <= offset + cycles:
-            first = max(offset, slot * SLOT)
-            last = min(offset + cycles - 1, slot * SLOT + SLOT - 1 + LATE)
-            if last >= first:
-                flips += min(budget, (last - first + SPACING) // SPACING)
-            slot += 1
-        most = max(most, flips)
-    return min(most, (cycles + SPACING - 1) // SPACING)
-
-
-def depth_bound(budget_in, budget_out):
-    budget = budget_in + budget_out
-    worst = max(window_flips(cycles, budget) - service(cycles) for cycles in range(1, 4 * SLOT + 1))
-    return worst + 1
-
-
-def last_backlog(budget_in, budget_out, next_slot=False):
-    """Flips of a slot and the slots before it held when its last flip is offered.
-
-    With next_slot, the flips of the following slot may be taken ahead of it,
-    as they can be without the age order.
-    """
-    budget = budget_in + budget_out
-    finish = SLOT - 1 + LATE
-    worst = 0
-    for cycles in range(1, 4 * SLOT + 1):
-        flips = 0
-        for slot in range(-4, 2 if next_slot else 1):
-            first = max(finish - cycles + 1, slot * SLOT)
-            last = min(finish, slot * SLOT + SLOT - 1 + LATE)
-            if last >= first:
-                flips += min(budget, (last - first + SPACING) // SPACING)
-        worst = max(worst, min(flips, (cycles + SPACING - 1) // SPACING) - service(cycles))
-    return worst
-
-
-def last_landing(budget_in, budget_out, next_slot=False):
-    """Bound on the last landing of a slot's flips, in cycles after the slot."""
-    backlog = last_backlog(budget_in, budget_out, next_slot)
+def least_cycles(flips):
     cycles = 1
-    while service(cycles) < backlog:
+    while service(cycles) < flips:
         cycles += 1
-    return backlog, cycles, LATE + 2 + cycles
+    return cycles
 
 
-def stable(budget_in, budget_out):
-    """A class drains a full slot of flips within a slot."""
-    return budget_in + budget_out <= service(SLOT)
+def last_landing_bound(depth, round_in, round_out):
+    """Last landing of a block's flips after its last half's boundary."""
+    passed = depth - 1
+    half = least_cycles(depth + BUDGET_IN + BUDGET_OUT)
+    tail = least_cycles(depth + round_in + round_out)
+    offer = OUTER_DONE + FLIP_LATENCY
+    return max(half, offer + tail) + passed + TAKE_TO_LAND, half, tail
 
 
 # ============================================================================
@@ -113,30 +76,26 @@ def stream_busy(phase, length):
     return busy
 
 
-def run(phase, stored, length):
-    """stored: cycle -> flips stored. Returns occupancy per cycle and writes."""
+def writes_of(phase, flips, length):
+    """Cycles of the writes of flips queued from cycle 0 on one macro."""
     busy = stream_busy(phase, length)
-    count = 0
+    left = flips
     writing = False
-    occupancy = []
     writes = []
     for cycle in range(length):
-        count += stored.get(cycle, 0)
-        occupancy.append(count)
         if writing:
             writes.append(cycle)
             writing = False
-        elif count > 0 and not busy[cycle] and not busy[cycle + 1]:
-            count -= 1
+        elif left > 0 and not busy[cycle] and not busy[cycle + 1]:
+            left -= 1
             writing = True
-    return occupancy, writes
+    return writes
 
 
 def service_check(limit=300):
     for cycles in range(1, limit):
         for phase in range(MACROS):
-            stored = {0: 10 * limit}
-            _, writes = run(phase, stored, limit + 20)
+            writes = writes_of(phase, 10 * limit, limit + 20)
             for start in range(0, 20):
                 landed = sum(1 for c in writes if start <= c < start + cycles)
                 if landed < service(cycles):
@@ -144,28 +103,9 @@ def service_check(limit=300):
     return None
 
 
-def worst_slots(budget_in, budget_out, slots=4):
-    budget = budget_in + budget_out
-    peak = 0
-    landing = 0
-    for phase in range(MACROS):
-        # The slot before and the first slot as late as allowed
-        last = SLOT - 1 + LATE
-        offers = [last - SPACING * i for i in range(budget)]
-        earlier = min(last - SLOT, min(offers) - SPACING)
-        offers += [earlier - SPACING * i for i in range(budget)]
-        for slot in range(1, slots):
-            first = max(slot * SLOT, last + SPACING)
-            offers += [first + SPACING * i for i in range(budget)]
-            last = first + SPACING * (budget - 1)
-        base = min(offers)
-        stored = {}
-        for cycle in offers:
-            stored[cycle - base + 2] = stored.get(cycle - base + 2, 0) + 1
-        occupancy, writes = run(phase, stored, (slots + 2) * SLOT + LATE)
-        peak = max(peak, max(occupancy))
-        landing = max(landing, writes[2 * budget - 1] - (SLOT - 1 - base))
-    return peak, landing
+def tail_landing(flips):
+    """Worst last write over all phases for flips queued at once on one macro."""
+    return max(writes_of(phase, flips, 8 * SLOT)[flips - 1] for phase in range(MACROS))
 
 
 # ============================================================================
@@ -174,25 +114,21 @@ def worst_slots(budget_in, budget_out, slots=4):
 
 
 def main():
-    pairs = [tuple(int(v) for v in arg.split(",")) for arg in sys.argv[1:]]
-    if not pairs:
-        pairs = [(32, 12), (28, 12), (24, 12), (20, 13), (20, 12), (20, 8), (16, 8), (12, 6), (8, 4)]
+    sets = [tuple(int(v) for v in arg.split(",")) for arg in sys.argv[1:]]
+    if not sets:
+        sets = [(4, 8, 8), (8, 8, 8), (8, 4, 4), (4, 6, 6), (8, 6, 6)]
     failed = service_check()
     print("service bound S(L) = 20 L / 52 - 1:", "holds" if failed is None else f"fails at L = {failed}")
-    print("in  out  depth  peak  backlog  L  landing bound  last landing  without age order")
+    print(f"a slot puts at most {BUDGET_IN + BUDGET_OUT} flips on a macro, S({SLOT}) = {service(SLOT)}")
+    print("depth  round in  round out  L(half)  L(tail)  tail model  last landing bound  read")
     status = 0 if failed is None else 1
-    for budget_in, budget_out in pairs:
-        if not stable(budget_in, budget_out):
-            print(f"{budget_in:3d} {budget_out:4d}  budgets above the service of a slot, {service(SLOT)}")
-            status = 1
-            continue
-        depth = depth_bound(budget_in, budget_out)
-        peak, landing = worst_slots(budget_in, budget_out)
-        backlog, drain, bound = last_landing(budget_in, budget_out)
-        unordered = last_landing(budget_in, budget_out, next_slot=True)
-        print(f"{budget_in:3d} {budget_out:4d} {depth:6d} {peak:5d} {backlog:8d} {drain:2d} {bound:14d} {landing:13d}"
-              f"  {unordered[2]:3d} (B {unordered[0]}, L {unordered[1]})")
-        if peak > depth or landing >= READ_AFTER_SLOT or bound >= READ_AFTER_SLOT:
+    for index, (depth, round_in, round_out) in enumerate(sets):
+        bound, half, tail = last_landing_bound(depth, round_in, round_out)
+        model = tail_landing(depth + round_in + round_out)
+        late = bound >= READ_AFTER_BOUNDARY
+        print(f"{depth:5d} {round_in:9d} {round_out:10d} {half:8d} {tail:8d} {model:11d} {bound:19d}  "
+              f"{READ_AFTER_BOUNDARY}{'  misses the read' if late else ''}")
+        if model > tail or depth + BUDGET_IN + BUDGET_OUT > service(SLOT) or (index == 0 and late):
             status = 1
     return status
 

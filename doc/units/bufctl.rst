@@ -242,26 +242,34 @@ of its queued flips. A merged flip leaves the count with its write.
 ==================
 
 The structures and their estimates, made before the engines were written,
-are listed in the next table.
+are listed in the next table beside the synthesized total (``make
+build/synth/zf_bufctl/synth.log``, macros excluded). The queue row was
+estimated again when the queues went from eight entries to four.
 
 .. table:: Area of zf_bufctl
 
-   ==================================================  ===========
-   Structure                                           Estimate
-   ==================================================  ===========
-   Engine queues, 8 x 8 entries of 19 bits, push and   5,300
-   issue choice
+   ==================================================  ===========  ===========
+   Structure                                           Estimate     Synthesis
+   ==================================================  ===========  ===========
+   Engine queues, 8 x 4 entries of 19 bits, push and   3,500
+   pick choice
    Flip masks, exclusive-or and write select at the    13,000
    52 macros, correction counters
    Stream registers, write slots, output word select,  14,000
    pointer
-   Total                                               32,300
+   Total                                               30,500       29,155
    Share of the unit                                   20,000
-   ==================================================  ===========
+   ==================================================  ===========  ===========
 
-The share is missed by the write path of each macro and by the stream path,
-which every single-port macro without a write mask needs. Flip storage is
-about 2,300 cells of the total.
+Synthesis gave 3,208 registers and a worst slack of +185 ps with an ideal
+clock, +210 ps by the tool's estimate of the layout, on the path from the
+registered flip takes through the room of an engine to ``o_flip_ready``. One
+engine of seven macros synthesized alone took 3,185 cells with queues of
+eight entries, before its picks were split into two slots. The share is
+missed by the write path of each macro and by the stream path, which every
+single-port macro without a write mask needs. The flip storage of the
+previous structure, rings of 18 entries for each of the 52 classes, took about
+1,550 cells per entry of depth, some 28,000 of its 65,872 cells.
 
 9. Verification
 ===============
