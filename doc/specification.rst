@@ -612,10 +612,9 @@ each cycle it starts the oldest entry of the queue on those macros that can
 start, so a flip waits behind a busy macro only if it names that macro. An
 entry that names the same piece as a flip being read, and another bit, lands
 with the same write, under a mask of two bits. Two flips of one bit are never
-merged, so both land. The write of the input word and
-the read of the output word take 10 of the 52 macros each cycle and always
-have priority. No flip is ever pending for a word when the word is read for
-output.
+merged, so both land. The write of the input word and the read of the output word
+take 10 of the 52 macros each cycle and always have priority. No flip is ever
+pending for a word when the word is read for output.
 
 Both fronts of zf_xupd offer flips on the same ``FLIP_PORTS`` ports, the
 outer front on the lower ports. A port's flip is taken when the queue of its
@@ -649,6 +648,13 @@ flips in a slot, and it can start 136, so no engine falls behind either. The
 hold that a half can see after its last result is the landing of its last
 round's flips and of the queue ahead of them (section 9.3), at most 62 cycles.
 The worst case of each kind of half in section 8.3 must count that figure.
+
+The RTL does not hold at acceptance yet. zf_xupd still keeps flip stores of
+320 inner and 128 outer positions ahead of its flip ports, because the
+scheduler's inner issue and the decode output of zf_outer have no hold input,
+so the backlog bound of section 9.3 does not cover it. Until the hold is in
+place, the deadline of the RTL rests on the pending-flip assertion of zf_bufctl
+in the top-level scenarios.
 
 9.3 Deadline
 ------------

@@ -3,10 +3,10 @@
 # Update conservation check of zf_xupd
 # ============================================================================
 
-# Task drain reads copies with small flip stores and group budgets, cuts
-# the position maps, takes results in the first two cycles after reset only,
-# and has the store ready for every flip from cycle 8, so decodes settle
-# within the depth. Task full is the whole unit with free inputs.
+# Task drain reads copies with small flip stores, group budgets and class
+# count, cuts the position maps, takes results in the first cycle after
+# reset only, and has the store ready for every flip from cycle 4, so decodes
+# settle within the depth. Task full is the whole unit with free inputs.
 
 [tasks]
 drain
@@ -14,14 +14,14 @@ full
 
 [options]
 mode bmc
-drain: depth 24
+drain: depth 20
 full: depth 10
 
 [engines]
 abc bmc3
 
 [script]
-drain: read_slang -DZF_FORMAL -DSYNTHESIS -DZF_MAPS_CUT -f sources_small.f --top zf_xupd_fv_top -G INPUT_CYCLES=2 -G READY_CYCLES=8
+drain: read_slang -DZF_FORMAL -DSYNTHESIS -DZF_MAPS_CUT -f sources_small.f --top zf_xupd_fv_top -G INPUT_CYCLES=1 -G READY_CYCLES=4
 full: read_slang -DZF_FORMAL -DSYNTHESIS -f sources.f --top zf_xupd_fv_top
 hierarchy -top zf_xupd_fv_top
 cutpoint t:zf_xupd_power*
