@@ -323,7 +323,7 @@ module zf_bufctl
     port_rank = port_ranks(i_flip_valid, i_flip);
     for (int p = 0; p < FLIP_PORTS; p++) begin
       flip_ready[p] = i_rst_n && (port_rank[p] < RANK_W'(FLIP_PUSH)) &&
-          (FREE_W'(port_rank[p]) < engine_room[engine_t'(i_flip[p].macro)]);
+          (port_rank[p] < engine_room[engine_t'(i_flip[p].macro)]);
     end
   end
 

@@ -99,24 +99,24 @@ module zf_flip_engine
 
   localparam int SLOTS = 2;
 
-  logic       [MACROS-1:0] reading;
-  logic       [MACROS-1:0] macro_free;
-  slot_mask_t              from_head;
-  slot_mask_t              can;
-  slot_mask_t [ SLOTS-1:0] pick;
-  slot_mask_t [ SLOTS-1:0] merge_pick;
-  slot_mask_t [ SLOTS-1:0] merge_can;
-  entry_t     [ SLOTS-1:0] picked;
-  logic       [ SLOTS-1:0] pick_found;
-  logic       [ SLOTS-1:0] merge_found;
+  logic       [    MACROS-1:0] reading;
+  logic       [(1<<SUB_W)-1:0] macro_free;
+  slot_mask_t                  from_head;
+  slot_mask_t                  can;
+  slot_mask_t [     SLOTS-1:0] pick;
+  slot_mask_t [     SLOTS-1:0] merge_pick;
+  slot_mask_t [     SLOTS-1:0] merge_can;
+  entry_t     [     SLOTS-1:0] picked;
+  logic       [     SLOTS-1:0] pick_found;
+  logic       [     SLOTS-1:0] merge_found;
 
-  logic       [ SLOTS-1:0] read_valid_r;
-  entry_t     [ SLOTS-1:0] read_entry_r;
-  logic       [ SLOTS-1:0] write_valid_r;
-  entry_t     [ SLOTS-1:0] write_entry_r;
-  logic       [ SLOTS-1:0] merge_valid_r;
-  piece_bit_t [ SLOTS-1:0] merge_bit_r;
-  logic       [ SLOTS-1:0] merge_payload_r;
+  logic       [     SLOTS-1:0] read_valid_r;
+  entry_t     [     SLOTS-1:0] read_entry_r;
+  logic       [     SLOTS-1:0] write_valid_r;
+  entry_t     [     SLOTS-1:0] write_entry_r;
+  logic       [     SLOTS-1:0] merge_valid_r;
+  piece_bit_t [     SLOTS-1:0] merge_bit_r;
+  logic       [     SLOTS-1:0] merge_payload_r;
 
   // Oldest set bit counted from the head
   function automatic slot_mask_t oldest(slot_mask_t candidates, slot_mask_t after_head);
@@ -143,14 +143,16 @@ module zf_flip_engine
     return value;
   endfunction
 
+  // Indices past the engine's macros read as busy
   always_comb begin
+    macro_free = '0;
     for (int s = 0; s < MACROS; s++) begin
       reading[s]    = read_valid_r[s%SLOTS] && (read_entry_r[s%SLOTS].sub == SUB_W'(s));
       macro_free[s] = !i_busy_next[s] && !i_busy_later[s] && !reading[s];
     end
     for (int i = 0; i < DEPTH; i++) begin
       from_head[i] = (PTR_W'(i) >= PTR_W'(head_r));
-      can[i]       = valid_r[i] && (entry_r[i].sub < SUB_W'(MACROS)) && macro_free[entry_r[i].sub];
+      can[i]       = valid_r[i] && macro_free[entry_r[i].sub];
     end
   end
 

@@ -54,6 +54,7 @@ module zf_xupd_front
 
   localparam int MAP_CW_W = OUTER ? $bits(out_cw_t) : $bits(in_cw_t);
   localparam int MATCH_W = $clog2(POSITIONS + 1);
+  localparam int NEED_W = $clog2(OUT_POS + 1);  // one width for both front ends
   localparam int CAP_W = $clog2(INNER_CAP + 1);
   localparam logic [BUDGET_W-1:0] LIMIT = BUDGET_W'(OUTER ? FLIP_BUDGET_OUT : FLIP_BUDGET_IN);
   localparam logic [GROUP_W-1:0] GROUP_LIMIT = GROUP_W'(OUTER ? GROUP_BUDGET_OUT : GROUP_BUDGET_IN);
@@ -213,25 +214,25 @@ module zf_xupd_front
   typedef logic [RX_MACROS-1:0][ROUND_W-1:0] round_room_t;
   typedef logic [UPD_GROUPS-1:0][GROUP_W-1:0] group_room_t;
 
-  logic        [        1:0]                              count_epoch_r;
-  class_room_t [        1:0]                              class_room_r;
-  round_room_t [        1:0]                              round_room_r;
-  group_room_t [        1:0]                              group_room_r;
-  logic        [        1:0][     CAP_W-1:0]              cap_room_r;
-  logic        [        1:0][ROUND_ID_W-1:0]              round_id_r;
-  logic        [        1:0]                              count_epoch_nxt;
-  class_room_t [        1:0]                              class_room_nxt;
-  round_room_t [        1:0]                              round_room_nxt;
-  group_room_t [        1:0]                              group_room_nxt;
-  logic        [        1:0][     CAP_W-1:0]              cap_room_nxt;
-  logic        [        1:0][ROUND_ID_W-1:0]              round_id_nxt;
+  logic        [        1:0]                             count_epoch_r;
+  class_room_t [        1:0]                             class_room_r;
+  round_room_t [        1:0]                             round_room_r;
+  group_room_t [        1:0]                             group_room_r;
+  logic        [        1:0][     CAP_W-1:0]             cap_room_r;
+  logic        [        1:0][ROUND_ID_W-1:0]             round_id_r;
+  logic        [        1:0]                             count_epoch_nxt;
+  class_room_t [        1:0]                             class_room_nxt;
+  round_room_t [        1:0]                             round_room_nxt;
+  group_room_t [        1:0]                             group_room_nxt;
+  logic        [        1:0][     CAP_W-1:0]             cap_room_nxt;
+  logic        [        1:0][ROUND_ID_W-1:0]             round_id_nxt;
 
-  logic        [DECODES-1:0]                              accept;
-  logic        [  ITEMS-1:0]                              accept_item;
-  logic        [DECODES-1:0][ RX_MACROS-1:0][MATCH_W-1:0] class_need;
-  logic        [DECODES-1:0][UPD_GROUPS-1:0][MATCH_W-1:0] group_need;
-  logic        [DECODES-1:0][ RX_MACROS-1:0][MATCH_W-1:0] class_need_nxt;
-  logic        [DECODES-1:0][UPD_GROUPS-1:0][MATCH_W-1:0] group_need_nxt;
+  logic        [DECODES-1:0]                             accept;
+  logic        [  ITEMS-1:0]                             accept_item;
+  logic        [DECODES-1:0][ RX_MACROS-1:0][NEED_W-1:0] class_need;
+  logic        [DECODES-1:0][UPD_GROUPS-1:0][NEED_W-1:0] group_need;
+  logic        [DECODES-1:0][ RX_MACROS-1:0][NEED_W-1:0] class_need_nxt;
+  logic        [DECODES-1:0][UPD_GROUPS-1:0][NEED_W-1:0] group_need_nxt;
 
   // Loads of each decode by class and by group, a stage ahead of the check
   // so that the in-order chain starts from registers
@@ -241,11 +242,11 @@ module zf_xupd_front
     for (int e = 0; e < DECODES; e++) begin
       for (int k = 0; k < POSITIONS; k++) begin
         for (int c = 0; c < RX_MACROS; c++) begin
-          class_need_nxt[e][c] = class_need_nxt[e][c] + MATCH_W'(ctx2_r.item_valid[e*POSITIONS+k] &&
+          class_need_nxt[e][c] = class_need_nxt[e][c] + NEED_W'(ctx2_r.item_valid[e*POSITIONS+k] &&
                                                                  (map_item[e*POSITIONS+k].class_index == CLASS_W'(c)));
         end
         for (int g = 0; g < UPD_GROUPS; g++) begin
-          group_need_nxt[e][g] = group_need_nxt[e][g] + MATCH_W'(ctx2_r.item_valid[e*POSITIONS+k] &&
+          group_need_nxt[e][g] = group_need_nxt[e][g] + NEED_W'(ctx2_r.item_valid[e*POSITIONS+k] &&
                                                                  map_item[e*POSITIONS+k].crosses &&
                                                                  (map_item[e*POSITIONS+k].target[GROUP_LSB+:3] == 3'(g)));
         end
@@ -287,9 +288,9 @@ module zf_xupd_front
 
     lane            = ctx3_r.lane;
     restart         = (ctx3_r.epoch != count_epoch_r[lane]);
-    class_room      = restart ? {RX_MACROS{BUDGET_W'(LIMIT)}} : class_room_r[lane];
+    class_room      = restart ? {RX_MACROS{LIMIT}} : class_room_r[lane];
     round_room      = round_room_r[lane];
-    group_room      = restart ? {UPD_GROUPS{GROUP_W'(GROUP_LIMIT)}} : group_room_r[lane];
+    group_room      = restart ? {UPD_GROUPS{GROUP_LIMIT}} : group_room_r[lane];
     cap_room        = restart ? CAP_W'(INNER_CAP) : cap_room_r[lane];
     round_id        = restart ? '0 : round_id_r[lane];
     if (OUTER) begin
@@ -320,7 +321,7 @@ module zf_xupd_front
         cap_room = cap_room - CAP_W'(dec_items_r[e]);
         for (int c = 0; c < RX_MACROS; c++) begin
           class_room[c] = class_room[c] - BUDGET_W'(class_need[e][c]);
-          if (round_rule) round_room[c] = round_room[c] - ROUND_W'(class_need[e][c]);
+          if (round_rule) round_room[c] = round_room[c] - class_need[e][c];
         end
         for (int g = 0; g < UPD_GROUPS; g++) begin
           group_room[g] = group_room[g] - GROUP_W'(group_need[e][g]);
@@ -345,9 +346,9 @@ module zf_xupd_front
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_epoch_r <= '0;
-      class_room_r  <= {2 * RX_MACROS{BUDGET_W'(LIMIT)}};
+      class_room_r  <= {2 * RX_MACROS{LIMIT}};
       round_room_r  <= {2 * RX_MACROS{ROUND_LIMIT}};
-      group_room_r  <= {2 * UPD_GROUPS{GROUP_W'(GROUP_LIMIT)}};
+      group_room_r  <= {2 * UPD_GROUPS{GROUP_LIMIT}};
       cap_room_r    <= {2{CAP_W'(INNER_CAP)}};
       round_id_r    <= '0;
     end else begin
@@ -647,11 +648,11 @@ module zf_xupd_front
                                       group_room_t [1:0] group_room);
     for (int lane = 0; lane < 2; lane++) begin
       for (int c = 0; c < RX_MACROS; c++) begin
-        if (class_room[lane][c] > BUDGET_W'(LIMIT)) return 1'b0;
+        if (class_room[lane][c] > LIMIT) return 1'b0;
         if (!OUTER && (round_room[lane][c] > ROUND_LIMIT)) return 1'b0;
       end
       for (int g = 0; g < UPD_GROUPS; g++) begin
-        if (group_room[lane][g] > GROUP_W'(GROUP_LIMIT)) return 1'b0;
+        if (group_room[lane][g] > GROUP_LIMIT) return 1'b0;
       end
     end
     return 1'b1;
