@@ -257,12 +257,12 @@ estimated again when the queues went from eight entries to four.
    52 macros, correction counters
    Stream registers, write slots, output word select,  14,000
    pointer
-   Total                                               30,500       29,155
+   Total                                               30,500       28,869
    Share of the unit                                   20,000
    ==================================================  ===========  ===========
 
-Synthesis gave 3,208 registers and a worst slack of +185 ps with an ideal
-clock, +210 ps by the tool's estimate of the layout, on the path from the
+Synthesis gave 3,208 registers and a worst slack of +213 ps with an ideal
+clock, +167 ps by the tool's estimate of the layout, on the path from the
 registered flip takes through the room of an engine to ``o_flip_ready``. One
 engine of seven macros synthesized alone took 3,185 cells with queues of
 eight entries, before its picks were split into two slots. The share is
