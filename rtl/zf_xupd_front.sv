@@ -267,16 +267,92 @@ module zf_xupd_front
   // Inner rounds are the codeword index over 32. An outer round starts with
   // every fourth decode of four or more positions, which are the Chien
   // decodes, and the round id then counts them modulo four.
+  //
+  // The rooms that a result starts from are chosen a cycle ahead, from the
+  // rooms left by the result in the check when both are of one lane, so the
+  // lane select, the restart and the new round stay off the in-order chain.
+
+  class_room_t                  start_class_room_r;
+  round_room_t                  start_round_room_r;
+  group_room_t                  start_group_room_r;
+  logic        [     CAP_W-1:0] start_cap_room_r;
+  logic        [ROUND_ID_W-1:0] start_round_id_r;
+  logic                         start_round_rule_r;
+  class_room_t                  start_class_room_nxt;
+  round_room_t                  start_round_room_nxt;
+  group_room_t                  start_group_room_nxt;
+  logic        [     CAP_W-1:0] start_cap_room_nxt;
+  logic        [ROUND_ID_W-1:0] start_round_id_nxt;
+  logic                         start_round_rule_nxt;
+  class_room_t                  end_class_room;
+  round_room_t                  end_round_room;
+  group_room_t                  end_group_room;
+  logic        [     CAP_W-1:0] end_cap_room;
+
   always_comb begin
     class_room_t                  class_room;
     round_room_t                  round_room;
     group_room_t                  group_room;
     logic        [     CAP_W-1:0] cap_room;
+    logic        [ROUND_ID_W-1:0] round_id;
+    logic                         epoch;
     logic                         restart;
     logic                         new_round;
     logic                         round_rule;
-    logic        [ROUND_ID_W-1:0] round_id;
-    lane_t                        lane;
+    if (ctx3_r.valid && (ctx3_r.lane == ctx2_r.lane)) begin
+      class_room = end_class_room;
+      round_room = end_round_room;
+      group_room = end_group_room;
+      cap_room   = end_cap_room;
+      round_id   = start_round_id_r;
+      epoch      = ctx3_r.epoch;
+    end else begin
+      class_room = class_room_r[ctx2_r.lane];
+      round_room = round_room_r[ctx2_r.lane];
+      group_room = group_room_r[ctx2_r.lane];
+      cap_room   = cap_room_r[ctx2_r.lane];
+      round_id   = round_id_r[ctx2_r.lane];
+      epoch      = count_epoch_nxt[ctx2_r.lane];
+    end
+    restart = (ctx2_r.epoch != epoch);
+    if (restart) begin
+      class_room = {RX_MACROS{LIMIT}};
+      group_room = {UPD_GROUPS{GROUP_LIMIT}};
+      cap_room   = CAP_W'(INNER_CAP);
+      round_id   = '0;
+    end
+    if (OUTER) begin
+      round_rule = ctx2_r.item_valid[3];
+      new_round  = round_rule && (round_id[1:0] == 2'd0);
+      round_id   = round_rule ? ROUND_ID_W'(round_id[1:0] + 2'd1) : round_id;
+    end else begin
+      round_rule = 1'b1;
+      new_round  = restart || (ctx2_r.cw_base[7:5] != round_id);
+      round_id   = ctx2_r.cw_base[7:5];
+    end
+    if (new_round) round_room = {RX_MACROS{ROUND_LIMIT}};
+    start_class_room_nxt = class_room;
+    start_round_room_nxt = round_room;
+    start_group_room_nxt = group_room;
+    start_cap_room_nxt   = cap_room;
+    start_round_id_nxt   = round_id;
+    start_round_rule_nxt = round_rule;
+  end
+
+  always_ff @(posedge i_clk) begin
+    start_class_room_r <= start_class_room_nxt;
+    start_round_room_r <= start_round_room_nxt;
+    start_group_room_r <= start_group_room_nxt;
+    start_cap_room_r   <= start_cap_room_nxt;
+    start_round_id_r   <= start_round_id_nxt;
+    start_round_rule_r <= start_round_rule_nxt;
+  end
+
+  always_comb begin
+    class_room_t             class_room;
+    round_room_t             round_room;
+    group_room_t             group_room;
+    logic        [CAP_W-1:0] cap_room;
 
     count_epoch_nxt = count_epoch_r;
     class_room_nxt  = class_room_r;
@@ -286,30 +362,18 @@ module zf_xupd_front
     round_id_nxt    = round_id_r;
     accept          = '0;
 
-    lane            = ctx3_r.lane;
-    restart         = (ctx3_r.epoch != count_epoch_r[lane]);
-    class_room      = restart ? {RX_MACROS{LIMIT}} : class_room_r[lane];
-    round_room      = round_room_r[lane];
-    group_room      = restart ? {UPD_GROUPS{GROUP_LIMIT}} : group_room_r[lane];
-    cap_room        = restart ? CAP_W'(INNER_CAP) : cap_room_r[lane];
-    round_id        = restart ? '0 : round_id_r[lane];
-    if (OUTER) begin
-      round_rule = ctx3_r.item_valid[3];
-      new_round  = round_rule && (round_id[1:0] == 2'd0);
-      round_id   = round_rule ? ROUND_ID_W'(round_id[1:0] + 2'd1) : round_id;
-    end else begin
-      round_rule = 1'b1;
-      new_round  = restart || (ctx3_r.cw_base[7:5] != round_id);
-      round_id   = ctx3_r.cw_base[7:5];
-    end
-    if (new_round) round_room = {RX_MACROS{ROUND_LIMIT}};
+    class_room      = start_class_room_r;
+    round_room      = start_round_room_r;
+    group_room      = start_group_room_r;
+    cap_room        = start_cap_room_r;
 
     for (int e = 0; e < DECODES; e++) begin
       logic fits;
       fits = ctx3_r.dec_valid[e] && (OUTER || (CAP_W'(dec_items_r[e]) <= cap_room));
       for (int c = 0; c < RX_MACROS; c++) begin
         if (BUDGET_W'(class_need[e][c]) > class_room[c]) fits = 1'b0;
-        if (round_rule && ((ROUND_W + 1)'(class_need[e][c]) > (ROUND_W + 1)'(round_room[c]))) begin
+        if (start_round_rule_r &&
+            ((ROUND_W + 1)'(class_need[e][c]) > (ROUND_W + 1)'(round_room[c]))) begin
           fits = 1'b0;
         end
       end
@@ -321,7 +385,7 @@ module zf_xupd_front
         cap_room = cap_room - CAP_W'(dec_items_r[e]);
         for (int c = 0; c < RX_MACROS; c++) begin
           class_room[c] = class_room[c] - BUDGET_W'(class_need[e][c]);
-          if (round_rule) round_room[c] = round_room[c] - class_need[e][c];
+          if (start_round_rule_r) round_room[c] = round_room[c] - class_need[e][c];
         end
         for (int g = 0; g < UPD_GROUPS; g++) begin
           group_room[g] = group_room[g] - GROUP_W'(group_need[e][g]);
@@ -329,14 +393,19 @@ module zf_xupd_front
       end
     end
 
+    end_class_room = class_room;
+    end_round_room = round_room;
+    end_group_room = group_room;
+    end_cap_room   = cap_room;
+
     for (int l = 0; l < 2; l++) begin
-      if (ctx3_r.valid && (lane == lane_t'(l))) begin
+      if (ctx3_r.valid && (ctx3_r.lane == lane_t'(l))) begin
         count_epoch_nxt[l] = ctx3_r.epoch;
         class_room_nxt[l]  = class_room;
         round_room_nxt[l]  = round_room;
         group_room_nxt[l]  = group_room;
         cap_room_nxt[l]    = cap_room;
-        round_id_nxt[l]    = round_id;
+        round_id_nxt[l]    = start_round_id_r;
       end else if (i_half_start[l]) begin
         count_epoch_nxt[l] = lane_epoch_r[l];
       end
