@@ -336,26 +336,28 @@ Flip budget. Each half may flip at most ``FLIP_BUDGET_IN`` bits (inner half) or
 half also fall into rounds, and each round may flip at most ``FLIP_ROUND_IN``
 (inner) or ``FLIP_ROUND_OUT`` (outer) bits of each class. An inner round is
 32 consecutive inner codewords (``32k`` to ``32k + 31``). An outer round is
-four consecutive accepted Chien decodes in decode order (decodes ``4k`` to
-``4k + 3`` of those with four or more positions). The decodes of three or
-fewer positions of an outer half form no round and count against the half
-budget only. A decode that starts a new round restarts the round counts,
-whether or not it is deferred. A decode that is
+four consecutive decodes of four or more positions that are accepted under
+section 7.1, which are Chien decodes, counted in decode order from the start
+of the half. Outer decodes of three or fewer positions form no round and
+count against the half budget only. A decode that starts a new round
+restarts the round counts, whether or not it is deferred. A decode that is
 accepted under section 7.1 but would take a class past either budget is
 deferred and counted as a flip deferral. It makes no change, and later
-decodes of the half are still considered. The half budgets are 20 and 13, the
-largest class loads of an inner and an outer half that the model shows at the
-operating point (section 7.6) when no flip budget applies. The round budgets
-``FLIP_ROUND_IN`` and ``FLIP_ROUND_OUT`` are both 8. They bound the flips that
+decodes of the half are still considered.
+
+The half budgets are 20 and 13, the largest class loads of an inner and an
+outer half that the model shows at the operating point (section 7.6) when no
+flip budget applies. The round budgets are both 8. They bound the flips that
 the last decodes of a half put on one macro, which sets the flip tail of
 section 9.3. At the operating point the model defers no decode by them and
-leaves the same residual errors as without them (178,268 in 1,000 blocks with
-``build/model/zf_ber --p 3.83e-3 --blocks 1000 --threads 2 --seed 1
---budgeted-only``, and with ``--flip-round-in 0 --flip-round-out 0``). Round
-budgets of 4 and 4 deferred 351 decodes in the same run, 6 and 4 deferred 48,
-and 6 and 6 deferred 4. The full ``make ber`` run was not repeated. The rule needs one counter
-per class for the half and one for the round, for each lane, because a
-decode's class loads are added to the counters in decode order.
+leaves the same residual errors as without them: 2,975,321 in 16,345 blocks
+with ``make ber MODEL_THREADS=2 MODEL_P_HIGH= MODEL_BER_ARGS=--budgeted-only``,
+with and without ``--flip-round-in 0 --flip-round-out 0``. In a run of 1,000
+blocks (``build/model/zf_ber --p 3.83e-3 --blocks 1000 --threads 2 --seed 1
+--budgeted-only``), round budgets of 4 and 4 deferred 351 decodes, 6 and 4
+deferred 48, and 6 and 6 deferred 4. The rule needs a room per class for the
+half and one for the round, for each lane, and no comparison between
+positions of different decodes.
 
 Group budget. The crossing corrections of a half are counted per update group
 of the codewords they cross (section 8.6). An inner half may make at most
