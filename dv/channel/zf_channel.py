@@ -31,6 +31,7 @@ IN_CW = 256
 OUT_CW = 64
 RX_MACROS = 52
 PIECE_W = 64
+FLIP_BUDGET_IN = 20
 
 CODE_RATE = 3824 / 4080
 EBN0_DB = 5.5
@@ -76,6 +77,131 @@ def intersection(inner, outer):
     """Payload bits that lie in both codewords, in stream order."""
     key = inner * OUT_CW + outer
     return PAIR_ORDER[PAIR_START[key]:PAIR_START[key + 1]]
+
+
+# ============================================================================
+# Inner code
+# ============================================================================
+
+IN_N = 996
+IN_PAR_BITS = 40
+IN_T = 4
+GF_ORDER = 1023
+GF_PRIMITIVE = 0b10000001001
+
+
+def gf_tables():
+    exp = np.zeros(2 * GF_ORDER, dtype=np.int64)
+    log = np.zeros(GF_ORDER + 1, dtype=np.int64)
+    value = 1
+    for power in range(GF_ORDER):
+        exp[power] = value
+        log[value] = power
+        value <<= 1
+        if value >> 10:
+            value ^= GF_PRIMITIVE
+    exp[GF_ORDER:] = exp[:GF_ORDER]
+    return exp, log
+
+
+GF_EXP, GF_LOG = gf_tables()
+
+
+def gf_mul(x, y):
+    if x == 0 or y == 0:
+        return 0
+    return int(GF_EXP[GF_LOG[x] + GF_LOG[y]])
+
+
+def gf_inv(x):
+    return int(GF_EXP[(GF_ORDER - GF_LOG[x]) % GF_ORDER])
+
+
+def inner_generator():
+    """Coefficients of g_in(x), lowest degree first."""
+    generator = [1]
+    done = set()
+    for j in (1, 3, 5, 7):
+        conjugates = []
+        power = j
+        while power not in conjugates:
+            conjugates.append(power)
+            power = 2 * power % GF_ORDER
+        if j in done:
+            continue
+        done.update(conjugates)
+        for power in conjugates:
+            root = int(GF_EXP[power])
+            product = [0] * (len(generator) + 1)
+            for k, coefficient in enumerate(generator):
+                product[k + 1] ^= coefficient
+                product[k] ^= gf_mul(coefficient, root)
+            generator = product
+    if any(c not in (0, 1) for c in generator):
+        sys.exit("inner generator is not binary")
+    return generator
+
+
+def inner_decodes(degrees):
+    """True when an inner codeword with errors at these degrees has a
+    syndrome that the decoder accepts, for any iteration."""
+    degrees = np.asarray(degrees, dtype=np.int64)
+    syndromes = [0] * (2 * IN_T + 1)
+    for j in range(1, 2 * IN_T + 1):
+        value = 0
+        for term in GF_EXP[(j * degrees) % GF_ORDER]:
+            value ^= int(term)
+        syndromes[j] = value
+    if not any(syndromes[1:]):
+        return False
+
+    # Berlekamp-Massey
+    locator = [1]
+    previous = [1]
+    length = 0
+    shift = 1
+    scale = 1
+    for step in range(2 * IN_T):
+        discrepancy = syndromes[step + 1]
+        for k in range(1, length + 1):
+            if k < len(locator):
+                discrepancy ^= gf_mul(locator[k], syndromes[step + 1 - k])
+        if discrepancy == 0:
+            shift += 1
+            continue
+        factor = gf_mul(discrepancy, gf_inv(scale))
+        update = locator + [0] * max(0, len(previous) + shift - len(locator))
+        for k, coefficient in enumerate(previous):
+            update[k + shift] ^= gf_mul(factor, coefficient)
+        if 2 * length <= step:
+            previous = locator
+            length = step + 1 - length
+            scale = discrepancy
+            shift = 1
+        else:
+            shift += 1
+        locator = update
+    while len(locator) > 1 and locator[-1] == 0:
+        locator.pop()
+    if length > IN_T or len(locator) - 1 != length:
+        return False
+
+    # Roots a^(-d) for 0 <= d < n
+    d = np.arange(IN_N, dtype=np.int64)
+    total = np.zeros(IN_N, dtype=np.int64)
+    for k, coefficient in enumerate(locator):
+        if coefficient:
+            total ^= GF_EXP[(GF_LOG[coefficient] - k * d) % GF_ORDER]
+    return int(np.count_nonzero(total == 0)) == length
+
+
+def inner_degree(bits):
+    return 995 - np.asarray(bits, dtype=np.int64) // IN_CW
+
+
+def inner_bit(codeword, degree):
+    q = 995 - degree
+    return IN_CW * q + (codeword - q) % IN_CW
 
 
 # ============================================================================
@@ -176,6 +302,8 @@ class BlockLoad:
         self.used = np.zeros(BLOCK_PAYLOAD, dtype=bool)
         self.sinks = sorted(sinks)
         self.pinned = []
+        self.pin_bits = {}
+        self.held = []
 
     def take(self, bits, count, what):
         free = bits[~self.used[bits] & SAFE[bits]]
@@ -202,8 +330,44 @@ class BlockLoad:
             if inner in self.pinned:
                 continue
             sink = self.sinks[len(self.pinned) % len(self.sinks)]
-            self.take(intersection(inner, sink), 9, f"pin of inner codeword {inner}")
+            self.pin_bits[inner] = self.take(intersection(inner, sink), 9,
+                                             f"pin of inner codeword {inner}")
             self.pinned.append(inner)
+
+    def decodes_ever(self, inner, fixed):
+        """True when the inner codeword has a syndrome that the decoder
+        accepts in some state of the run. Its bits on the outer codewords of
+        held stay wrong, and the outer halves correct its other bits by
+        outer codeword index."""
+        bits = np.flatnonzero(self.used & (MAP["inner"] == inner))
+        bits = bits[~np.isin(bits, fixed)]
+        stays = np.isin(MAP["outer"][bits], self.held)
+        fixed = np.concatenate([fixed, bits[stays]])
+        loads = bits[~stays]
+        loads = loads[np.argsort(MAP["outer"][loads], kind="stable")]
+        outers = MAP["outer"][loads]
+        for start in range(len(loads) + 1):
+            if start and start < len(loads) and outers[start] == outers[start - 1]:
+                continue
+            if inner_decodes(inner_degree(np.concatenate([fixed, loads[start:]]))):
+                return True
+        return False
+
+    def secure_pins(self):
+        """Redraw the pin of every pinned inner codeword that would be
+        accepted in some state of the run. Nine errors are beyond the code,
+        but about one syndrome in 27 still decodes to four wrong bits."""
+        for inner in self.pinned:
+            for _ in range(40):
+                if not self.decodes_ever(inner, self.pin_bits[inner]):
+                    break
+                old = self.pin_bits[inner]
+                sink = int(MAP["outer"][old[0]])
+                self.used[old] = False
+                self.pin_bits[inner] = self.take(intersection(inner, sink), 9,
+                                                 f"pin of inner codeword {inner}")
+            else:
+                sys.exit(f"no safe pin for inner codeword {inner}")
 
     def on_sinks(self, outers=None):
         return np.isin(MAP["outer"], self.sinks if outers is None else outers)
@@ -230,7 +394,7 @@ def outer_spread(load, outers, count, where):
         load.in_outer(int(outer), count, where)
 
 
-def heavy_outer(load, filler_group, candidate_group, candidates):
+def heavy_outer(load, filler_group, candidate_group, candidates, fillers=24, held_where=None):
     """Every outer half runs 16 Chien jobs and accepts only those of the
     last round, with a full group budget on one inner group.
 
@@ -247,10 +411,12 @@ def heavy_outer(load, filler_group, candidate_group, candidates):
     late = free[len(free) - candidates:]
     below = sum(1 for sink in load.sinks if sink < late[0])
     held = free[:max(0, 12 - below)]
-    filler = free[len(held):len(held) + 24]
+    filler = free[len(held):len(held) + fillers]
     if filler[-1] >= late[0]:
         sys.exit("outer half load: filler and candidates overlap")
-    outer_spread(load, held, 6, inner_group_mask(filler_group))
+    where = inner_group_mask(filler_group)
+    outer_spread(load, held, 6, where if held_where is None else where & held_where)
+    load.held = list(held)
     outer_spread(load, filler, 3, inner_group_mask(filler_group))
     outer_spread(load, late, 6, inner_group_mask(candidate_group))
 
@@ -558,12 +724,14 @@ def scenario_retire_class_burst(rng, pattern):
         pattern.flip_payload(block, load.all_bits())
 
 
-def relock_pattern(rng, pattern, block):
+def relock_pattern(rng, pattern, block, skip=()):
     # Every block runs all its halves. Frames 2b to 2b+2 carry the MFAS of
     # the frame after them, so the count is reloaded with a new low bit and
     # a relock is flagged on word 0 of block b+1. The count is reloaded back
     # three frames later, which flags a second relock.
     for each in blocks():
+        if each in skip:
+            continue
         load = BlockLoad(rng)
         nonconverging_core(rng, load)
         pattern.flip_payload(each, load.all_bits())
@@ -665,6 +833,168 @@ def scenario_flip_queue_hold(rng, pattern):
         pattern.flip_payload(block, load.all_bits())
 
 
+def scenario_wait_group0_read(rng, pattern):
+    # The load of wait_solver_read with the last Chien round of every outer
+    # half on inner group 0, which the next inner half reads first. Inner
+    # half 6 then accepts codewords 252 to 255 as its last decodes, 16
+    # crossings on outer group 7, while the next waiting block is admitted
+    # to the lane.
+    for block in blocks():
+        load = BlockLoad(rng, sink_groups(7))
+        heavy_outer(load, 2, 0, 12)
+        inner_tail(load, range(240, 256), 4, 7)
+        load.secure_pins()
+        pattern.flip_payload(block, load.all_bits())
+
+
+def scenario_wait_last_iterations(rng, pattern):
+    # The same worst halves in iterations 5 and 6. With 20 closed-form
+    # decodes the filler group is free in outer half 6, so two of the held
+    # Chien candidates, with their errors in block words 0 to 10, are
+    # accepted in the block's last half.
+    first_words = MAP["word"] < 11
+    for block in blocks():
+        load = BlockLoad(rng, sink_groups(7))
+        heavy_outer(load, 2, 0, 12, fillers=20, held_where=first_words)
+        inner_tail(load, range(240, 256), 4, 7)
+        load.secure_pins()
+        pattern.flip_payload(block, load.all_bits())
+
+
+def scenario_group_fifo_bursts(rng, pattern):
+    # Inner half 3 accepts codewords 32g to 32g+3 with all four errors on
+    # one outer codeword of group g, for g = 0 to 6, and codewords 252 to
+    # 255 in the same way on group 7. Every outer codeword hit holds 16
+    # errors, so the outer halves before leave it, and the four-error
+    # decodes wait for iteration 3.
+    for block in blocks():
+        load = BlockLoad(rng)
+        bursts = [list(range(32 * g, 32 * g + 4)) for g in range(7)] + [list(range(252, 256))]
+        for group, inners in enumerate(bursts):
+            outer = group + 8 * int(rng.integers(0, OUT_CW // 8))
+            for inner in inners:
+                load.take(intersection(inner, outer), 4, f"burst on outer codeword {outer}")
+        pattern.flip_payload(block, load.all_bits())
+
+
+def scenario_flip_engine_tail(rng, pattern):
+    # Inner half 3 ends with 20 flips, the class budget, on the class of one
+    # flip engine: 16 in its last result (codewords 252 to 255, four errors
+    # each) and four in the results before. All errors sit on one outer
+    # codeword per group, which holds at least nine and at most 16 of them,
+    # and codewords 0 to 7 top those up.
+    tail = list(range(244, 256))
+    early = list(range(8))
+    for block in blocks():
+        load = BlockLoad(rng)
+
+        # Sinks and class with the most bits of the last result on them
+        best = None
+        for _ in range(50):
+            sinks = [g + 8 * int(rng.integers(0, OUT_CW // 8)) for g in range(8)]
+            on_sinks = load.on_sinks(sinks) & SAFE
+            for target in range(RX_MACROS):
+                where = on_sinks & (MAP["class"] == target)
+                room = [min(4, int(np.count_nonzero(where[INNER_BITS[c]]))) for c in tail]
+                score = (sum(room[-4:]), sum(room))
+                if best is None or score > best[0]:
+                    best = (score, target, sinks)
+            if best[0][0] == 16:
+                break
+        target, sinks = best[1], best[2]
+        on_sinks = load.on_sinks(sinks) & SAFE
+        in_class = MAP["class"] == target
+        count = dict.fromkeys(sinks, 0)
+        placed = 0
+
+        def put(inner, where, number):
+            for _ in range(number):
+                bits = INNER_BITS[inner]
+                bits = bits[where[bits] & ~load.used[bits]]
+                if len(bits) == 0:
+                    sys.exit(f"inner codeword {inner}: no free bit")
+                # Least loaded sink first
+                loads = np.array([count[int(j)] for j in MAP["outer"][bits]])
+                choice = rng.choice(bits[loads == loads.min()])
+                load.used[choice] = True
+                count[int(MAP["outer"][choice])] += 1
+
+        for inner in reversed(tail):
+            room = int(np.count_nonzero((on_sinks & in_class)[INNER_BITS[inner]]))
+            share = min(4, room, FLIP_BUDGET_IN - placed)
+            put(inner, on_sinks & in_class, share)
+            placed += share
+            put(inner, on_sinks & ~in_class, 4 - share)
+        for inner in early:
+            put(inner, on_sinks & ~in_class, 4)
+        if placed != FLIP_BUDGET_IN or min(count.values()) < 9 or max(count.values()) > 16:
+            sys.exit(f"flip_engine_tail: {placed} class flips, sink loads {sorted(count.values())}")
+        pattern.flip_payload(block, load.all_bits())
+
+
+def scenario_early_stop_relock(rng, pattern):
+    # Block 6 enters its lane at admission and stops clean at its outer half
+    # 3, which accepts 16 Chien decodes. 48 outer codewords have four errors
+    # on eight inner codewords, one per inner group, so the outer halves
+    # take them 16 at a time by index and the inner halves never decode.
+    # Block 7 is admitted in the slot of that half's end, and the relock
+    # falls into the next slot. Its first inner half corrects two errors in
+    # each of 20 inner codewords.
+    relock_pattern(rng, pattern, 7, skip=(6, 7))
+    load = BlockLoad(rng)
+    outers = np.sort(rng.choice(OUT_CW, size=48, replace=False))
+    inners = [32 * group + int(rng.integers(0, 32)) for group in range(8)]
+    crossings = [chien_set(outers[16 * k:16 * k + 16], inners, 4) for k in range(3)]
+    for inner in inners:
+        for _ in range(40):
+            mine = [[(i, j) for i, j in part if i == inner] for part in crossings]
+            chosen = [load.take(intersection(i, int(j)), 1, "Chien crossing") for part in mine
+                      for i, j in part]
+            bits = np.concatenate(chosen)
+            sets = [bits[sum(len(p) for p in mine[:k]):] for k in range(3)]
+            if not any(inner_decodes(inner_degree(state)) for state in sets):
+                break
+            load.used[bits] = False
+        else:
+            sys.exit(f"inner codeword {inner} decodes")
+    pattern.flip_payload(6, load.all_bits())
+
+    load = BlockLoad(rng)
+    nonconverging_core(rng, load)
+    for inner in rng.choice(IN_CW, size=20, replace=False):
+        load.in_inner(int(inner), 2)
+    pattern.flip_payload(7, load.all_bits())
+
+
+def scenario_miscorrect_restore(rng, pattern):
+    # Even blocks: one inner codeword holds the 20 bits of a shifted
+    # generator that are not among three chosen ones, so inner half 1
+    # decodes it to those three and flips three good bits. The codeword then
+    # holds all 23 bits of a codeword, which the outer halves correct, three
+    # of them back. Odd blocks carry two errors in each of 24 inner
+    # codewords and no repeated flip.
+    generator = inner_generator()
+    support = np.flatnonzero(generator)
+    for block in blocks():
+        load = BlockLoad(rng)
+        if block % 2 == 0:
+            while True:
+                inner = int(rng.integers(0, IN_CW))
+                shift = int(rng.integers(IN_PAR_BITS, IN_N - len(generator) + 1))
+                bits = np.array([inner_bit(inner, int(shift + d)) for d in support])
+                if SAFE[bits].all() and np.bincount(MAP["outer"][bits]).max() <= 3:
+                    break
+            good = rng.choice(len(bits), size=3, replace=False)
+            wrong = np.delete(bits, good)
+            if not inner_decodes(inner_degree(wrong)):
+                sys.exit("the miscorrection is not accepted")
+            load.used[wrong] = True
+        else:
+            for inner in rng.choice(IN_CW, size=24, replace=False):
+                load.in_inner(int(inner), 2)
+        pattern.flip_payload(block, load.all_bits())
+
+
 def scenario_none(rng, pattern):
     del rng, pattern
 
@@ -710,6 +1040,12 @@ SCENARIOS = {
     "chien_inner_group0": scenario_chien_inner_group0,
     "flip_budget_macro": scenario_flip_budget_macro,
     "flip_queue_hold": scenario_flip_queue_hold,
+    "wait_group0_read": scenario_wait_group0_read,
+    "wait_last_iterations": scenario_wait_last_iterations,
+    "group_fifo_bursts": scenario_group_fifo_bursts,
+    "flip_engine_tail": scenario_flip_engine_tail,
+    "early_stop_relock": scenario_early_stop_relock,
+    "miscorrect_restore": scenario_miscorrect_restore,
 }
 
 
