@@ -32,8 +32,19 @@ module tb_zf_top;
   localparam longint BLOCK_SLACK = 8;
 
   // Stop reasons of the model's block record
+  localparam int STOP_CLEAN = 2;
   localparam int STOP_ITERATIONS = 3;
   localparam int STOP_CUT = 4;
+
+  // Block records that the directed loads produce in the model
+  localparam int WAIT_LOAD_FLIPS = 208;
+  localparam int BURST_FLIPS = 128;
+  localparam int ENGINE_TAIL_FLIPS = 80;
+  localparam longint EARLY_STOP_BLOCK = 6;
+  localparam int EARLY_STOP_FLIPS = 192;
+  localparam int MISCORRECT_FLIPS = 26;
+  localparam int RESTORED_BITS = 3;
+  localparam int PLAIN_FLIPS = 48;
 
   localparam logic [11:0] ADDR_ID = 12'h000;
   localparam logic [11:0] ADDR_CTRL = 12'h004;
@@ -172,6 +183,8 @@ module tb_zf_top;
   longint tx_latency;
 
   int hamming[longint];  // per output word
+  int block_distance[int];  // per model block with every output word
+  bit hamming_skipped[int];  // model blocks left out for a repeated flip
   bit errored[longint];  // channel error in the output word
   longint map_stream;  // stream word of the current output word
   bit map_valid;
@@ -379,6 +392,8 @@ module tb_zf_top;
     tx_accept.delete();
     hamming.delete();
     errored.delete();
+    block_distance.delete();
+    hamming_skipped.delete();
     stream = new();
     stream.slip(-offset);
     tx_pattern   = new(gaps);
@@ -913,6 +928,8 @@ module tb_zf_top;
       if (complete && received_clean && info.flips != 0) begin
         fail($sformatf("block %0d arrived without errors and has %0d flips", index, info.flips));
       end
+      if (complete) block_distance[index] = distance;
+      if (complete && info.repeated != 0) hamming_skipped[index] = 1'b1;
       if (!complete || info.repeated != 0) begin
         exact = 1'b0;
         continue;
@@ -954,6 +971,69 @@ module tb_zf_top;
     return 1'b0;
   endfunction
 
+  // Stop, halves and flips of the block that starts at a stream block, with
+  // -1 for a field that is not checked
+  function automatic void expect_block(longint stream_block, int stop_reason, int halves,
+                                       int flips);
+    block_info_t info;
+    if (!block_near(stream_block * TX_WORDS, info)) begin
+      fail($sformatf("no block starts at stream block %0d", stream_block));
+      return;
+    end
+    if ((stop_reason >= 0 && info.stop_reason != stop_reason)
+        || (halves >= 0 && info.halves != halves) || (flips >= 0 && info.flips != flips)) begin
+      fail($sformatf(
+           "block %0d stops %0d after %0d halves with %0d flips, not %0d, %0d and %0d",
+           stream_block,
+           info.stop_reason,
+           info.halves,
+           info.flips,
+           stop_reason,
+           halves,
+           flips
+           ));
+    end
+  endfunction
+
+  // Every block with a restored bit is left out of the Hamming check, and
+  // its distance falls short of its flips by two per restored bit. Every
+  // other block is checked.
+  function automatic void check_restored();
+    block_info_t info;
+    bit          loaded;
+    int          index;
+    for (longint block = FIRST_ERROR_BLOCK; block < FIRST_ERROR_BLOCK + blocks; block++) begin
+      loaded = block % 2 == 0;
+      index  = -1;
+      for (int k = 0; k < zfm_rx_blocks(); k++) begin
+        info = model_block(k);
+        if (longint'(info.first_word) >= block * TX_WORDS - BLOCK_SLACK
+            && longint'(info.first_word) <= block * TX_WORDS + BLOCK_SLACK) begin
+          index = k;
+          break;
+        end
+      end
+      if (index < 0) begin
+        fail($sformatf("no block starts at stream block %0d", block));
+      end else if ((info.repeated != 0) != loaded || hamming_skipped.exists(index) != loaded) begin
+        fail($sformatf(
+             "block %0d: repeated flip %0d, left out of the Hamming check %0d",
+             block,
+             info.repeated,
+             hamming_skipped.exists(
+               index
+             )
+             ));
+      end else if (loaded && !block_distance.exists(index)) begin
+        fail($sformatf("block %0d: output incomplete", block));
+      end else if (loaded && block_distance[index] != info.flips - 2 * RESTORED_BITS) begin
+        fail($sformatf(
+             "block %0d: %0d flips, distance %0d", block, info.flips, block_distance[index]));
+      end
+    end
+    $display("%0d blocks with a restored bit left out of the Hamming check", hamming_skipped.num());
+  endfunction
+
   // The directed scenarios check that the model's schedule reached the case
   // they were written for, so that a change of a count rule cannot turn one
   // into a test of nothing.
@@ -993,6 +1073,30 @@ module tb_zf_top;
                  ));
           end
         end
+      end
+      "wait_group0_read", "wait_last_iterations": begin
+        for (longint block = FIRST_ERROR_BLOCK; block < FIRST_ERROR_BLOCK + blocks; block++) begin
+          expect_block(block, STOP_ITERATIONS, 2 * MAX_ITER, WAIT_LOAD_FLIPS);
+        end
+      end
+      "group_fifo_bursts", "flip_engine_tail": begin
+        for (longint block = FIRST_ERROR_BLOCK; block < FIRST_ERROR_BLOCK + blocks; block++) begin
+          expect_block(block, STOP_CLEAN, 5,
+                       test_name == "group_fifo_bursts" ? BURST_FLIPS : ENGINE_TAIL_FLIPS);
+        end
+      end
+      "early_stop_relock": begin
+        expect_block(EARLY_STOP_BLOCK, STOP_CLEAN, 6, EARLY_STOP_FLIPS);
+        expect_block(EARLY_STOP_BLOCK + 1, STOP_CUT, 1, -1);
+        if (block_near((EARLY_STOP_BLOCK + 1) * TX_WORDS, info) && info.flips == 0)
+          fail("the cut block has no flip");
+      end
+      "miscorrect_restore": begin
+        for (longint block = FIRST_ERROR_BLOCK; block < FIRST_ERROR_BLOCK + blocks; block++) begin
+          if (block % 2 == 0) expect_block(block, STOP_CLEAN, 4, MISCORRECT_FLIPS);
+          else expect_block(block, STOP_CLEAN, 1, PLAIN_FLIPS);
+        end
+        check_restored();
       end
       default: ;
     endcase
@@ -1153,10 +1257,11 @@ module tb_zf_top;
       "outer_inner_group", "flip_classes", "two_engine_outer", "back_to_back",
       "inner_tail_group", "chien_round_group", "chien_degree8", "wait_solver_read",
       "wait_worst_halves", "retire_class_burst", "outer_drain_meet", "chien_inner_group0",
-      "flip_budget_macro", "flip_queue_hold": begin
+      "flip_budget_macro", "flip_queue_hold", "wait_group0_read", "wait_last_iterations",
+      "group_fifo_bursts", "flip_engine_tail", "miscorrect_restore": begin
         blocks = 12;
       end
-      "relock_lane_entry", "relock_drop_wait": begin
+      "relock_lane_entry", "relock_drop_wait", "early_stop_relock": begin
         hamming_on = 1'b0;
         blocks     = 12;
       end
