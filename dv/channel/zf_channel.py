@@ -862,18 +862,22 @@ def scenario_wait_last_iterations(rng, pattern):
 
 
 def scenario_group_fifo_bursts(rng, pattern):
-    # Inner half 3 accepts codewords 32g to 32g+3 with all four errors on
-    # one outer codeword of group g, for g = 0 to 6, and codewords 252 to
-    # 255 in the same way on group 7. Every outer codeword hit holds 16
-    # errors, so the outer halves before leave it, and the four-error
-    # decodes wait for iteration 3.
+    # Inner half 3 accepts codewords 32g to 32g+3 with their four
+    # corrections on outer group g, two on each codeword of the group, for
+    # g = 0 to 6, and codewords 252 to 255 in the same way on group 7. Every
+    # outer codeword is a sink with its own pinned inner codeword, so the
+    # outer halves leave the bursts and the four-error decodes wait for
+    # iteration 3. The block then runs all its halves.
+    bursts = [list(range(32 * g, 32 * g + 4)) for g in range(7)] + [list(range(252, 256))]
+    others = [c for c in range(IN_CW) if all(c not in burst for burst in bursts)]
     for block in blocks():
-        load = BlockLoad(rng)
-        bursts = [list(range(32 * g, 32 * g + 4)) for g in range(7)] + [list(range(252, 256))]
+        load = BlockLoad(rng, range(OUT_CW))
+        load.pin(sorted(rng.choice(others, size=OUT_CW, replace=False)))
         for group, inners in enumerate(bursts):
-            outer = group + 8 * int(rng.integers(0, OUT_CW // 8))
-            for inner in inners:
-                load.take(intersection(inner, outer), 4, f"burst on outer codeword {outer}")
+            outers = [group + 8 * k for k in range(OUT_CW // 8)]
+            for inner, outer in spread(inners, outers, 4):
+                load.take(intersection(inner, outer), 1, f"burst on outer codeword {outer}")
+        load.secure_pins()
         pattern.flip_payload(block, load.all_bits())
 
 

@@ -1079,10 +1079,14 @@ module tb_zf_top;
           expect_block(block, STOP_ITERATIONS, 2 * MAX_ITER, WAIT_LOAD_FLIPS);
         end
       end
-      "group_fifo_bursts", "flip_engine_tail": begin
+      "group_fifo_bursts": begin
         for (longint block = FIRST_ERROR_BLOCK; block < FIRST_ERROR_BLOCK + blocks; block++) begin
-          expect_block(block, STOP_CLEAN, 5,
-                       test_name == "group_fifo_bursts" ? BURST_FLIPS : ENGINE_TAIL_FLIPS);
+          expect_block(block, STOP_ITERATIONS, 2 * MAX_ITER, BURST_FLIPS);
+        end
+      end
+      "flip_engine_tail": begin
+        for (longint block = FIRST_ERROR_BLOCK; block < FIRST_ERROR_BLOCK + blocks; block++) begin
+          expect_block(block, STOP_CLEAN, 5, ENGINE_TAIL_FLIPS);
         end
       end
       "early_stop_relock": begin
