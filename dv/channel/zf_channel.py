@@ -936,23 +936,42 @@ def scenario_flip_engine_tail(rng, pattern):
         pattern.flip_payload(block, load.all_bits())
 
 
+def chien_rows(first, slots):
+    """Four errors for each outer codeword of first, on the inner codewords
+    of slots taken in turn, so that one codeword's errors sit apart."""
+    count = len(first)
+    return [(slots[k + count * e], int(first[k])) for k in range(count) for e in range(4)]
+
+
 def scenario_early_stop_relock(rng, pattern):
     # Block 6 enters its lane at admission and stops clean at its outer half
     # 3, which accepts 16 Chien decodes. 48 outer codewords have four errors
-    # on eight inner codewords, one per inner group, so the outer halves
-    # take them 16 at a time by index and the inner halves never decode.
-    # Block 7 is admitted in the slot of that half's end, and the relock
-    # falls into the next slot. Its first inner half corrects two errors in
-    # each of 20 inner codewords.
+    # each, and the outer halves take them 16 at a time by index. The last
+    # round of outer half 3 puts 12 crossings on two inner codewords of one
+    # group, so its drain is the longest that the group budget allows. No
+    # inner codeword holds fewer than six errors before that half, so the
+    # inner halves never decode. Block 7 is admitted in the slot of that
+    # half's end, and the relock falls into the next slot. Its first inner
+    # half corrects two errors in each of 20 inner codewords.
     relock_pattern(rng, pattern, 7, skip=(6, 7))
     load = BlockLoad(rng)
     outers = np.sort(rng.choice(OUT_CW, size=48, replace=False))
-    inners = [32 * group + int(rng.integers(0, 32)) for group in range(8)]
-    crossings = [chien_set(outers[16 * k:16 * k + 16], inners, 4) for k in range(3)]
+    late = int(rng.integers(0, 8))
+    pair = [32 * late + int(k) for k in rng.choice(32, size=2, replace=False)]
+    spread_cw = [32 * g + int(rng.integers(0, 32)) for g in range(8) if g != late]
+    halves = pair * 4 + [c for c in spread_cw for _ in range(8)]
+    first_rounds = [c for c in spread_cw for _ in range(7)][:48]
+    crossings = chien_rows(outers[:16], halves) + chien_rows(outers[16:32], halves)
+    crossings += chien_rows(outers[32:44], first_rounds)
+    for k, outer in enumerate(outers[44:]):
+        row = [pair[k % 2], pair[k % 2], pair[1 - k % 2], spread_cw[k]]
+        crossings += [(inner, int(outer)) for inner in row]
+    inners = sorted({inner for inner, _ in crossings})
     for inner in inners:
+        mine = [[(i, j) for i, j in crossings[16 * 4 * k:16 * 4 * (k + 1)] if i == inner]
+                for k in range(3)]
         for _ in range(40):
-            mine = [[(i, j) for i, j in part if i == inner] for part in crossings]
-            chosen = [load.take(intersection(i, int(j)), 1, "Chien crossing") for part in mine
+            chosen = [load.take(intersection(i, j), 1, "Chien crossing") for part in mine
                       for i, j in part]
             bits = np.concatenate(chosen)
             sets = [bits[sum(len(p) for p in mine[:k]):] for k in range(3)]
