@@ -297,3 +297,110 @@ zf_bufctl may change.
        ring holds 18, and a flip that is not taken is held by its requester
        until it is (specification 7.3, 9.1, 9.2).
      - ``flip_queue_hold``
+
+7. Review of the third revision's specification
+===============================================
+
+The specification of the third revision was reviewed again from the
+requirements alone, with cases worked at full rate. The findings are listed
+in the next table. The fix column is left open until the rebuild of
+zf_sched, zf_xupd and zf_bufctl is merged. Scenarios that fail on the
+present design are listed in dv/tests/known_failures.txt.
+
+.. list-table:: Review of the third revision's specification
+   :header-rows: 1
+   :widths: 4 8 36 12 40
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix or reason for none
+     - Test or run
+   * - V1
+     - High
+     - The chosen budgets leave far more residual errors than target 2
+       allows at the operating point, and the miss is not listed.
+     - Open
+     - ``make ber`` (both rates, 16,345 blocks, budgeted and unbudgeted)
+   * - V2
+     - High
+     - Back-to-back blocks at full rate. An inner half 6 that starts late
+       after a worst outer half and ends with 16 crossings on one outer
+       group still reads the solver when the waiting block is admitted.
+     - Open
+     - ``wait_group0_read``. The proof that the last solver read ends before
+       the move is not written.
+   * - V3
+     - High
+     - A waiting block whose iterations 5 and 6 both reach the worst case
+       commits its last half late, so its last flips can land after the
+       first word of the block is read.
+     - Open
+     - ``wait_last_iterations``, with ``a_no_pending_at_read`` of zf_bufctl
+       on in every test. The cycle-exact model run of the engines is not
+       written.
+   * - V4
+     - High
+     - Bursts of four-correction decodes that fill one outer group each
+       stall the inner half at the four-entry group FIFOs, so the half runs
+       past its bound.
+     - Open
+     - ``group_fifo_bursts``, with the half bound assertions of zf_sched.
+       The zf_sched and zf_xupd unit scenario is not written.
+   * - V5
+     - High
+     - The worst case of a half leaves out the hold after its last result
+       while a flip engine's queue is full, so a half can end far past its
+       bound.
+     - Open
+     - ``flip_engine_tail``. No proof that every half is evaluated within
+       its bound is written.
+   * - V6
+     - High
+     - The structure estimates add up to far more cells than the limit.
+     - Open
+     - ``make synth``, per unit and at full size
+   * - V7
+     - Medium
+     - A lane iteration at its worst case takes more than the 272 cycles of
+       two slots, and the lag passes to the other lane and the next block.
+     - Open
+     - Not written. No proof of a lag bound across lanes and blocks exists,
+       and the model has no timing to log a lag.
+   * - V8
+     - Medium
+     - A block that stops clean at an outer half with 16 Chien decodes is
+       evaluated after the next block's last word, so the design makes that
+       block wait while the model starts it. A relock in the next slot then
+       cuts them differently.
+     - Open
+     - ``early_stop_relock``
+   * - V9
+     - Medium
+     - The storage total exceeds 1.1 Mbit, and the transmit delay is longer
+       than the inner parity needs.
+     - Open
+     - ``make synth`` for the macro list. The transmit test at a shorter
+       delay is not written.
+   * - V10
+     - Low
+     - The unit structure differs from the requirements without a stated
+       reason, and one example contradicts ``OUTER_DONE_LATENCY``.
+     - Open
+     - Unit test ``zf_outer`` (16 Chien jobs of degree 8 against the
+       done bound)
+   * - V11
+     - Low
+     - A bit that one decode miscorrects and a later decode restores adds 2
+       to the corrected-bit counters, while the Hamming distance is 0. The
+       stored inner syndromes also differ from those of the held data after
+       a block's last half.
+     - Open
+     - ``miscorrect_restore``. The assertion of the syndrome invariant is
+       not written.
+   * - V12
+     - Low
+     - The transmitter never relocks, so a step in the client's frame phase
+       leaves the output misframed until reset.
+     - Open
+     - Not written

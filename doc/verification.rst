@@ -115,6 +115,31 @@ the case they build. Outer group ``g`` is the outer codewords with index
    flip_queue_hold           Four errors in every inner codeword, five codewords in a row on
                              one of eight classes, so that from iteration 3 on every engine
                              decodes four errors into full class budgets
+   wait_group0_read          The load of wait_solver_read with the accepted last Chien round
+                             of every outer half on inner group 0, 12 crossings. Inner half 6
+                             ends with codewords 252 to 255, 16 crossings on outer group 7,
+                             in the slot in which the next waiting block is admitted to the
+                             lane
+   wait_last_iterations      The load of wait_group0_read with 20 closed-form decodes, so that
+                             the last half of every block also accepts two Chien decodes with
+                             all their errors in block words 0 to 10. Iterations 5 and 6
+                             both reach the worst case of each half
+   group_fifo_bursts         Inner half 3 accepts codewords ``32g`` to ``32g + 3`` with four
+                             corrections each on outer group ``g``, two on every codeword of
+                             the group, for ``g`` = 0 to 6, and codewords 252 to 255 in the
+                             same way on group 7. That is 16 per group and 128 in all
+   flip_engine_tail          Inner half 3 ends with 20 flips on one class, its budget. The
+                             last result (codewords 252 to 255) carries 16 of them
+   early_stop_relock         Block 6 enters its lane at admission and stops clean at its
+                             outer half 3, which accepts 16 Chien decodes, in the slot in
+                             which block 7 is admitted. The last Chien round puts 12
+                             crossings on one inner group. A relock falls into the next
+                             slot, so block 7 must be cut after its first inner half, which
+                             corrects two errors in each of 20 inner codewords
+   miscorrect_restore        Even blocks hold 20 of the 23 bits of a shifted inner generator
+                             in one inner codeword. Inner half 1 decodes it to the other
+                             three, and the outer halves restore them. Odd blocks hold two
+                             errors in each of 24 inner codewords
    ========================  ================================================================
 
 All 52 macro classes cannot reach their flip budget in one half. The
@@ -141,13 +166,33 @@ so the relock falls exactly into the first slot after the admission of
 block b. The count is reloaded back three frames later, which flags a second
 relock that cuts the one block admitted in between after its first half.
 
+A pinned inner codeword has nine errors, but about one syndrome in 27 of
+that weight still decodes to four wrong bits. The patterns from
+``wait_group0_read`` on therefore redraw each pin until the channel script's
+own inner decoder accepts it in no state of the run, with the outer halves
+taking its other errors away by outer codeword index. The codewords of
+``early_stop_relock`` that carry the Chien loads are drawn in the same way.
+The patterns of ``wait_solver_read`` to ``flip_queue_hold`` are not redrawn.
+In ``wait_solver_read`` the model decodes some of the pins from iteration 3
+on, so some inner halves accept fewer than four of codewords 240 to 255. In
+``group_fifo_bursts`` every outer codeword is a sink with its own pinned
+inner codeword. In ``flip_engine_tail`` every outer codeword that is hit
+holds 9 to 16 errors, all from four-error inner decodes, so the outer halves
+of iterations 1 and 2 leave it and inner half 3 clears it.
+
+The Chien jobs of an outer half are taken by index, and block row 0 holds
+outer codewords 0 to 7 only, so no last Chien round can correct a bit of
+block words 0 to 10. In ``wait_last_iterations`` those corrections therefore
+come from the first Chien round of the block's last half.
+
 The largest loads that a half of each pattern reaches are given in the next
 table, from the model's block decoder run on every errored block of the
 pattern alone with the scenario's seed. The tool is
 ``dv/model/tools/zf_half_loads.cpp``, which has no make target and is built
 with ``g++ -O2 -std=c++17 -Idv/model`` together with ``zf_code.cpp``,
-``zf_map.cpp`` and ``zf_block.cpp`` of the model. The relock scenarios are
-left out, because a relock cuts their blocks.
+``zf_map.cpp`` and ``zf_block.cpp`` of the model. The relock scenarios,
+``early_stop_relock`` among them, are left out, because a relock cuts their
+blocks.
 
 .. table:: Largest loads of a half
 
@@ -163,6 +208,11 @@ left out, because a relock cuts their blocks.
    chien_inner_group0    4       16          12, 12          4, 5
    flip_budget_macro     12      14          7, 12           20, 13
    flip_queue_hold       12      16          16, 12          20, 12
+   wait_group0_read      12      16          16, 12          3, 4
+   wait_last_iterations  12      16          16, 12          3, 4
+   group_fifo_bursts     12      16          16, 0           7, 0
+   flip_engine_tail      5       8           10, 0           20, 0
+   miscorrect_restore    4       0           13, 12          5, 3
    ====================  ======  ==========  ==============  ==============
 
 At the end of each of these scenarios the testbench reads the model's block
@@ -171,6 +221,32 @@ must run all twelve halves in ``wait_solver_read``, ``wait_worst_halves``,
 ``retire_class_burst``, ``outer_drain_meet`` and ``flip_budget_macro``. In
 ``relock_lane_entry`` block 6 must be cut after one half, and in
 ``relock_drop_wait`` block 7 must be cut without a half.
+
+The patterns from ``wait_group0_read`` on fix the record of every block
+exactly, and the testbench requires the values of the next table. They were
+read from ``dv/model/tools/zf_half_trace.cpp``, which is built like the tool
+above and prints the accepted decodes of every half in decode order.
+
+.. table:: Block records required
+
+   ====================  ===============  ===========  ======  =====================
+   Scenario              Blocks           Stop         Halves  Payload flips
+   ====================  ===============  ===========  ======  =====================
+   wait_group0_read      2 to 13          Iterations   12      208
+   wait_last_iterations  2 to 13          Iterations   12      208
+   group_fifo_bursts     2 to 13          Iterations   12      128
+   flip_engine_tail      2 to 13          Clean        5       80
+   early_stop_relock     6                Clean        6       192
+   early_stop_relock     7                Cut          1       At least 1
+   miscorrect_restore    Even, 2 to 12    Clean        4       26
+   miscorrect_restore    Odd, 3 to 13     Clean        1       48
+   ====================  ===============  ===========  ======  =====================
+
+In ``miscorrect_restore`` the testbench also checks that the Hamming check
+leaves out exactly the even blocks, for their repeated flips, and that the
+output of each of them differs from its input in 6 bits fewer than its flips
+(three bits flipped twice). The counters are compared with the model as in
+every scenario.
 
 The testbench drives and observes zf_top at its ports only. The half bounds
 (specification 8.3), the landing of every flip before its word is read and
