@@ -328,33 +328,34 @@ present design are listed in dv/tests/known_failures.txt.
        after a worst outer half and ends with 16 crossings on one outer
        group still reads the solver when the waiting block is admitted.
      - Open
-     - ``wait_group0_read``. The proof that the last solver read ends before
-       the move is not written.
+     - ``wait_group0_read``, which fails (a_commit_lane_complete). The proof
+       that the last solver read ends before the move is not written.
    * - V3
      - High
      - A waiting block whose iterations 5 and 6 both reach the worst case
        commits its last half late, so its last flips can land after the
        first word of the block is read.
      - Open
-     - ``wait_last_iterations``, with ``a_no_pending_at_read`` of zf_bufctl
-       on in every test. The cycle-exact model run of the engines is not
-       written.
+     - ``wait_last_iterations``, which fails (a_commit_lane_complete), with
+       ``a_no_pending_at_read`` of zf_bufctl on in every test. The
+       cycle-exact model run of the engines is not written.
    * - V4
      - High
      - Bursts of four-correction decodes that fill one outer group each
        stall the inner half at the four-entry group FIFOs, so the half runs
        past its bound.
      - Open
-     - ``group_fifo_bursts``, with the half bound assertions of zf_sched.
-       The zf_sched and zf_xupd unit scenario is not written.
+     - ``group_fifo_bursts``, which fails (a_commit_lane_complete), with the
+       half bound assertions of zf_sched on. The zf_sched and zf_xupd unit
+       scenario is not written.
    * - V5
      - High
      - The worst case of a half leaves out the hold after its last result
        while a flip engine's queue is full, so a half can end far past its
        bound.
      - Open
-     - ``flip_engine_tail``. No proof that every half is evaluated within
-       its bound is written.
+     - ``flip_engine_tail``, which passes. No proof that every half is
+       evaluated within its bound is written.
    * - V6
      - High
      - The structure estimates add up to far more cells than the limit.
@@ -374,7 +375,8 @@ present design are listed in dv/tests/known_failures.txt.
        block wait while the model starts it. A relock in the next slot then
        cuts them differently.
      - Open
-     - ``early_stop_relock``
+     - ``early_stop_relock``, which passes, so the present design takes the
+       model's lane for the block in this case.
    * - V9
      - Medium
      - The storage total exceeds 1.1 Mbit, and the transmit delay is longer
@@ -396,8 +398,8 @@ present design are listed in dv/tests/known_failures.txt.
        stored inner syndromes also differ from those of the held data after
        a block's last half.
      - Open
-     - ``miscorrect_restore``. The assertion of the syndrome invariant is
-       not written.
+     - ``miscorrect_restore``, which passes. The assertion of the syndrome
+       invariant is not written.
    * - V12
      - Low
      - The transmitter never relocks, so a step in the client's frame phase
