@@ -115,15 +115,18 @@ the case they build. Outer group ``g`` is the outer codewords with index
    flip_queue_hold           Four errors in every inner codeword, five codewords in a row on
                              one of eight classes, so that from iteration 3 on every engine
                              decodes four errors into full class budgets
-   wait_group0_read          The load of wait_solver_read with the accepted last Chien round
-                             of every outer half on inner group 0, 12 crossings. Inner half 6
-                             ends with codewords 252 to 255, 16 crossings on outer group 7,
-                             in the slot in which the next waiting block is admitted to the
-                             lane
-   wait_last_iterations      The load of wait_group0_read with 20 closed-form decodes, so that
-                             the last half of every block also accepts two Chien decodes with
-                             all their errors in block words 0 to 10. Iterations 5 and 6
-                             both reach the worst case of each half
+   wait_group0_read          The outer halves of wait_solver_read with the accepted last Chien
+                             round on inner group 0, 12 crossings. Inner halves 3 to 5 fill
+                             the budget of outer group 7 with codewords 32 to 43, early in
+                             the half. Inner half 6 ends with codewords 252 to 255, 16
+                             crossings on outer group 7, in the slot in which the next
+                             waiting block is admitted to the lane
+   wait_last_iterations      The outer halves of wait_group0_read with 20 closed-form decodes,
+                             so that the last half of every block also accepts two Chien
+                             decodes with all their errors in block words 0 to 10. Inner
+                             halves 3 and 4 take codewords 32 to 39, and inner halves 5 and
+                             6 end with codewords 248 to 251 and 252 to 255, so iterations
+                             5 and 6 both reach the worst case of each half
    group_fifo_bursts         Inner half 3 accepts codewords ``32g`` to ``32g + 3`` with four
                              corrections each on outer group ``g``, two on every codeword of
                              the group, for ``g`` = 0 to 6, and codewords 252 to 255 in the

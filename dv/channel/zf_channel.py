@@ -834,21 +834,23 @@ def scenario_flip_queue_hold(rng, pattern):
 
 
 def scenario_wait_group0_read(rng, pattern):
-    # The load of wait_solver_read with the last Chien round of every outer
-    # half on inner group 0, which the next inner half reads first. Inner
-    # half 6 then accepts codewords 252 to 255 as its last decodes, 16
-    # crossings on outer group 7, while the next waiting block is admitted
-    # to the lane.
+    # The outer halves of wait_solver_read with the last Chien round on
+    # inner group 0, which the next inner half reads first. Inner halves 3
+    # to 5 fill the budget of outer group 7 with early decodes (codewords 32
+    # to 43), so only inner half 6 ends with 16 crossings on it, from
+    # codewords 252 to 255, while the next waiting block is admitted to the
+    # lane.
     for block in blocks():
         load = BlockLoad(rng, sink_groups(7))
         heavy_outer(load, 2, 0, 12)
-        inner_tail(load, range(240, 256), 4, 7)
+        inner_tail(load, list(range(32, 44)) + list(range(252, 256)), 4, 7)
         load.secure_pins()
         pattern.flip_payload(block, load.all_bits())
 
 
 def scenario_wait_last_iterations(rng, pattern):
-    # The same worst halves in iterations 5 and 6. With 20 closed-form
+    # The worst halves of wait_group0_read in iterations 5 and 6 both, with
+    # early decodes in inner halves 3 and 4 only. With 20 closed-form
     # decodes the filler group is free in outer half 6, so two of the held
     # Chien candidates, with their errors in block words 0 to 10, are
     # accepted in the block's last half.
@@ -856,7 +858,7 @@ def scenario_wait_last_iterations(rng, pattern):
     for block in blocks():
         load = BlockLoad(rng, sink_groups(7))
         heavy_outer(load, 2, 0, 12, fillers=20, held_where=first_words)
-        inner_tail(load, range(240, 256), 4, 7)
+        inner_tail(load, list(range(32, 40)) + list(range(248, 256)), 4, 7)
         load.secure_pins()
         pattern.flip_payload(block, load.all_bits())
 
