@@ -301,9 +301,9 @@ zf_bufctl may change.
 7. Review of the third revision's specification
 ===============================================
 
-The specification of the third revision was reviewed again from the
-requirements alone, with cases worked at full rate. The findings are listed
-in the next table. The fix column is left open until the rebuild of
+The specification of the third revision was reviewed by working cases at
+full rate through it and the requirements only. The findings are listed in
+the next table. The fix column is left open until the rebuild of
 zf_sched, zf_xupd and zf_bufctl is merged. Scenarios that fail on the
 present design are listed in dv/tests/known_failures.txt.
 
@@ -326,7 +326,8 @@ present design are listed in dv/tests/known_failures.txt.
      - High
      - Back-to-back blocks at full rate. An inner half 6 that starts late
        after a worst outer half and ends with 16 crossings on one outer
-       group still reads the solver when the waiting block is admitted.
+       group is still reading outer syndromes for the solver when the
+       waiting block is admitted to its lane.
      - Open
      - ``wait_group0_read``, which fails (a_commit_lane_complete). The proof
        that the last solver read ends before the move is not written.
