@@ -436,14 +436,24 @@ Consecutive blocks are 816 words, six slots, apart, so the grid stays aligned
 to the block grid. Each slot has an inner unit and an outer unit. There are two
 lanes. Lane 0 has the inner unit in even slots of the grid and lane 1 in odd
 slots. A block runs its halves in consecutive slots of one lane, inner half in
-the lane's inner slots and outer half in its outer slots.
+the lane's inner slots and outer half in its outer slots. A half belongs to
+the slot in which it is due, even when it starts or ends after that slot's
+last cycle (section 8.3).
 
 At admission, the block enters the lane that has the inner unit in the first
 slot, if that lane is free. Otherwise it waits one slot and enters the other
-lane, which is then due for the inner unit and free. A lane is free once its
-block has stopped. With blocks arriving every six slots, every other block
-waits one slot, and the last half of any block ends at most 13 slots (1,768
+lane, which is then due for the inner unit and free. The lane is free when it
+is empty, when its block runs the last half of its iterations, when a relock
+has cut its block, or when its block has stopped at an evaluation made before
+the admission cycle. With blocks arriving every six slots, every other block
+waits one slot, and the last half of any block is due at most 13 slots (1,768
 words) after its last word.
+
+Whether a block stops early is known only when its half has been evaluated,
+and that can be after the slot's last cycle. An admission that meets a
+non-final outer half not yet evaluated in the due lane treats the lane as
+busy. The model frees the lane if that half ends clean, so the two differ in
+this case alone, and the assertion ``a_admit_lane_settled`` reports it.
 
 8.3 Timing within a slot
 ------------------------
@@ -453,55 +463,84 @@ How long it takes is free: the corrections of a half may land at any time
 before the next half of the lane reads the syndromes that they change, and
 nothing in the decision of a decode depends on when it lands.
 
+A half ends when its last update has landed. The scheduler then evaluates it
+(early stop, last half, cut), whenever that happens. The lane's next half
+starts at the later of two events: the slot boundary at which it is due, and
+the evaluation of the lane's previous half. An outer half starts with its
+commit to the outer decoder, which also waits until the lane's last solver
+pair is ``OUTER_COMMIT_GAP`` = 16 cycles old and the outer decoder has
+delivered the other lane's half. A half that is still open at its slot's
+last cycle therefore carries on, and its lane takes the boundary's step
+(retire, enter, advance) once it has evaluated. There is no state in which an
+open half is left without evaluation. The slot end is a deadline, and a half
+that has not been evaluated by the next slot's end fails the assertion
+``a_late_in_slot``.
+
 The inner half of a lane reads that lane's inner syndromes once all of the
 previous outer half's updates have landed. The key-equation solver of the
 lane's next outer half reads its outer syndromes once all of the inner half's
-updates have landed. The outer decodes of a half take effect only from the
-start of that half's own slot. The Chien searches of a slot start at the slot
-boundary. Flips travel on their own path and are not waited for (section 9).
+updates have landed. Flips travel on their own path and are not waited for
+(section 9).
 
-The worst case of each kind of half at full rate follows from the count rules
-and the drain of the update groups (section 8.6). It is given in the next
-table in cycles from the boundary cycle ``B`` of the half.
+The drain of a half is counted in codeword writes per group port and cycle.
+Every port writes one codeword a cycle (section 8.6), so a group that takes
+its whole budget from the last results of a half needs its budget in writes
+after ``XUPD_INC_LATENCY``. The worst case of each kind of half at full rate
+is given in the next table in cycles from the cycle ``S`` in which the half
+starts.
 
 .. table:: Worst case of a half
 
    ==========================================  ==================  ==================
    Step                                        Inner half          Outer half
    ==========================================  ==================  ==================
-   Last result at the crossing update unit     B+77                B+127
-   Drain of one group (section 8.6)            22                  18
+   Last result at the crossing update unit     S+77                S+127
+   Increment latency of the update unit        7                   7
+   Writes of one full group, less one          15                  11
    Landing check                               1                   2
    Solver read of the 64 outer codewords       32                  0
    Evaluation                                  1                   1
-   End of the half                             B+133               B+148
-   Bound                                       136                 160
+   End of the half                             S+133               S+148
+   Gap from the last pair to the commit        16                  0
+   Next half of the lane at the earliest       S+149               S+149
    ==========================================  ==================  ==================
 
 The inner half takes its last result ``INNER_LATENCY`` + 1 cycles after its
-last read at B+64. The outer half takes its last result no later than
-``OUTER_DONE_LATENCY`` = 127 cycles after its commit in the boundary cycle.
-The bounds are ``SCHED_INNER_BOUND`` and ``SCHED_OUTER_BOUND``, which an
-assertion checks at every half.
+last read at S+64. The outer half takes its last result no later than
+``OUTER_DONE_LATENCY`` = 127 cycles after its commit. The bounds
+``SCHED_INNER_BOUND`` = 136 and ``SCHED_OUTER_BOUND`` = 160 from the start of
+a half to its evaluation are checked by assertions at every evaluation.
 
-Each kind of half meets its own bound, but the two worst cases do not fit one
-after the other in one lane, whose two slots give 272 cycles. An outer half
-that ends at B+148 holds the lane's next inner half until its updates have
-landed, 12 cycles into that slot, and the inner half would then end at slot
-cycle 145. In general the inner half ends at slot cycle 117 +
-``GROUP_BUDGET_IN`` + ``GROUP_BUDGET_OUT``, so both worst cases together fit
-only when the two budgets add up to at most 19, or when the outer half's last
-result comes earlier. The scheduler also evaluates a half only at the end
-cycle of its slot, so an outer half that runs past it is not evaluated. Both
-stand in the known-issues list.
+One iteration of a lane has two slots, 272 cycles. With both worst cases one
+after the other the lane needs 149 + 149 = 298 cycles from commit to commit,
+26 more than the two slots and 34 more than the target of 272 with 8 to
+spare. The fixed latencies alone (127, 64 reads, 13, two update latencies of
+7, 32 pairs and the gap of 16) take 266 cycles, so the target would need the
+drains to overlap the reads (per-group readiness) and a port rate of several
+writes a cycle. Neither is built. The lane therefore falls 26 cycles behind
+the grid in each iteration in which both halves reach their worst case, and
+regains it in an iteration with lighter halves, since a half never starts
+before its own boundary. In the sixth such iteration in a row a half is still
+open at the end of the following slot. This is a miss against the target and is listed in
+the known issues.
+
+At the operating point and in the directed scenarios the halves are far from
+both worst cases at once. The full-rate R8 case of the zf_sched unit test
+(256 dirty inner codewords and 16 Chien decodes in every outer half) lands its
+outer halves a few cycles after their slot end and keeps the commit gap by
+delaying the commit. The measured figures are given in
+doc/units/sched.rst.
 
 8.4 Relock cut
 --------------
 
 A relock with an aligned word in slot ``k`` of the grid stops every block in a
-lane at the end of the half that it runs in slot ``k``, and counts it as cut. A
-block that waits for its lane in slot ``k`` is not started, passes undecoded
-and is counted as cut. The grid restarts at the next admitted block.
+lane at the end of the half that is due in slot ``k``, and counts it as cut.
+A relock that comes while a lane's half of slot ``k - 1`` is still open
+belongs to the half of slot ``k``. A block that waits for its lane in slot
+``k`` is not started, passes undecoded and is counted as cut, with zero
+uncorrectable counts and in no other counter. The grid restarts at the next
+admitted block.
 
 8.5 Handoff at the block boundary
 ---------------------------------
@@ -509,9 +548,14 @@ and is counted as cut. The grid restarts at the next admitted block.
 The next block's syndromes start to accumulate in the cycle after a block's
 last word, so all syndromes of an admitted block move in its admission cycle
 into the banks of the lane that will decode it. That lane is free for the
-move. Its previous block has stopped, or ends its last outer half in the
-admission slot, or, for a block that waits, runs its last half in the waiting
-slot after its last read of the outer syndromes.
+move. Its previous block has stopped, or runs its last outer half, or, for a
+block that waits, runs its last inner half and has made its last solver
+read. A last half writes neither bank of its block, so the move can happen
+while it is still open. The block then enters the lane when the last half has
+been evaluated. The waiting block's syndromes are moved only when the other
+lane's solver read is over. An admission that finds that read still open
+is refused and counted as cut, and the assertion ``a_admit_has_lane``
+reports it.
 
 The last half of a block is the outer half of iteration ``ITERATIONS``. Its
 accepted decodes flip their bits, but add nothing to the block's inner
@@ -543,18 +587,28 @@ groups. The groups and their ports are listed in the next table.
    ============  ============  ============================  ============  =========
 
 Each port writes ``GROUP_RATE`` = 1 codeword a cycle, so corrections of one
-codeword never meet at a bank port in one cycle. The drain of a group after
-the last result of a half is therefore at most its budget less one cycles
-beyond ``XUPD_INC_LATENCY``: all of a group's crossings can come from the last
-result (four inner decodes of four positions, or the last Chien decodes), and
-the group writes one of them each cycle. That gives 7 + 15 = 22 cycles for an
-inner half and 7 + 11 = 18 for an outer half, the drain rows of section 8.3.
+codeword never meet at a bank port in one cycle. All of a group's crossings
+can come from the last results of a half (four inner decodes of four
+positions, or the last Chien decodes), so the drain after the last result
+is ``XUPD_INC_LATENCY`` plus the budget less one writes: 7 + 15 = 22 cycles
+for an inner half and 7 + 11 = 18 for an outer half. The second Chien round
+that delivers at cycle 128 with a full budget of 12 corrections on inner
+group 0 is such a case.
 
-The budgets are the largest that fit those rows. They cost residual errors,
-because the largest group loads at the operating point are about 60 in an
-inner half and 55 in an outer half. The model figures are given in the next
-table (``build/model/zf_ber --p 3.83e-3 --blocks 4000 --budgeted-only`` with
-``--group-in`` and ``--group-out``, 9.8 x 10^8 payload bits).
+The ports serve both lanes and keep the order in which corrections arrive.
+An outer half starts only after the outer decoder has delivered the other
+lane's outer half, and its first decode comes ``OUTER_FIRST_DEC`` = 20
+cycles after its commit, later than the 18 cycles that the other lane's
+drain can take. The drains of two outer halves therefore never meet at a
+port. The inner read port serves one lane at a time, and an inner half starts
+at the earliest 136 cycles after the other lane's, so its first increments
+reach a port long after the other lane's inner half has drained.
+
+The budgets cost residual errors, because the largest group loads at the
+operating point are about 60 in an inner half and 55 in an outer half. The
+model figures are given in the next table (``build/model/zf_ber --p 3.83e-3
+--blocks 4000 --budgeted-only`` with ``--group-in`` and ``--group-out``,
+9.8 x 10^8 payload bits).
 
 .. table:: Group budgets in the model
 

@@ -181,10 +181,11 @@ the codeword enables of each lane.
 
 In the admission cycle zf_sched_ctrl names the lane that will decode the
 block, and both banks of that lane load the block's syndromes from
-zf_rx_map. That lane is the due lane, whose block has stopped or ends its last
-outer half in this cycle, or, for a block that waits, the other lane, whose
-block has made its last solver read and runs its last half in the waiting
-slot. A lane in its last half takes no increments into its inner bank and
+zf_rx_map. That lane is the due lane, whose block has stopped or runs its
+last outer half, or, for a block that waits, the other lane, whose block has
+made its last solver read and runs its last half in the waiting slot. A last
+half that is still open at the boundary goes on beside the loaded banks, and
+the new block enters at its evaluation. A lane in its last half takes no increments into its inner bank and
 writes no clears into its outer bank. It keeps a solved flag per outer
 codeword instead, so its outer count stays exact.
 
@@ -198,35 +199,47 @@ codewords read dirty and subtracts the clears of the lane. After the inner
 half has landed it is the number of inner codewords not clean, and it is
 kept through the outer half.
 
-4. Slot timing
+4. Half timing
 ==============
 
 4.1 Grid
 --------
 
 The slot counter counts ``i_word_valid``. The cycle of the 136th word of a
-slot is its end cycle, and the next cycle is the boundary cycle. In the
-boundary cycle the lanes take their new blocks and state, and the half
-control outputs pulse. No bank moves at a boundary. An admission while no block is in
-a lane or waiting restarts the grid: the admission cycle is taken as a slot
-end and the next slot is even. Lane 0 has the inner unit in even slots.
+slot is its end cycle, and the next cycle is the boundary cycle. An admission
+while no block is in a lane or waiting restarts the grid: the admission cycle
+is taken as a slot end and the next slot is even. Lane 0 has the inner unit
+in even slots. No bank moves at a boundary.
 
-4.2 Inner slot
+4.2 Lane step
+-------------
+
+A lane takes the step of a boundary (retire its block, take a new one,
+advance to the next half) in the boundary cycle if its half is settled then,
+and otherwise in the first cycle in which it is. The lane then owes the step
+and sets ``owed_r``. A half is settled when it has been evaluated and, for an
+inner half that goes on to an outer half, when the solver's last pair is
+``OUTER_COMMIT_GAP`` cycles old and the outer decoder has no half open. The
+half control outputs pulse in the step cycle. A block entry that arrives
+while the step is owed is kept in the lane until the step. A lane never owes
+a step at the next boundary, which ``a_late_in_slot`` checks.
+
+4.3 Inner half
 --------------
 
-The steps of a lane in its inner slot are listed in the next table, counted
-in cycles from the boundary cycle ``B`` at full rate.
+The steps of an inner half are listed in the next table, counted in cycles
+from the step cycle ``S`` at full rate.
 
-.. table:: Inner slot of a lane
+.. table:: Inner half of a lane
 
    ===============  ===============================================================
    Cycle            Step
    ===============  ===============================================================
-   B                Updates of the lane checked landed
-   B+1 to B+64      Groups 0 to 63 on the inner read port, clean codewords with
+   S                Updates of the lane checked landed
+   S+1 to S+64      Groups 0 to 63 on the inner read port, clean codewords with
                     ``o_in_cw_valid`` low
-   B+65 to B+77     Wait of ``INNER_LATENCY`` cycles for the last decode
-   from B+78        Landing check: ``i_xupd_busy`` of the lane low and no update
+   S+65 to S+77     Wait of ``INNER_LATENCY`` cycles for the last decode
+   from S+78        Landing check: ``i_xupd_busy`` of the lane low and no update
                     of the lane at the ports
    next 32 cycles   Pairs 0 to 31 on the solver port
    next cycle       Evaluation: stop or go on
@@ -235,21 +248,22 @@ in cycles from the boundary cycle ``B`` at full rate.
 The solver port stays low for a block that was cut before its read began, and
 the bank still rotates, so the outer flags are known for the count.
 
-4.3 Outer slot
+4.4 Outer half
 --------------
 
-The lane's outer half starts with ``o_commit_start`` in the boundary cycle.
-After ``i_outer_done`` for the lane, the lane waits ``SCHED_DONE_WAIT`` = 1
-cycle, then for ``i_xupd_busy`` low with no update of the lane at the ports,
-and evaluates in the next cycle.
+The lane's outer half starts with ``o_commit_start`` in its step cycle.
+zf_sched keeps the outer decoder's state from its own commits and
+``i_outer_done``. After ``i_outer_done`` for the lane, the lane waits
+``SCHED_DONE_WAIT`` = 1 cycle, then for ``i_xupd_busy`` low with no update of
+the lane at the ports, and evaluates in the next cycle.
 
-4.4 Evaluation
+4.5 Evaluation
 --------------
 
 A lane evaluates one cycle after its half has landed, when the registered
 zero flag of its inner bank is final. The block stops if any of these holds:
 
-- A relock was seen in the slot (cut).
+- A relock was seen while the half was due (cut).
 - The half is the outer half of iteration ``ITERATIONS`` of the block.
 - The half is not the last, its inner bank is clean and no outer codeword is
   pending.
@@ -260,11 +274,9 @@ the number of pending outer codewords.
 
 The outer codewords pending are those that the solver read found dirty and
 that no clear has solved since. After an inner half this is the dirty count
-of the read, and after an outer half it is the count that is left. Every
-occupied lane must have evaluated by the end cycle of its slot, and within
-``SCHED_INNER_BOUND`` = 136 cycles of the half start for an inner half or
-``SCHED_OUTER_BOUND`` = 160 for an outer half. A late half fails an assertion
-and never stalls the grid.
+of the read, and after an outer half it is the count that is left. Every half
+must evaluate within ``SCHED_INNER_BOUND`` = 136 cycles of its start for an
+inner half or ``SCHED_OUTER_BOUND`` = 160 for an outer half.
 
 5. Admission, cut and counters
 ==============================
@@ -275,30 +287,34 @@ and never stalls the grid.
 In the end cycle in which ``i_blk_valid`` and ``i_blk_admit`` are high, the
 block is clean if all its syndromes are zero. A clean block is counted and
 enters no lane. Otherwise it enters the lane that has the inner unit in the
-next slot if that lane is empty or its block stops in this end cycle. Else it
-waits one slot and enters the other lane, whose block must then be empty,
-stopping, or in its last iteration. In either case its syndromes are loaded
-into the chosen lane's banks in this cycle (section 3.5). A block that finds
-no lane, or another block waiting, or the grid running while its last word
-is not a slot end, is refused and counted as cut. Each of these cases fails
-an assertion.
+next slot if that lane is free (specification 8.2). Else it waits one slot
+and enters the other lane, whose block must then be empty, stopping, or in
+the inner half of its last iteration with its solver read over. In either
+case its syndromes are loaded into the chosen lane's banks in this cycle
+(section 3.5). A block that finds no lane, or another block waiting, or the
+grid running while its last word is not a slot end, is refused and counted
+as cut. Each of these cases fails an assertion. ``a_admit_lane_settled``
+fails when the due lane runs a non-final outer half that has not been
+evaluated.
 
 5.2 Relock cut
 --------------
 
-A relock word in a slot cuts every block in a lane at the end of that slot
-and drops a block that waits for its lane. A relock word in the boundary
-cycle belongs to the new slot. If the solver has read the lane's outer
-syndromes for a half that will not run, ``o_discard_valid`` is pulsed in the
-boundary cycle, and the same is done for a block that stops early after its
-inner half.
+A relock word cuts every block at the end of the half that is due in the
+slot of the word. A relock word in the boundary cycle, or while the lane owes
+the step, belongs to the next half and is kept in ``cut_next_r``. A relock
+drops a block that waits for its lane. If the solver has read the lane's
+outer syndromes for a half that will not run, ``o_discard_valid`` is pulsed
+in the step cycle, and the same is done for a block that stops early after
+its inner half.
 
 5.3 Counters
 ------------
 
 The block counters and the count ports are pulsed as listed in the next
-table. Lane 1 reports one cycle after lane 0 and a dropped or refused block
-one cycle after that, so at most one stop is reported in a cycle.
+table. Each lane's stop report waits in a register of its own until the
+count ports are free, lane 0 first, then lane 1, then a dropped or refused
+block, so at most one stop is reported in a cycle.
 
 .. table:: Block counter events
 
@@ -307,10 +323,10 @@ one cycle after that, so at most one stop is reported in a cycle.
    ===================  =====================  =================================================
    o_blk_undecoded      Block end + 1          Block ended without admission
    o_blk_clean          Block end + 1          Admitted block with all syndromes zero
-   o_blk_decoded        B (lane 0), B+1        Block stopped early or after its iterations,
-                        (lane 1)               with its counts on ``o_uncorr_inner`` and
+   o_blk_decoded        Step + 1 to step + 3   Block stopped early or after its iterations,
+                                               with its counts on ``o_uncorr_inner`` and
                                                ``o_uncorr_outer``
-   o_blk_cut            B, B+1, B+2            Block in a lane cut, with its counts, or a
+   o_blk_cut            Step + 1 to step + 3   Block in a lane cut, with its counts, or a
                                                waiting or refused block dropped, with zero
                                                counts
    ===================  =====================  =================================================
@@ -327,7 +343,8 @@ table.
    Figure                          Value
    ==============================  ==================================================
    Read ports                      Same cycle as the bank head, no register
-   Commit, discard, half start     Boundary cycle, one cycle after the end cycle
+   Commit, discard, half start     Step cycle of the lane, the boundary cycle or
+                                   later
    Inner clear translation         Step count of the cycle in which the clear is at
                                    the ports
    Landing of an inner half        ``i_xupd_busy`` low from ``INNER_LATENCY`` + 1
@@ -335,7 +352,8 @@ table.
                                    the ports
    Landing of an outer half        ``i_xupd_busy`` low from one cycle after
                                    ``i_outer_done``, with no update at the ports
-   Last pair to commit             Boundary cycle minus the end of the solver read
+   Last pair to commit             ``OUTER_COMMIT_GAP`` cycles at least
+   Commit to the other lane        After ``i_outer_done`` of the open half
    ==============================  ==================================================
 
 zf_xupd must raise ``i_xupd_busy`` of a lane no later than one cycle after a
