@@ -121,6 +121,12 @@ package zf_pkg;
   localparam int SCHED_INNER_BOUND = 136;                  // cycles, inner half start to evaluation, at most
   localparam int SCHED_OUTER_BOUND = 160;                  // cycles, outer half start to evaluation, at most
 
+  // Scheduler counter and index widths, at least one bit at reduced sizes
+  localparam int SCHED_GROUP_W     = (SCHED_GROUPS > 1) ? $clog2(SCHED_GROUPS) : 1;
+  localparam int SCHED_PAIR_W      = (SCHED_PAIRS > 1) ? $clog2(SCHED_PAIRS) : 1;
+  localparam int SCHED_IN_COUNT_W  = $clog2(IN_CW + 1);    // inner codewords not clean
+  localparam int SCHED_OUT_COUNT_W = $clog2(OUT_CW + 1);   // outer codewords not clean
+
   typedef logic [2:0] iter_t;                             // 1..6
   typedef logic       lane_t;
 

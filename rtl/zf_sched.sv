@@ -29,7 +29,7 @@ module zf_sched
   output logic           o_kes_valid,
   output logic     [1:0] o_kes_cw_valid,
   output lane_t          o_kes_lane,
-  output logic     [4:0] o_kes_pair,
+  output logic     [SCHED_PAIR_W-1:0] o_kes_pair,
   output out_syn_t [1:0] o_kes_syn,
   output logic           o_kes_first,
   output logic           o_kes_last,
@@ -64,16 +64,16 @@ module zf_sched
   output logic     [1:0] o_half_inner,
 
   // Block counters
-  output logic       o_blk_decoded,
-  output logic       o_blk_undecoded,
-  output logic       o_blk_cut,
-  output logic       o_blk_clean,
-  output logic [8:0] o_uncorr_inner,
-  output logic [6:0] o_uncorr_outer
+  output logic                         o_blk_decoded,
+  output logic                         o_blk_undecoded,
+  output logic                         o_blk_cut,
+  output logic                         o_blk_clean,
+  output logic [ SCHED_IN_COUNT_W-1:0] o_uncorr_inner,
+  output logic [SCHED_OUT_COUNT_W-1:0] o_uncorr_outer
 );
 
-  localparam int IN_COUNT_W = $clog2(IN_CW + 1);
-  localparam int OUT_COUNT_W = $clog2(OUT_CW + 1);
+  localparam int IN_COUNT_W = SCHED_IN_COUNT_W;
+  localparam int OUT_COUNT_W = SCHED_OUT_COUNT_W;
   localparam int ENGINE_COUNT_W = $clog2(INNER_ENGINES + 1);
   localparam int IN_INDEX_W = $clog2(IN_GROUP_CW);
   localparam int OUT_INDEX_W = $clog2(OUT_GROUP_CW);
@@ -94,16 +94,18 @@ module zf_sched
   logic     [1:0]                  load;
 
   logic     [1:0]                  lane_in_read;
-  logic     [1:0][            5:0] lane_group;
-  logic     [1:0][            5:0] lane_offset;
+  logic     [1:0][SCHED_GROUP_W-1:0] lane_group;
+  logic     [1:0][SCHED_GROUP_W-1:0] lane_offset;
   logic     [1:0]                  lane_kes_read;
   logic     [1:0]                  lane_kes_send;
-  logic     [1:0][            4:0] lane_pair;
+  logic     [1:0][ SCHED_PAIR_W-1:0] lane_pair;
   logic     [1:0]                  lane_occupied;
   logic     [1:0]                  lane_inner_half;
   logic     [1:0]                  lane_final_half;
   logic     [1:0]                  lane_last_iter;
   logic     [1:0]                  lane_stop;
+  logic     [1:0]                  lane_decided;
+  logic     [1:0]                  lane_read_done;
   iter_t    [1:0]                  lane_iter;
   rx_addr_t [1:0]                  lane_base;
   logic     [1:0]                  lane_half_start;
@@ -130,6 +132,8 @@ module zf_sched
     .i_lane_inner_half  (lane_inner_half),
     .i_lane_last_iter   (lane_last_iter),
     .i_lane_stop        (lane_stop),
+    .i_lane_decided     (lane_decided),
+    .i_lane_read_done   (lane_read_done),
     .i_lane_report      (lane_report),
     .i_lane_report_cut  (lane_report_cut),
     .i_lane_report_inner(lane_report_inner),
@@ -329,9 +333,27 @@ module zf_sched
   assign o_in_cw_valid  = read_dirty;
   assign o_in_tag.lane  = read_lane;
   assign o_in_tag.iter  = lane_iter[read_lane];
-  assign o_in_tag.group = lane_group[read_lane];
-  assign o_in_tag.last  = (lane_group[read_lane] == 6'(SCHED_GROUPS - 1));
+  assign o_in_tag.group = $bits(o_in_tag.group)'(lane_group[read_lane]);
+  assign o_in_tag.last  = (lane_group[read_lane] == SCHED_GROUP_W'(SCHED_GROUPS - 1));
   assign o_in_syn       = read_head;
+
+  // ==========================================================================
+  // Outer decoder state
+  // ==========================================================================
+
+  // A commit waits for the done of the half that is open, so the two lanes'
+  // outer halves never overlap in the decoder.
+  logic outer_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      outer_open_r <= 1'b0;
+    end else if (o_commit_start) begin
+      outer_open_r <= 1'b1;
+    end else if (i_outer_done) begin
+      outer_open_r <= 1'b0;
+    end
+  end
 
   // ==========================================================================
   // Lanes
@@ -356,6 +378,7 @@ module zf_sched
       .i_busy            (i_xupd_busy[lane]),
       .i_update          (lane_update[lane]),
       .i_outer_done      (i_outer_done && (i_outer_done_lane == lane_t'(lane))),
+      .i_outer_idle      (!outer_open_r),
       .i_inner_zero      (in_zero[lane]),
       .i_read_dirty      (lane_in_read[lane] ? read_dirty_count : '0),
       .i_in_clears       ((i_in_clear_lane == lane_t'(lane)) ? in_clear_count : '0),
@@ -373,6 +396,8 @@ module zf_sched
       .o_final_half      (lane_final_half[lane]),
       .o_last_iter       (lane_last_iter[lane]),
       .o_stop            (lane_stop[lane]),
+      .o_decided         (lane_decided[lane]),
+      .o_read_done       (lane_read_done[lane]),
       .o_iter            (lane_iter[lane]),
       .o_base            (lane_base[lane]),
       .o_half_start      (lane_half_start[lane]),
@@ -407,7 +432,7 @@ module zf_sched
   assign o_kes_pair      = lane_pair[kes_lane];
   assign o_kes_syn       = kes_syn;
   assign o_kes_first     = kes_send && (lane_pair[kes_lane] == '0);
-  assign o_kes_last      = kes_send && (lane_pair[kes_lane] == 5'(SCHED_PAIRS - 1));
+  assign o_kes_last      = kes_send && (lane_pair[kes_lane] == SCHED_PAIR_W'(SCHED_PAIRS - 1));
 
   // ==========================================================================
   // Half control
@@ -475,6 +500,15 @@ module zf_sched
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         load[lane] && blk_clean |=> ##1 in_zero[lane] && out_zero[lane]);
   end
+
+  a_one_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lane_commit));
+
+  a_commit_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit_start |-> !outer_open_r);
+
+  a_done_after_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_outer_done |-> outer_open_r);
 
   a_commit_or_discard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_commit_start && o_discard_valid));

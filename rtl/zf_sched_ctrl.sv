@@ -22,11 +22,13 @@ module zf_sched_ctrl
   input logic [1:0]                       i_lane_occupied,
   input logic [1:0]                       i_lane_inner_half,
   input logic [1:0]                       i_lane_last_iter,
-  input logic [1:0]                       i_lane_stop,
-  input logic [1:0]                       i_lane_report,
-  input logic [1:0]                       i_lane_report_cut,
-  input logic [1:0][ $clog2(IN_CW+1)-1:0] i_lane_report_inner,
-  input logic [1:0][$clog2(OUT_CW+1)-1:0] i_lane_report_outer,
+  input logic [1:0]                        i_lane_stop,
+  input logic [1:0]                        i_lane_decided,
+  input logic [1:0]                        i_lane_read_done,
+  input logic [1:0]                        i_lane_report,
+  input logic [1:0]                        i_lane_report_cut,
+  input logic [1:0][ SCHED_IN_COUNT_W-1:0] i_lane_report_inner,
+  input logic [1:0][SCHED_OUT_COUNT_W-1:0] i_lane_report_outer,
 
   // Grid and entry
   output logic           o_slot_end,
@@ -41,17 +43,17 @@ module zf_sched_ctrl
   output logic [1:0] o_load,
 
   // Counters
-  output logic       o_blk_decoded,
-  output logic       o_blk_undecoded,
-  output logic       o_blk_cut,
-  output logic       o_blk_clean,
-  output logic [8:0] o_uncorr_inner,
-  output logic [6:0] o_uncorr_outer
+  output logic                         o_blk_decoded,
+  output logic                         o_blk_undecoded,
+  output logic                         o_blk_cut,
+  output logic                         o_blk_clean,
+  output logic [ SCHED_IN_COUNT_W-1:0] o_uncorr_inner,
+  output logic [SCHED_OUT_COUNT_W-1:0] o_uncorr_outer
 );
 
   localparam int SLOT_W = $clog2(SLOT_WORDS);
-  localparam int IN_COUNT_W = $clog2(IN_CW + 1);
-  localparam int OUT_COUNT_W = $clog2(OUT_CW + 1);
+  localparam int IN_COUNT_W = SCHED_IN_COUNT_W;
+  localparam int OUT_COUNT_W = SCHED_OUT_COUNT_W;
 
   // ==========================================================================
   // Slot grid
@@ -102,7 +104,8 @@ module zf_sched_ctrl
 
   // The block enters the lane due for the inner unit in the next slot if that
   // lane is free by then. Otherwise it waits one slot and takes the other
-  // lane, whose block must then be in its last outer half.
+  // lane, whose block must then be in its last outer half. Its syndromes move
+  // into that lane's banks now, so the lane's solver read must be over.
   lane_t due_lane;
   lane_t other_lane;
   logic  due_free;
@@ -120,7 +123,8 @@ module zf_sched_ctrl
   assign other_lane = !due_lane;
   assign due_free = !i_lane_occupied[due_lane] || i_lane_stop[due_lane];
   assign other_free = !i_lane_occupied[other_lane] || i_lane_stop[other_lane] ||
-                      (i_lane_inner_half[other_lane] && i_lane_last_iter[other_lane]);
+                      (i_lane_inner_half[other_lane] && i_lane_last_iter[other_lane] &&
+                       i_lane_read_done[other_lane]);
   assign hold_free = !hold_wait_r;
   assign direct = due_free;
   assign wait_slot = !due_free && other_free;
@@ -220,64 +224,53 @@ module zf_sched_ctrl
   // Block counters
   // ==========================================================================
 
-  // Both lanes and the holding bank can retire at one boundary, so lane 1
-  // reports a cycle after lane 0 and a dropped block a cycle after that.
-  logic                   report1_r;
-  logic                   report1_cut_r;
-  logic [ IN_COUNT_W-1:0] report1_inner_r;
-  logic [OUT_COUNT_W-1:0] report1_outer_r;
-  logic                   drop_r;
-  logic                   drop_late_r;
-  logic                   report_any;
-  logic                   report_cut;
-  logic [ IN_COUNT_W-1:0] report_inner;
-  logic [OUT_COUNT_W-1:0] report_outer;
+  // Each lane's stop report and a dropped block wait in registers of their
+  // own until the count ports are free: lane 0 first, then lane 1, then the
+  // dropped block. A source reports at most once a slot, so none is lost.
+  logic [1:0]                  pend_r;
+  logic [1:0]                  pend_cut_r;
+  logic [1:0][ IN_COUNT_W-1:0] pend_inner_r;
+  logic [1:0][OUT_COUNT_W-1:0] pend_outer_r;
+  logic                        drop_r;
+  logic                        drop_pend_r;
+  logic [1:0]                  take;
+  logic                        take_drop;
+
+  assign take[0]   = pend_r[0];
+  assign take[1]   = pend_r[1] && !pend_r[0];
+  assign take_drop = drop_pend_r && !(|pend_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      report1_r       <= 1'b0;
-      report1_cut_r   <= 1'b0;
-      report1_inner_r <= '0;
-      report1_outer_r <= '0;
-      drop_r          <= 1'b0;
-      drop_late_r     <= 1'b0;
+      pend_r       <= '0;
+      pend_cut_r   <= '0;
+      pend_inner_r <= '0;
+      pend_outer_r <= '0;
+      drop_r       <= 1'b0;
+      drop_pend_r  <= 1'b0;
     end else begin
-      report1_r       <= i_lane_report[1];
-      report1_cut_r   <= i_lane_report_cut[1];
-      report1_inner_r <= i_lane_report_inner[1];
-      report1_outer_r <= i_lane_report_outer[1];
-      drop_r          <= drop_hold || refused;
-      drop_late_r     <= drop_r;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (i_lane_report[lane]) begin
+          pend_r[lane]       <= 1'b1;
+          pend_cut_r[lane]   <= i_lane_report_cut[lane];
+          pend_inner_r[lane] <= i_lane_report_inner[lane];
+          pend_outer_r[lane] <= i_lane_report_outer[lane];
+        end else if (take[lane]) begin
+          pend_r[lane] <= 1'b0;
+        end
+      end
+      drop_r <= drop_hold || refused;
+      if (drop_r) drop_pend_r <= 1'b1;
+      else if (take_drop) drop_pend_r <= 1'b0;
     end
   end
 
-  always_comb begin
-    report_any   = 1'b0;
-    report_cut   = 1'b0;
-    report_inner = '0;
-    report_outer = '0;
-    if (i_lane_report[0]) begin
-      report_any   = 1'b1;
-      report_cut   = i_lane_report_cut[0];
-      report_inner = i_lane_report_inner[0];
-      report_outer = i_lane_report_outer[0];
-    end else if (report1_r) begin
-      report_any   = 1'b1;
-      report_cut   = report1_cut_r;
-      report_inner = report1_inner_r;
-      report_outer = report1_outer_r;
-    end else if (drop_late_r) begin
-      report_any = 1'b1;
-      report_cut = 1'b1;
-    end
-  end
-
-  assign o_blk_decoded   = report_any && !report_cut;
-  assign o_blk_cut       = report_any && report_cut;
+  assign o_blk_decoded   = |(take & ~pend_cut_r);
+  assign o_blk_cut       = |(take & pend_cut_r) || take_drop;
   assign o_blk_clean     = clean_r;
   assign o_blk_undecoded = undecoded_r;
-  assign o_uncorr_inner  = report_inner;
-  assign o_uncorr_outer  = report_outer;
+  assign o_uncorr_inner  = take[0] ? pend_inner_r[0] : (take[1] ? pend_inner_r[1] : '0);
+  assign o_uncorr_outer  = take[0] ? pend_outer_r[0] : (take[1] ? pend_outer_r[1] : '0);
 
   // ==========================================================================
   // Assertions
@@ -296,10 +289,21 @@ module zf_sched_ctrl
   a_one_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(enter_r));
 
-  a_reports_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-    {i_lane_report[0], report1_r, drop_late_r}
-  ));
+  // A report never meets an older one of the same source still waiting.
+  for (genvar lane = 0; lane < 2; lane++) begin : g_report_check
+    a_report_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_lane_report[lane] |-> !pend_r[lane] || take[lane]);
+  end
+
+  a_drop_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_r |-> !drop_pend_r || take_drop);
+
+  // The due lane's stop is known at admission. A non-final outer half that
+  // has not been evaluated could still end clean, which would free the lane.
+  a_admit_lane_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      admit && running |-> i_lane_decided[due_lane]);
 
   a_admit_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) admit |-> i_blk_cfg.decode_en);

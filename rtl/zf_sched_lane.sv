@@ -20,10 +20,11 @@ module zf_sched_lane
   input iter_t    i_enter_iterations,
   input rx_addr_t i_enter_base,
 
-  // Landing
+  // Landing and outer decoder
   input logic i_busy,
   input logic i_update,
   input logic i_outer_done,
+  input logic i_outer_idle,
 
   // Bank state
   input logic                                  i_inner_zero,
@@ -34,12 +35,12 @@ module zf_sched_lane
   input out_cw_t                               i_out_clear_cw,
 
   // Reads
-  output logic       o_in_read,
-  output logic [5:0] o_in_group,
-  output logic       o_kes_read,
-  output logic       o_kes_send,
-  output logic [4:0] o_kes_pair,
-  output logic [5:0] o_in_offset,
+  output logic                     o_in_read,
+  output logic [SCHED_GROUP_W-1:0] o_in_group,
+  output logic                     o_kes_read,
+  output logic                     o_kes_send,
+  output logic [ SCHED_PAIR_W-1:0] o_kes_pair,
+  output logic [SCHED_GROUP_W-1:0] o_in_offset,
 
   // Block state
   output logic     o_occupied,
@@ -47,23 +48,26 @@ module zf_sched_lane
   output logic     o_final_half,
   output logic     o_last_iter,
   output logic     o_stop,
+  output logic     o_decided,
+  output logic     o_read_done,
   output iter_t    o_iter,
   output rx_addr_t o_base,
 
-  // Boundary pulses
-  output logic                        o_half_start,
-  output logic                        o_commit,
-  output logic                        o_discard,
-  output logic                        o_report,
-  output logic                        o_report_cut,
-  output logic [ $clog2(IN_CW+1)-1:0] o_report_inner,
-  output logic [$clog2(OUT_CW+1)-1:0] o_report_outer
+  // Step pulses
+  output logic                         o_half_start,
+  output logic                         o_commit,
+  output logic                         o_discard,
+  output logic                         o_report,
+  output logic                         o_report_cut,
+  output logic [ SCHED_IN_COUNT_W-1:0] o_report_inner,
+  output logic [SCHED_OUT_COUNT_W-1:0] o_report_outer
 );
 
-  localparam int IN_COUNT_W = $clog2(IN_CW + 1);
-  localparam int OUT_COUNT_W = $clog2(OUT_CW + 1);
+  localparam int IN_COUNT_W = SCHED_IN_COUNT_W;
+  localparam int OUT_COUNT_W = SCHED_OUT_COUNT_W;
   localparam int DRAIN_W = $clog2(INNER_LATENCY + 2);
   localparam int WAIT_W = 2;
+  localparam int GAP_W = $clog2(OUTER_COMMIT_GAP + 1);
   localparam int HALF_LIMIT = 2 * SCHED_OUTER_BOUND;
   localparam int HALF_W = $clog2(HALF_LIMIT + 1);
 
@@ -83,50 +87,76 @@ module zf_sched_lane
   // State
   // ==========================================================================
 
-  phase_t                     phase_r;
-  phase_t                     phase_nxt;
-  logic                       occupied_r;
-  logic                       inner_half_r;
-  iter_t                      iter_r;
-  iter_t                      iterations_r;
-  rx_addr_t                   base_r;
-  logic                       cut_r;
-  logic                       kes_send_r;
-  logic                       stop_r;
-  logic     [            5:0] group_r;
-  logic     [            4:0] pair_r;
-  logic     [            5:0] in_offset_r;
-  logic     [    DRAIN_W-1:0] drain_r;
-  logic     [     WAIT_W-1:0] wait_r;
-  logic     [     OUT_CW-1:0] pending_r;
-  logic     [     OUT_CW-1:0] solved_r;
-  logic     [ IN_COUNT_W-1:0] count_inner_r;
-  logic     [ IN_COUNT_W-1:0] live_inner_r;
-  logic     [OUT_COUNT_W-1:0] count_outer_r;
+  phase_t                       phase_r;
+  phase_t                       phase_nxt;
+  logic                         occupied_r;
+  logic                         inner_half_r;
+  iter_t                        iter_r;
+  iter_t                        iterations_r;
+  rx_addr_t                     base_r;
+  logic                         owed_r;
+  logic                         enter_owed_r;
+  logic                         cut_r;
+  logic                         cut_next_r;
+  logic                         kes_send_r;
+  logic                         stop_r;
+  logic     [SCHED_GROUP_W-1:0] group_r;
+  logic     [ SCHED_PAIR_W-1:0] pair_r;
+  logic     [SCHED_GROUP_W-1:0] in_offset_r;
+  logic     [      DRAIN_W-1:0] drain_r;
+  logic     [       WAIT_W-1:0] wait_r;
+  logic     [        GAP_W-1:0] since_pair_r;
+  logic     [       OUT_CW-1:0] pending_r;
+  logic     [       OUT_CW-1:0] solved_r;
+  logic     [   IN_COUNT_W-1:0] count_inner_r;
+  logic     [   IN_COUNT_W-1:0] live_inner_r;
+  logic     [  OUT_COUNT_W-1:0] count_outer_r;
 
-  logic                       landed;
-  logic                       final_half;
-  logic                       stop_now;
-  logic                       retire;
-  logic                       stays;
-  logic                       in_last;
-  logic                       kes_last;
-  logic     [OUT_COUNT_W-1:0] unsolved_sum;
-  logic                       clean;
+  logic                         landed;
+  logic                         final_half;
+  logic                         relock_now;
+  logic                         relock_next;
+  logic                         retire;
+  logic                         enter;
+  logic                         stays;
+  logic                         commit_due;
+  logic                         gap_kept;
+  logic                         settled;
+  logic                         step;
+  logic                         in_last;
+  logic                         kes_last;
+  logic     [  OUT_COUNT_W-1:0] unsolved_sum;
+  logic                         clean;
 
   assign landed     = !i_busy && !i_update;
   assign final_half = occupied_r && !inner_half_r && (iter_r == iterations_r);
-  assign in_last    = (phase_r == PH_IN_READ) && (group_r == 6'(SCHED_GROUPS - 1));
-  assign kes_last   = (phase_r == PH_KES_READ) && (pair_r == 5'(SCHED_PAIRS - 1));
-  assign stop_now   = occupied_r && (stop_r || cut_r || i_relock);
+  assign in_last    = (phase_r == PH_IN_READ) && (group_r == SCHED_GROUP_W'(SCHED_GROUPS - 1));
+  assign kes_last   = (phase_r == PH_KES_READ) && (pair_r == SCHED_PAIR_W'(SCHED_PAIRS - 1));
   assign clean      = !final_half && i_inner_zero && (unsolved_sum == '0);
 
-  // A relock word in the boundary cycle already belongs to the new slot.
-  assign retire     = occupied_r && (stop_r || cut_r);
-  assign stays      = i_enter || (occupied_r && !retire);
+  // A relock word belongs to the half that is due in its slot. From the
+  // boundary cycle until an owed step it belongs to the next half.
+  assign relock_now  = i_relock && !i_boundary && !owed_r;
+  assign relock_next = i_relock && (i_boundary || owed_r);
 
   // ==========================================================================
-  // Phase within the slot
+  // Lane step
+  // ==========================================================================
+
+  // The boundary's step waits for the half to be evaluated, and an inner
+  // half that goes on also waits for the commit gap and an idle outer
+  // decoder. The step then comes in the first cycle in which all hold.
+  assign retire     = occupied_r && (stop_r || cut_r);
+  assign enter      = (i_boundary && i_enter) || (owed_r && enter_owed_r);
+  assign stays      = enter || (occupied_r && !retire);
+  assign commit_due = occupied_r && inner_half_r && !retire;
+  assign gap_kept   = since_pair_r == GAP_W'(OUTER_COMMIT_GAP);
+  assign settled    = ((phase_r == PH_IDLE) || (phase_r == PH_DONE))
+      && (!commit_due || (gap_kept && i_outer_idle));
+  assign step       = settled && (i_boundary || owed_r);
+
+  // ==========================================================================
+  // Phase within the half
   // ==========================================================================
 
   always_comb begin
@@ -155,7 +185,10 @@ module zf_sched_lane
       iter_r        <= iter_t'(1);
       iterations_r  <= iter_t'(1);
       base_r        <= '0;
+      owed_r        <= 1'b0;
+      enter_owed_r  <= 1'b0;
       cut_r         <= 1'b0;
+      cut_next_r    <= 1'b0;
       kes_send_r    <= 1'b0;
       stop_r        <= 1'b0;
       group_r       <= '0;
@@ -163,17 +196,22 @@ module zf_sched_lane
       in_offset_r   <= '0;
       drain_r       <= '0;
       wait_r        <= '0;
+      since_pair_r  <= '0;
       count_inner_r <= '0;
       live_inner_r  <= '0;
       count_outer_r <= '0;
-    end else if (i_boundary) begin
-      // Slot boundary: retire, enter, advance
-      cut_r      <= stays && i_relock;
-      kes_send_r <= 1'b0;
-      stop_r     <= 1'b0;
-      group_r    <= '0;
-      pair_r     <= '0;
-      if (i_enter) begin
+    end else if (step) begin
+      // Retire, enter, advance
+      owed_r       <= 1'b0;
+      enter_owed_r <= 1'b0;
+      cut_r        <= stays && (cut_next_r || i_relock);
+      cut_next_r   <= 1'b0;
+      kes_send_r   <= 1'b0;
+      stop_r       <= 1'b0;
+      group_r      <= '0;
+      pair_r       <= '0;
+      since_pair_r <= '0;
+      if (enter) begin
         occupied_r   <= 1'b1;
         iter_r       <= iter_t'(1);
         iterations_r <= i_enter_iterations;
@@ -191,12 +229,19 @@ module zf_sched_lane
       end
     end else begin
       phase_r <= phase_nxt;
-      if (occupied_r && i_relock) cut_r <= 1'b1;
+
+      // Boundary owed by a half still open
+      if (i_boundary) begin
+        owed_r       <= 1'b1;
+        enter_owed_r <= i_enter;
+      end
+      if (occupied_r && relock_now) cut_r <= 1'b1;
+      if (relock_next) cut_next_r <= 1'b1;
 
       // Inner read
       if (phase_r == PH_IN_READ) begin
-        group_r     <= group_r + 6'd1;
-        in_offset_r <= in_offset_r + 6'd1;
+        group_r     <= group_r + SCHED_GROUP_W'(1);
+        in_offset_r <= in_offset_r + SCHED_GROUP_W'(1);
         if (in_last) begin
           drain_r <= DRAIN_W'(INNER_LATENCY);
         end
@@ -206,10 +251,17 @@ module zf_sched_lane
 
       // KES read, sent only while the block has an outer half to come
       if (phase_r == PH_IN_DRAIN && phase_nxt == PH_KES_READ) begin
-        kes_send_r <= !(cut_r || i_relock);
+        kes_send_r <= !(cut_r || relock_now);
       end
       if (phase_r == PH_KES_READ) begin
-        pair_r <= pair_r + 5'd1;
+        pair_r <= pair_r + SCHED_PAIR_W'(1);
+      end
+
+      // Age of the last solver pair, for the commit gap
+      if (kes_last && kes_send_r) begin
+        since_pair_r <= GAP_W'(1);
+      end else if (since_pair_r != '0 && !gap_kept) begin
+        since_pair_r <= since_pair_r + GAP_W'(1);
       end
 
       // Outer landing
@@ -230,7 +282,7 @@ module zf_sched_lane
       // half keeps the inner count of the last inner half, because its bank
       // may already hold the next block.
       if (phase_r == PH_EVAL) begin
-        stop_r        <= cut_r || i_relock || final_half || clean;
+        stop_r        <= cut_r || relock_now || final_half || clean;
         count_outer_r <= unsolved_sum;
         if (clean) begin
           count_inner_r <= '0;
@@ -245,7 +297,7 @@ module zf_sched_lane
   // Half length
   // ==========================================================================
 
-  // Cycles from the half start to its evaluation, held once the half is done
+  // Cycles from the step to the evaluation, held once the half is done
   logic [HALF_W-1:0] half_cycles_r;
   logic              half_open;
   logic              half_in_bound;
@@ -256,7 +308,7 @@ module zf_sched_lane
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       half_cycles_r <= '0;
-    end else if (i_boundary) begin
+    end else if (step) begin
       half_cycles_r <= '0;
     end else if (half_open && (half_cycles_r != HALF_W'(HALF_LIMIT))) begin
       half_cycles_r <= half_cycles_r + HALF_W'(1);
@@ -306,14 +358,16 @@ module zf_sched_lane
   assign o_inner_half   = inner_half_r;
   assign o_final_half   = final_half;
   assign o_last_iter    = occupied_r && (iter_r == iterations_r);
-  assign o_stop         = stop_now;
+  assign o_stop         = occupied_r && (stop_r || cut_r || relock_now || final_half);
+  assign o_decided      = !occupied_r || (phase_r == PH_DONE) || o_stop;
+  assign o_read_done    = !occupied_r || !inner_half_r || (phase_r == PH_EVAL) || (phase_r == PH_DONE);
   assign o_iter         = iter_r;
   assign o_base         = base_r;
 
-  assign o_half_start   = i_boundary && stays;
-  assign o_commit       = i_boundary && occupied_r && !retire && inner_half_r && !i_enter;
-  assign o_discard      = i_boundary && retire && kes_send_r;
-  assign o_report       = i_boundary && retire;
+  assign o_half_start   = step && stays;
+  assign o_commit       = step && commit_due && !enter;
+  assign o_discard      = step && retire && kes_send_r;
+  assign o_report       = step && retire;
   assign o_report_cut   = cut_r;
   assign o_report_inner = count_inner_r;
   assign o_report_outer = count_outer_r;
@@ -322,15 +376,23 @@ module zf_sched_lane
   // Assertions
   // ==========================================================================
 
-  // Every half, its landing and its evaluation end within the slot.
-  a_half_in_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_slot_end && occupied_r |-> (phase_r == PH_DONE));
+  // An open half may run past its slot, but its step comes before the end
+  // of the next slot.
+  a_late_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_end |-> !owed_r);
 
   // Every half ends within the bound of its kind.
   a_half_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_slot_end && occupied_r |-> half_in_bound);
+      (phase_r == PH_EVAL) |-> half_in_bound);
+
+  // A commit keeps the outer decoder's gap after the last solver pair.
+  a_commit_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_commit |-> gap_kept && kes_send_r && i_outer_idle);
+
+  a_no_boundary_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r |-> !i_boundary);
 
   // The inner count never runs below zero.
   a_live_inner_range :
@@ -341,7 +403,7 @@ module zf_sched_lane
   // and always for an inner half.
   a_enter_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_boundary && i_enter |-> (!occupied_r || retire) && i_slot_inner);
+      step && enter |-> (!occupied_r || retire) && i_slot_inner);
 
   a_inner_read_landed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -353,8 +415,8 @@ module zf_sched_lane
 
   a_iterations_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_boundary && i_enter |-> (i_enter_iterations >= iter_t'(1)) &&
-                                (i_enter_iterations <= iter_t'(MAX_ITER)));
+      step && enter |-> (i_enter_iterations >= iter_t'(1)) &&
+                        (i_enter_iterations <= iter_t'(MAX_ITER)));
 
   a_read_offset_home :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

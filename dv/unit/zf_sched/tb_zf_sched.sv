@@ -292,9 +292,17 @@ module tb_zf_sched;
   bit     kes_seen            [2];
   bit     hold_drop_seen;
 
-  // Pulses expected in the boundary cycle
-  bit     expect_boundary;
-  bit     check_lanes;
+  // Lane steps owed since the last slot end, taken when the lane steps
+  bit     pend                [2];
+  bit     pend_cut            [2];
+  int     pend_enter          [2];
+  int     pend_slot           [2];
+  int     due_start           [2];
+  int     last_step;
+  int     max_late;
+  bit     stepped             [2];
+
+  // Pulses expected in the step cycle of each lane
   bit     expect_half_start   [2];
   bit     expect_commit       [2];
   bit     expect_discard      [2];
@@ -485,8 +493,8 @@ module tb_zf_sched;
     if (report_halves && chien_list.size() != 0) begin
       $display(
         "  lane %0d outer half: %0d closed-form and %0d Chien decodes, last at slot cycle %0d, updates out by %0d",
-        lane, closed_list.size(), chien_list.size(), last_delivery - slot_start,
-        last_delivery - slot_start + XUPD_INC_LATENCY);
+        lane, closed_list.size(), chien_list.size(), last_delivery - due_start[lane],
+        last_delivery - due_start[lane] + XUPD_INC_LATENCY);
     end
     outer_done_to = lane;
   endtask
@@ -667,7 +675,7 @@ module tb_zf_sched;
     for (int lane = 0; lane < 2; lane++) begin
       if (outer_wait[lane] && !xupd_busy[lane] && outer_decs.size() == 0) begin
         outer_wait[lane] = 1'b0;
-        outer_land[lane] = cycle - slot_start;
+        outer_land[lane] = cycle - due_start[lane];
       end
     end
   endtask
@@ -704,7 +712,7 @@ module tb_zf_sched;
         end
       end
       groups_seen[lane]++;
-      inner_end[lane] = cycle - slot_start;
+      inner_end[lane] = cycle - due_start[lane];
     end
     if (kes_valid) begin
       lane = int'(kes_lane);
@@ -713,7 +721,8 @@ module tb_zf_sched;
         $fatal(1, "cycle %0d: lane %0d KES read in its outer slot", cycle, lane);
       if (groups_seen[lane] != SCHED_GROUPS)
         $fatal(1, "cycle %0d: KES before the inner half", cycle);
-      if (pairs_seen[lane] == 0 && slot_cut) $fatal(1, "cycle %0d: KES read after a relock", cycle);
+      if (pairs_seen[lane] == 0 && (pend[lane] ? pend_cut[lane] : slot_cut))
+        $fatal(1, "cycle %0d: KES read after a relock", cycle);
       if (int'(kes_pair) != pairs_seen[lane]) $fatal(1, "cycle %0d: KES pair %0d", cycle, kes_pair);
       if (kes_first != (pairs_seen[lane] == 0) || kes_last != (pairs_seen[lane] == SCHED_PAIRS - 1)) begin
         $fatal(1, "cycle %0d: KES first or last flag", cycle);
@@ -729,35 +738,52 @@ module tb_zf_sched;
       pairs_seen[lane]++;
       last_kes_pair   = cycle;
       kes_seen[lane]  = 1'b1;
-      inner_end[lane] = cycle - slot_start;
+      inner_end[lane] = cycle - due_start[lane];
     end
   endtask
 
-  // Boundary pulses and counters
+  // Step pulses and counters. A lane takes the step of a slot end in the
+  // boundary cycle or, with its half still open, in a later cycle of the
+  // slot. The testbench takes the step's timing from the lane and checks that
+  // the half was complete then.
   task automatic check_pulses();
+    bit step_now[2];
     for (int lane = 0; lane < 2; lane++) begin
-      if (half_start[lane] !== (expect_boundary && expect_half_start[lane])) begin
+      expect_half_start[lane] = 1'b0;
+      expect_commit[lane]     = 1'b0;
+      expect_discard[lane]    = 1'b0;
+    end
+    step_now[0] = u_dut.g_lane[0].u_lane.step;
+    step_now[1] = u_dut.g_lane[1].u_lane.step;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (step_now[lane]) begin
+        if (!pend[lane]) $fatal(1, "cycle %0d: lane %0d steps with no step owed", cycle, lane);
+        lane_step(lane);
+      end
+    end
+    for (int lane = 0; lane < 2; lane++) begin
+      if (half_start[lane] !== expect_half_start[lane]) begin
         $fatal(1, "cycle %0d: lane %0d half start %b", cycle, lane, half_start[lane]);
       end
       if (half_start[lane] && half_inner[lane] !== lane_inner[lane]) begin
         $fatal(1, "cycle %0d: lane %0d half kind", cycle, lane);
       end
     end
-    if (commit_start !== (expect_boundary && (expect_commit[0] || expect_commit[1])) ||
+    if (commit_start !== (expect_commit[0] || expect_commit[1]) ||
         (commit_start && !expect_commit[commit_lane])) begin
       $fatal(1, "cycle %0d: commit %b lane %0d", cycle, commit_start, commit_lane);
     end
-    if (discard_valid !== (expect_boundary && (expect_discard[0] || expect_discard[1])) ||
+    if (discard_valid !== (expect_discard[0] || expect_discard[1]) ||
         (discard_valid && !expect_discard[discard_lane])) begin
       $fatal(1, "cycle %0d: discard %b lane %0d", cycle, discard_valid, discard_lane);
     end
-    if (check_lanes) begin
-      for (int lane = 0; lane < 2; lane++) begin
-        if (lane_blk[lane] != NONE && (int'(lane_iter[lane]) != lane_iter_ref[lane] ||
-                                       int'(lane_base[lane]) != blocks[lane_blk[lane]].base)) begin
-          $fatal(1, "cycle %0d: lane %0d iteration or base", cycle, lane);
-        end
+    for (int lane = 0; lane < 2; lane++) begin
+      if (stepped[lane] && lane_blk[lane] != NONE &&
+          (int'(lane_iter[lane]) != lane_iter_ref[lane] ||
+           int'(lane_base[lane]) != blocks[lane_blk[lane]].base)) begin
+        $fatal(1, "cycle %0d: lane %0d iteration or base", cycle, lane);
       end
+      stepped[lane] = step_now[lane];
     end
     seen_decoded += longint'(blk_decoded);
     seen_undecoded += longint'(blk_undecoded);
@@ -765,6 +791,83 @@ module tb_zf_sched;
     seen_clean += longint'(blk_clean);
     seen_uncorr_inner += longint'(uncorr_inner);
     seen_uncorr_outer += longint'(uncorr_outer);
+  endtask
+
+  // Inner half complete in the testbench's view: all reads done and nothing
+  // of the lane left in the stand-ins
+  function automatic bit lane_quiet(int lane);
+    foreach (updates[k]) if (updates[k].lane == lane) return 1'b0;
+    foreach (inner_jobs[k]) if (inner_jobs[k].lane == lane) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit half_landed(int lane);
+    if (lane_inner[lane]) begin
+      return groups_seen[lane] == SCHED_GROUPS && lane_quiet(lane) &&
+        (pairs_seen[lane] == SCHED_PAIRS || pairs_seen[lane] == 0);
+    end
+    return !outer_wait[lane] && outer_land[lane] != NONE;
+  endfunction
+
+  // The step that a lane owes: evaluate its half, retire or go on, enter
+  task automatic lane_step(int lane);
+    block_c b;
+    bit     stop;
+    if (lane_blk[lane] != NONE) begin
+      b = blocks[lane_blk[lane]];
+      if (lane_inner[lane]) begin
+        if (groups_seen[lane] != SCHED_GROUPS)
+          $fatal(1, "cycle %0d: lane %0d inner half short", cycle, lane);
+        if (pairs_seen[lane] != SCHED_PAIRS && !(pairs_seen[lane] == 0 && pend_cut[lane])) begin
+          $fatal(1, "cycle %0d: lane %0d KES read short", cycle, lane);
+        end
+        max_inner_half = (inner_end[lane] > max_inner_half) ? inner_end[lane] : max_inner_half;
+        if (report_halves) begin
+          $display("  lane %0d inner half: last read at slot cycle %0d", lane, inner_end[lane]);
+        end
+        halves_inner++;
+        b.inner_left = dirty_inner(b);
+      end else begin
+        if (outer_wait[lane] || outer_land[lane] == NONE)
+          $fatal(1, "cycle %0d: lane %0d outer half open", cycle, lane);
+        max_outer_half = (outer_land[lane] > max_outer_half) ? outer_land[lane] : max_outer_half;
+        halves_outer++;
+      end
+      stop = pend_cut[lane] || block_clean(b) ||
+        (!lane_inner[lane] && lane_iter_ref[lane] == b.iterations);
+      if (cycle < 10000) $display("DBG stop lane %0d blk %0d cycle %0d stop %0d inner %0d iter %0d", lane, lane_blk[lane], cycle, stop, lane_inner[lane], lane_iter_ref[lane]);
+      if (stop) begin
+        if (pend_cut[lane]) expect_cut++;
+        else expect_decoded++;
+        expect_uncorr_inner += block_clean(b) ? 0 : longint'(b.inner_left);
+        expect_uncorr_outer += longint'(dirty_outer(b));
+        expect_discard[lane] = lane_inner[lane] && kes_seen[lane];
+        lane_blk[lane] = NONE;
+      end else if (lane_inner[lane]) begin
+        expect_commit[lane] = 1'b1;
+        if (cycle - last_kes_pair < OUTER_COMMIT_GAP)
+          $fatal(1, "cycle %0d: lane %0d commit %0d cycles after its last pair", cycle, lane,
+                 cycle - last_kes_pair);
+      end else begin
+        lane_iter_ref[lane]++;
+      end
+    end
+    if (pend_enter[lane] != NONE) begin
+      if (lane_blk[lane] != NONE) $fatal(1, "cycle %0d: lane %0d busy for its entry", cycle, lane);
+      lane_blk[lane]      = pend_enter[lane];
+      lane_iter_ref[lane] = 1;
+    end
+    lane_inner[lane]        = (int'(slot_odd) == lane);
+    expect_half_start[lane] = lane_blk[lane] != NONE;
+    groups_seen[lane]       = 0;
+    pairs_seen[lane]        = 0;
+    kes_seen[lane]          = 1'b0;
+    inner_end[lane]         = 0;
+    outer_land[lane]        = NONE;
+    due_start[lane]         = pend_slot[lane];
+    max_late                = (cycle - pend_slot[lane] > max_late) ? cycle - pend_slot[lane] : max_late;
+    pend[lane]              = 1'b0;
+    last_step               = cycle;
   endtask
 
   task automatic check_counters(string where);
@@ -784,7 +887,7 @@ module tb_zf_sched;
   // ==========================================================================
 
   task automatic slot_end(bit restart, bit admit_now, int new_id);
-    bit     stop       [2];
+    bit     free      [2];
     bit     new_parity;
     int     due;
     int     other;
@@ -792,67 +895,25 @@ module tb_zf_sched;
     block_c b;
     int     enter_lane;
 
-    check_counters("slot end");
+    // Reports of a step come up to three cycles after it
+    if (cycle - last_step > 4) check_counters("slot end");
 
-    // Every half of the slot ran whole
     for (int lane = 0; lane < 2; lane++) begin
-      if (lane_blk[lane] == NONE) continue;
-      if (lane_inner[lane]) begin
-        if (groups_seen[lane] != SCHED_GROUPS)
-          $fatal(1, "cycle %0d: lane %0d inner half short", cycle, lane);
-        if (pairs_seen[lane] != SCHED_PAIRS && !(pairs_seen[lane] == 0 && slot_cut)) begin
-          $fatal(1, "cycle %0d: lane %0d KES read short", cycle, lane);
-        end
-        max_inner_half = (inner_end[lane] > max_inner_half) ? inner_end[lane] : max_inner_half;
-        if (report_halves) begin
-          $display("  lane %0d inner half: last read at slot cycle %0d", lane, inner_end[lane]);
-        end
-        halves_inner++;
-      end else begin
-        if (outer_wait[lane] || outer_land[lane] == NONE)
-          $fatal(1, "cycle %0d: lane %0d outer half open", cycle, lane);
-        max_outer_half = (outer_land[lane] > max_outer_half) ? outer_land[lane] : max_outer_half;
-        halves_outer++;
-      end
+      if (pend[lane]) $fatal(1, "cycle %0d: lane %0d still owes the last step", cycle, lane);
     end
 
-    // Inner count after each inner half
+    // A lane is free for the new block if it is empty or its block stops now,
+    // as far as that is known at the slot end
     for (int lane = 0; lane < 2; lane++) begin
-      if (lane_blk[lane] != NONE && lane_inner[lane]) begin
-        blocks[lane_blk[lane]].inner_left = dirty_inner(blocks[lane_blk[lane]]);
-      end
-    end
-
-    // Stops at the end of the slot
-    for (int lane = 0; lane < 2; lane++) begin
-      stop[lane] = 1'b0;
+      free[lane] = 1'b1;
       if (lane_blk[lane] == NONE) continue;
       b = blocks[lane_blk[lane]];
-      stop[lane] = slot_cut || block_clean(b) ||
-        (!lane_inner[lane] && lane_iter_ref[lane] == b.iterations);
+      free[lane] = slot_cut || (!lane_inner[lane] && lane_iter_ref[lane] == b.iterations) ||
+        (half_landed(lane) && block_clean(b));
     end
 
     new_parity = restart ? 1'b0 : !slot_odd;
-    for (int lane = 0; lane < 2; lane++) begin
-      expect_half_start[lane] = 1'b0;
-      expect_commit[lane]     = 1'b0;
-      expect_discard[lane]    = 1'b0;
-    end
-
-    // Lanes retire or go on
-    for (int lane = 0; lane < 2; lane++) begin
-      if (lane_blk[lane] == NONE) continue;
-      b = blocks[lane_blk[lane]];
-      if (stop[lane]) begin
-        if (slot_cut) expect_cut++;
-        else expect_decoded++;
-        expect_uncorr_inner += block_clean(b) ? 0 : longint'(b.inner_left);
-        expect_uncorr_outer += longint'(dirty_outer(b));
-        expect_discard[lane] = lane_inner[lane] && kes_seen[lane];
-      end else if (lane_inner[lane]) begin
-        expect_commit[lane] = 1'b1;
-      end
-    end
+    for (int lane = 0; lane < 2; lane++) pend_enter[lane] = NONE;
 
     // Admission
     enter_lane = NONE;
@@ -863,11 +924,12 @@ module tb_zf_sched;
       end else begin
         due   = restart ? 0 : int'(new_parity);
         other = 1 - due;
-        if (lane_blk[due] == NONE || stop[due]) begin
+        if (free[due]) begin
           enter_lane = due;
         end else begin
-          other_ok = lane_blk[other] == NONE || stop[other] ||
-                     (lane_inner[other] && lane_iter_ref[other] == blocks[lane_blk[other]].iterations);
+          other_ok = free[other] ||
+                     (lane_inner[other] && lane_iter_ref[other] == blocks[lane_blk[other]].iterations
+                      && pairs_seen[other] == SCHED_PAIRS);
           if (!other_ok) $fatal(1, "cycle %0d: scenario leaves block %0d no lane", cycle, new_id);
         end
       end
@@ -877,42 +939,27 @@ module tb_zf_sched;
     if (hold_blk != NONE) begin
       if (slot_cut) begin
         expect_cut++;
-        hold_blk = NONE;
+      end else begin
+        pend_enter[hold_lane] = hold_blk;
       end
-    end
-
-    // New slot
-    for (int lane = 0; lane < 2; lane++) begin
-      if (lane_blk[lane] != NONE) begin
-        if (stop[lane]) lane_blk[lane] = NONE;
-        else if (!lane_inner[lane]) lane_iter_ref[lane]++;
-      end
-    end
-    if (hold_blk != NONE) begin
-      lane_blk[hold_lane]      = hold_blk;
-      lane_iter_ref[hold_lane] = 1;
-      hold_blk                 = NONE;
+      hold_blk = NONE;
     end
     if (enter_lane != NONE) begin
-      lane_blk[enter_lane]      = new_id;
-      lane_iter_ref[enter_lane] = 1;
+      pend_enter[enter_lane] = new_id;
     end else if (admit_now && !block_clean(blocks[new_id])) begin
       hold_blk  = new_id;
       hold_lane = 1 - (restart ? 0 : int'(new_parity));
     end
-    slot_odd = new_parity;
+
+    // Every lane owes the step of this slot end
     for (int lane = 0; lane < 2; lane++) begin
-      lane_inner[lane]        = (int'(new_parity) == lane);
-      expect_half_start[lane] = lane_blk[lane] != NONE;
-      groups_seen[lane]       = 0;
-      pairs_seen[lane]        = 0;
-      kes_seen[lane]          = 1'b0;
-      inner_end[lane]         = 0;
-      outer_land[lane]        = NONE;
+      pend[lane]      = 1'b1;
+      pend_cut[lane]  = slot_cut;
+      pend_slot[lane] = cycle + 1;
     end
-    slot_cut        = 1'b0;
-    expect_boundary = 1'b1;
-    slot_start      = cycle + 1;
+    slot_odd   = new_parity;
+    slot_cut   = 1'b0;
+    slot_start = cycle + 1;
   endtask
 
   // ==========================================================================
@@ -943,9 +990,8 @@ module tb_zf_sched;
     slot_start      = 0;
     hold_blk        = NONE;
     hold_lane       = 0;
-    expect_boundary = 1'b0;
-    check_lanes     = 1'b0;
     words_sent      = 0;
+    last_step       = 0;
     for (int lane = 0; lane < 2; lane++) begin
       lane_blk[lane]          = NONE;
       lane_inner[lane]        = 1'b0;
@@ -958,6 +1004,12 @@ module tb_zf_sched;
       expect_half_start[lane] = 1'b0;
       expect_commit[lane]     = 1'b0;
       expect_discard[lane]    = 1'b0;
+      pend[lane]              = 1'b0;
+      stepped[lane]           = 1'b0;
+      pend_cut[lane]          = 1'b0;
+      pend_enter[lane]        = NONE;
+      pend_slot[lane]         = 0;
+      due_start[lane]         = 0;
       for (int cw = 0; cw < OUT_CW; cw++) kes_have[lane][cw] = 1'b0;
     end
     expect_decoded      = seen_decoded;
@@ -989,8 +1041,6 @@ module tb_zf_sched;
     block_c b;
 
     check_pulses();
-    check_lanes     = expect_boundary;
-    expect_boundary = 1'b0;
     check_reads();
     outer_standin();
     inner_standin();
@@ -1044,6 +1094,7 @@ module tb_zf_sched;
     end
     repeat (extra_slots * SLOT_WORDS * 2) @(negedge clk);
     check_counters("idle");
+    $display("DBG idle at %0d decoded %0d cut %0d inner %0d outer %0d", cycle, seen_decoded, seen_cut, seen_uncorr_inner, seen_uncorr_outer);
   endtask
 
   task automatic apply_reset();
@@ -1225,6 +1276,7 @@ module tb_zf_sched;
     gap_pct        = gaps;
     max_inner_half = 0;
     max_outer_half = 0;
+    max_late       = 0;
     report_halves  = 1'b1;
     min_commit_gap = MAX_CYCLES;
     for (int k = 0; k < 4; k++) begin
@@ -1245,6 +1297,8 @@ module tb_zf_sched;
     $display(
       "R8 worst case, %0d%% idle: smallest gap from the last KES pair to its commit %0d cycles",
       gaps, min_commit_gap);
+    $display("R8 worst case, %0d%% idle: latest lane step %0d cycles after its boundary", gaps,
+             max_late);
   endtask
 
   // ==========================================================================
@@ -1273,6 +1327,7 @@ module tb_zf_sched;
     busiest_port      = 0;
     report_halves     = 1'b0;
     last_kes_pair     = 0;
+    max_late          = 0;
     min_commit_gap    = MAX_CYCLES;
     rst_n             = 1'b0;
     apply_reset();
@@ -1298,6 +1353,7 @@ module tb_zf_sched;
       outer_decodes, outer_chien, inner_incs, outer_incs, busiest_port);
     $display("smallest gap from the last KES pair to its commit: %0d cycles (zf_outer needs %0d)",
              min_commit_gap, OUTER_COMMIT_GAP);
+    $display("latest lane step: %0d cycles after its boundary", max_late);
     apply_reset();
     scenario_r8(18);
     apply_reset();
