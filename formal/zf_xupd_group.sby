@@ -38,7 +38,7 @@ opt -fast
 [file sources.f]
 small/zf_pkg.sv
 small/zf_xupd_pkg.sv
-small/zf_xupd_tables_pkg.sv
+small/zf_gf_pow_pkg.sv
 small/zf_xupd_power12.sv
 small/zf_xupd_power10.sv
 small/zf_xupd_group.sv
@@ -48,7 +48,7 @@ zf_xupd_group_fv_top.sv
 [files]
 small/zf_pkg.sv build/formal/strip_xupd_small/zf_pkg.sv
 small/zf_xupd_pkg.sv build/formal/strip_xupd_small/zf_xupd_pkg.sv
-small/zf_xupd_tables_pkg.sv build/formal/strip_xupd_small/zf_xupd_tables_pkg.sv
+small/zf_gf_pow_pkg.sv build/formal/strip_xupd_small/zf_gf_pow_pkg.sv
 small/zf_xupd_power12.sv build/formal/strip_xupd_small/zf_xupd_power12.sv
 small/zf_xupd_power10.sv build/formal/strip_xupd_small/zf_xupd_power10.sv
 small/zf_xupd_group.sv build/formal/strip_xupd_small/zf_xupd_group.sv

@@ -34,7 +34,7 @@ opt -fast
 [file sources.f]
 strip/zf_pkg.sv
 strip/zf_xupd_pkg.sv
-strip/zf_xupd_tables_pkg.sv
+strip/zf_gf_pow_pkg.sv
 strip/zf_xupd_map.sv
 strip/zf_xupd_budget.sv
 strip/zf_xupd_front.sv
@@ -49,7 +49,7 @@ zf_xupd_fv_top.sv
 [file sources_small.f]
 small/zf_pkg.sv
 small/zf_xupd_pkg.sv
-small/zf_xupd_tables_pkg.sv
+small/zf_gf_pow_pkg.sv
 small/zf_xupd_map.sv
 small/zf_xupd_budget.sv
 small/zf_xupd_front.sv
@@ -64,7 +64,7 @@ zf_xupd_fv_top.sv
 [files]
 strip/zf_pkg.sv build/formal/strip/zf_pkg.sv
 strip/zf_xupd_pkg.sv build/formal/strip/zf_xupd_pkg.sv
-strip/zf_xupd_tables_pkg.sv build/formal/strip/zf_xupd_tables_pkg.sv
+strip/zf_gf_pow_pkg.sv build/formal/strip/zf_gf_pow_pkg.sv
 strip/zf_xupd_map.sv build/formal/strip/zf_xupd_map.sv
 strip/zf_xupd_budget.sv build/formal/strip/zf_xupd_budget.sv
 strip/zf_xupd_front.sv build/formal/strip/zf_xupd_front.sv
@@ -74,7 +74,7 @@ strip/zf_xupd_power10.sv build/formal/strip/zf_xupd_power10.sv
 strip/zf_xupd.sv build/formal/strip/zf_xupd.sv
 small/zf_pkg.sv build/formal/strip_xupd_small/zf_pkg.sv
 small/zf_xupd_pkg.sv build/formal/strip_xupd_small/zf_xupd_pkg.sv
-small/zf_xupd_tables_pkg.sv build/formal/strip_xupd_small/zf_xupd_tables_pkg.sv
+small/zf_gf_pow_pkg.sv build/formal/strip_xupd_small/zf_gf_pow_pkg.sv
 small/zf_xupd_map.sv build/formal/strip_xupd_small/zf_xupd_map.sv
 small/zf_xupd_budget.sv build/formal/strip_xupd_small/zf_xupd_budget.sv
 small/zf_xupd_front.sv build/formal/strip_xupd_small/zf_xupd_front.sv

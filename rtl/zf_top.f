@@ -6,7 +6,6 @@ rtl/zf_inner_pkg.sv
 rtl/zf_outer_tables_pkg.sv
 rtl/zf_outer_pkg.sv
 rtl/zf_tx_tables_pkg.sv
-rtl/zf_xupd_tables_pkg.sv
 rtl/zf_xupd_pkg.sv
 rtl/zf_bufctl.sv
 rtl/zf_clock_gate.sv

@@ -5,12 +5,14 @@
 
 module zf_xupd_power10
   import zf_pkg::*;
-  import zf_xupd_tables_pkg::*;
+  import zf_gf_pow_pkg::*;
 (
   input  logic    i_clk,
   input  in_deg_t i_degree,
   output in_syn_t o_inc
 );
+
+  localparam int LO_BITS = 5;
 
   // Squaring is linear, so it is written as a sum of constant columns
   // rather than as a multiplier with equal inputs.
@@ -18,7 +20,17 @@ module zf_xupd_power10
     gf10_t result;
     result = '0;
     for (int i = 0; i < IN_M; i++) begin
-      if (value[i]) result ^= GF10_POW_LO[2*i];
+      if (value[i]) result ^= gf10_alpha(2 * i);
+    end
+    return result;
+  endfunction
+
+  // a^(scale k) for one digit k of the degree, a table of constants
+  function automatic gf10_t digit_power(logic [LO_BITS-1:0] digit, int scale);
+    gf10_t result;
+    result = '0;
+    for (int k = 0; k < (1 << LO_BITS); k++) begin
+      if (digit == LO_BITS'(k)) result = gf10_alpha(scale * k);
     end
     return result;
   endfunction
@@ -33,13 +45,15 @@ module zf_xupd_power10
   gf10_t gamma4_r;
 
   assign gamma = gf10_mul(
-    GF10_POW_HI[i_degree[IN_M-1:GF10_LO_BITS]], GF10_POW_LO[i_degree[GF10_LO_BITS-1:0]]
+    digit_power(LO_BITS'(i_degree[IN_M-1:LO_BITS]), 1 << LO_BITS),
+    digit_power(i_degree[LO_BITS-1:0], 1)
   );
 
   always_ff @(posedge i_clk) begin
     gamma_r <= gamma;
     gamma3_r <= gf10_mul(
-      GF10_POW3_HI[i_degree[IN_M-1:GF10_LO_BITS]], GF10_POW3_LO[i_degree[GF10_LO_BITS-1:0]]
+      digit_power(LO_BITS'(i_degree[IN_M-1:LO_BITS]), 3 << LO_BITS),
+      digit_power(i_degree[LO_BITS-1:0], 3)
     );
     gamma4_r <= square(square(gamma));
   end

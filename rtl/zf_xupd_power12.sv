@@ -5,12 +5,14 @@
 
 module zf_xupd_power12
   import zf_pkg::*;
-  import zf_xupd_tables_pkg::*;
+  import zf_gf_pow_pkg::*;
 (
   input  logic     i_clk,
   input  out_deg_t i_degree,
   output out_syn_t o_inc
 );
+
+  localparam int LO_BITS = 6;
 
   // Squaring is linear, so it is written as a sum of constant columns
   // rather than as a multiplier with equal inputs.
@@ -18,7 +20,17 @@ module zf_xupd_power12
     gf12_t result;
     result = '0;
     for (int i = 0; i < OUT_M; i++) begin
-      if (value[i]) result ^= GF12_POW_LO[2*i];
+      if (value[i]) result ^= gf12_alpha(2 * i);
+    end
+    return result;
+  endfunction
+
+  // a^(scale k) for one digit k of the degree, a table of constants
+  function automatic gf12_t digit_power(logic [LO_BITS-1:0] digit, int scale);
+    gf12_t result;
+    result = '0;
+    for (int k = 0; k < (1 << LO_BITS); k++) begin
+      if (digit == LO_BITS'(k)) result = gf12_alpha(scale * k);
     end
     return result;
   endfunction
@@ -27,9 +39,10 @@ module zf_xupd_power12
   // Stage 1: beta = a^d, beta^3 and their linear powers
   // ==========================================================================
 
-  // beta and beta^3 come from split tables, so no product of this stage
-  // waits for another. The squares are taken here as well, which leaves a
-  // single product level ahead of the merge.
+  // beta and beta^3 come from split tables on the high and low digits of
+  // the degree, so no product of this stage waits for another. The squares
+  // are taken here as well, which leaves a single product level ahead of the
+  // merge.
   gf12_t beta;
   gf12_t beta3;
   gf12_t beta_r;
@@ -39,10 +52,12 @@ module zf_xupd_power12
   gf12_t beta12_r;
 
   assign beta = gf12_mul(
-    GF12_POW_HI[i_degree[OUT_M-1:GF12_LO_BITS]], GF12_POW_LO[i_degree[GF12_LO_BITS-1:0]]
+    digit_power(LO_BITS'(i_degree[OUT_M-1:LO_BITS]), 1 << LO_BITS),
+    digit_power(i_degree[LO_BITS-1:0], 1)
   );
   assign beta3 = gf12_mul(
-    GF12_POW3_HI[i_degree[OUT_M-1:GF12_LO_BITS]], GF12_POW3_LO[i_degree[GF12_LO_BITS-1:0]]
+    digit_power(LO_BITS'(i_degree[OUT_M-1:LO_BITS]), 3 << LO_BITS),
+    digit_power(i_degree[LO_BITS-1:0], 3)
   );
 
   always_ff @(posedge i_clk) begin

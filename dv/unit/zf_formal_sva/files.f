@@ -6,7 +6,7 @@ rtl/zf_sched_lane.sv
 rtl/zf_sched_ctrl.sv
 rtl/zf_sched.sv
 rtl/zf_xupd_pkg.sv
-rtl/zf_xupd_tables_pkg.sv
+rtl/zf_gf_pow_pkg.sv
 rtl/zf_xupd_map.sv
 rtl/zf_xupd_budget.sv
 rtl/zf_xupd_front.sv

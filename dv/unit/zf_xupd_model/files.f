@@ -1,6 +1,6 @@
 rtl/zf_pkg.sv
 rtl/zf_xupd_pkg.sv
-rtl/zf_xupd_tables_pkg.sv
+rtl/zf_gf_pow_pkg.sv
 rtl/zf_xupd_map.sv
 rtl/zf_xupd_budget.sv
 rtl/zf_xupd_front.sv
