@@ -128,11 +128,10 @@ and counts the slot ends since then.
    =====================  ===================  ===============================================
    Property               Module               Check
    =====================  ===================  ===============================================
-   p_half_in_slot         zf_sched_lane        An occupied lane has evaluated its half by the
-                                               end cycle of the slot, so no half of a lane
-                                               starts before the previous one ends
-   p_half_bound           zf_sched_lane        At the end cycle of its slot, an occupied
-                                               lane's half has evaluated within
+   p_late_in_slot         zf_sched_lane        No lane owes a step at a slot end, so a half
+                                               that runs past its slot is evaluated, and its
+                                               lane steps, before the next slot ends
+   p_half_bound           zf_sched_lane        Every half is evaluated within
                                                ``SCHED_INNER_BOUND`` or ``SCHED_OUTER_BOUND``
                                                cycles of its start
    p_window_lane0, 1      zf_sched_ctrl        A block stops at the latest at the 13th slot
@@ -143,11 +142,18 @@ and counts the slot ends since then.
                                                slot
    p_hold_single          zf_sched_ctrl        An admitted block finds no other block
                                                waiting
-   p_lane_tracked         zf_sched_ctrl        Every admitted block sits in its lane, and no
-                                               lane holds an untracked block
+   p_lane_tracked         zf_sched_ctrl        At every slot end, every admitted block sits in
+                                               its lane, and no lane holds an untracked block
    p_hold_tracked         zf_sched_ctrl        The waiting state holds exactly the blocks that
                                                wait
    =====================  ===================  ===============================================
+
+With ``FULL_RATE`` the harness also checks p_owed_bound: a lane owes its step
+at most ``OUTER_SPAN + XUPD_TAIL + 5 - SLOT_WORDS`` cycles (14 in
+sched_outer_contract). An outer half that starts in its boundary cycle lands
+within ``OUTER_SPAN + XUPD_TAIL`` cycles of its commit and evaluates three
+cycles later, so a lane that never evaluated its half fails this check
+within the depth.
 
 The harness adds the lemmas of the next table. They are proved with the
 properties and only shorten the search.
@@ -164,30 +170,28 @@ properties and only shorten the search.
    l_relock_cut       The grid stops within two slots of a relock
    l_iterations       A lane runs iteration 1 to its own setting, at most 6
    l_age              Slot ends since admission equal the halves run, plus one
-                      for a block that waited
+                      for a block that waited, while the lane owes no step
+   l_enter_owed       A kept block entry belongs to an owed step
+   l_cut_next         A relock kept for the next half belongs to an owed step
+   l_outer_open       The scheduler's outer decoder state matches the stand-in
    =================  ===========================================================
 
-2.3 Slot budget
+2.3 Late halves
 ---------------
 
-At full rate, a lane reads its first inner group two cycles after the
-boundary cycle ``B`` and its last at ``B+65``. Once the landing check passes
-at cycle ``X``, the solver read takes 32 cycles and the evaluation one more,
-so the half ends in time when ``X <= B+101``. ``i_xupd_busy`` must therefore
-fall within 36 cycles of the last inner group. The inner result comes 13
-cycles after the group and its drain takes 22, so busy falls after exactly
-36 cycles, with no cycle to spare.
+At full rate, a lane reads its first inner group two cycles after its step
+``S`` and its last at ``S+65``. The inner result comes 13 cycles after the
+group and its drain takes 22, so busy falls 36 cycles after the last group,
+and the solver read and the evaluation end at ``S+134``. The commit then
+waits until the last pair is ``OUTER_COMMIT_GAP`` cycles old.
 
-In an outer half, the lane sees ``i_outer_done`` at ``B+d``, waits
-``SCHED_DONE_WAIT`` = 1 cycle and evaluates in the cycle after busy is low,
-so it has evaluated by the end cycle ``B+135`` only when busy falls by
-``B+133``. With ``o_done`` at ``B+127`` and 18 cycles of drain, busy falls at
-``B+146`` and the half evaluates at ``B+147``, 12 cycles past the end cycle.
-The window task uses a bound that fits at its size.
-
-The solver read of an inner half whose updates land last ends at ``B+132``,
-4 cycles before the commit. That is less than ``OUTER_COMMIT_GAP``, and then
-zf_outer gives no bound at all. The gap rule is not checked by the proofs.
+In an outer half, the lane sees ``i_outer_done`` at ``S+d``, waits
+``SCHED_DONE_WAIT`` = 1 cycle and evaluates in the cycle after busy is low.
+With ``o_done`` at ``S+127`` and 18 cycles of drain, busy falls at ``S+146``
+and the half evaluates at ``S+147``, past the end cycle of its slot. The lane
+then owes the step of the boundary and takes it when the half is evaluated,
+and the next inner half starts there. p_late_in_slot checks that the step
+comes before the next slot ends.
 
 3. Update conservation
 ======================

@@ -13,7 +13,7 @@ FORMAL_TIMEOUT ?= 600
 SBY            ?= sby
 
 FORMAL_SCHED_RTL := rtl/zf_pkg.sv rtl/zf_sched_lane.sv rtl/zf_sched_ctrl.sv rtl/zf_sched.sv
-FORMAL_XUPD_RTL  := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_xupd_tables_pkg.sv rtl/zf_xupd_map.sv \
+FORMAL_XUPD_RTL  := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_gf_pow_pkg.sv rtl/zf_xupd_map.sv \
                     rtl/zf_xupd_budget.sv rtl/zf_xupd_front.sv rtl/zf_xupd_group.sv \
                     rtl/zf_xupd_power12.sv rtl/zf_xupd_power10.sv rtl/zf_xupd.sv
 
@@ -25,9 +25,11 @@ FORMAL_XUPD_SMALL_SET := --set IN_QUEUE_ROWS=4 --set OUT_QUEUE_ROWS=2 --set GROU
 
 # Reduced scheduler sizes: 4 inner and 2 outer codewords in one update group,
 # an inner latency of 1 and a 10-word slot, which leaves the same kind of
-# slack as the full slot budget. Both half bounds are the slot length.
+# slack as the full slot budget. Both half bounds are the slot length, and
+# the commit gap is one cycle, since the full gap of 16 exceeds the slot.
 FORMAL_SMALL_SET := --set IN_CW=4 --set OUT_CW=2 --set INNER_LATENCY=1 --set SLOT_WORDS=10 \
-                    --set UPD_GROUPS=1 --set SCHED_INNER_BOUND=10 --set SCHED_OUTER_BOUND=10
+                    --set UPD_GROUPS=1 --set SCHED_INNER_BOUND=10 --set SCHED_OUTER_BOUND=10 \
+                    --set OUTER_COMMIT_GAP=1
 
 # Contract check: the slot, latencies and bounds of the full unit with 4 inner
 # and 2 outer codewords, so the reads are short and two slots are reached

@@ -7,7 +7,6 @@ bind zf_sched_ctrl zf_sched_ctrl_props u_props (
   .i_clk          (i_clk),
   .i_rst_n        (i_rst_n),
   .i_slot_end     (slot_end),
-  .i_boundary     (boundary_r),
   .i_admit        (admit),
   .i_accept       (accept),
   .i_running      (running),
@@ -28,7 +27,7 @@ bind zf_sched_lane zf_sched_lane_props u_props (
   .i_clk          (i_clk),
   .i_rst_n        (i_rst_n),
   .i_slot_end     (i_slot_end),
-  .i_occupied     (occupied_r),
-  .i_half_done    (phase_r == PH_DONE),
+  .i_owed         (owed_r),
+  .i_evaluate     (phase_r == PH_EVAL),
   .i_half_in_bound(half_in_bound)
 );

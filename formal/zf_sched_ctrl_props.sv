@@ -11,7 +11,6 @@ module zf_sched_ctrl_props
   input logic        i_clk,
   input logic        i_rst_n,
   input logic        i_slot_end,
-  input logic        i_boundary,
   input logic        i_admit,
   input logic        i_accept,
   input logic        i_running,
@@ -91,8 +90,9 @@ module zf_sched_ctrl_props
   `ZF_PROPERTY(p_window_lane1, i_slot_end && tracked_r[1] && (age_r[1] == AGE_W'(WINDOW_SLOTS - 1)),
                i_lane_stop[1])
 
-  // Every tracked block sits in its lane, and every occupied lane is tracked
-  `ZF_PROPERTY(p_lane_tracked, !i_boundary, tracked_r == i_lane_occupied)
+  // Every tracked block sits in its lane, and every occupied lane is tracked.
+  // A lane may take its step after the boundary, so this holds at slot ends.
+  `ZF_PROPERTY(p_lane_tracked, i_slot_end, tracked_r == i_lane_occupied)
   `ZF_PROPERTY(p_hold_tracked, 1'b1, hold_tracked_r == i_hold_wait)
 
 endmodule

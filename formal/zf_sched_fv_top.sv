@@ -74,7 +74,7 @@ module zf_sched_fv_top
   logic                         kes_valid;
   logic     [              1:0] kes_cw_valid;
   lane_t                        kes_lane;
-  logic     [              4:0] kes_pair;
+  logic     [ SCHED_PAIR_W-1:0] kes_pair;
   out_syn_t [              1:0] kes_syn;
   logic                         kes_first;
   logic                         kes_last;
@@ -90,8 +90,8 @@ module zf_sched_fv_top
   logic                         blk_undecoded;
   logic                         blk_cut;
   logic                         blk_clean;
-  logic     [              8:0] uncorr_inner;
-  logic     [              6:0] uncorr_outer;
+  logic     [ SCHED_IN_COUNT_W-1:0] uncorr_inner;
+  logic     [SCHED_OUT_COUNT_W-1:0] uncorr_outer;
 
   zf_sched_fv_env #(
     .OUTER_SPAN  (OUTER_SPAN),
@@ -242,6 +242,39 @@ module zf_sched_fv_top
     end
   end
 
+  // At full rate a lane's outer half starts in its boundary cycle, and its
+  // last update lands at most OUTER_SPAN + XUPD_TAIL cycles after its commit.
+  // The lane then evaluates within three cycles and steps in the next, so the
+  // step that it owes comes that long after the following boundary. A lane
+  // that never evaluated its half would fail here.
+  localparam int OWED_LIMIT = OUTER_SPAN + XUPD_TAIL + 5 - SLOT_WORDS;
+  localparam int OWED_W = 8;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_owed
+    logic [OWED_W-1:0] owed_cycles_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !u_dut.g_lane[lane].u_lane.owed_r) begin
+        owed_cycles_r <= '0;
+      end else if (owed_cycles_r != '1) begin
+        owed_cycles_r <= owed_cycles_r + OWED_W'(1);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (FULL_RATE && i_rst_n) begin
+        p_owed_bound : assert (32'(owed_cycles_r) <= ((OWED_LIMIT > 0) ? OWED_LIMIT : 0));
+      end
+    end
+  end
+
+  // The scheduler's view of the outer decoder matches the stand-in.
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      l_outer_open : assert (u_dut.outer_open_r == (|u_env.active_r));
+    end
+  end
+
   for (genvar lane = 0; lane < 2; lane++) begin : g_lemma
     logic        tracked;
     logic        held;
@@ -249,6 +282,7 @@ module zf_sched_fv_top
     iter_t       iter;
     iter_t       iterations;
     logic        inner_half;
+    logic        owed;
 
     assign tracked    = u_dut.u_ctrl.u_props.tracked_r[lane];
     assign held       = u_dut.u_ctrl.u_props.held_r[lane];
@@ -256,9 +290,14 @@ module zf_sched_fv_top
     assign iter       = u_dut.g_lane[lane].u_lane.iter_r;
     assign iterations = u_dut.g_lane[lane].u_lane.iterations_r;
     assign inner_half = u_dut.g_lane[lane].u_lane.inner_half_r;
+    assign owed       = u_dut.g_lane[lane].u_lane.owed_r;
 
     always_ff @(posedge i_clk) begin
-      if (i_rst_n && tracked && !u_dut.u_ctrl.boundary_r) begin
+      if (i_rst_n) begin
+        l_enter_owed : assert (!u_dut.g_lane[lane].u_lane.enter_owed_r || owed);
+        l_cut_next : assert (!u_dut.g_lane[lane].u_lane.cut_next_r || owed);
+      end
+      if (i_rst_n && tracked && !u_dut.u_ctrl.boundary_r && !owed) begin
         l_iterations :
         assert ((iter >= iter_t'(1)) && (iter <= iterations) && (iterations <= iter_t'(MAX_ITER)));
         l_age : assert (5'(age) + 5'(inner_half ? 2 : 1) == 5'(2 * iter) + 5'(held));
