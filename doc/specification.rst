@@ -502,7 +502,7 @@ starts.
    Evaluation                                  1                   1
    End of the half                             S+133               S+148
    Gap from the last pair to the commit        16                  0
-   Next half of the lane at the earliest       S+149               S+149
+   Next half of the lane at the earliest       S+148               S+149
    ==========================================  ==================  ==================
 
 The inner half takes its last result ``INNER_LATENCY`` + 1 cycles after its
@@ -512,17 +512,17 @@ last read at S+64. The outer half takes its last result no later than
 a half to its evaluation are checked by assertions at every evaluation.
 
 One iteration of a lane has two slots, 272 cycles. With both worst cases one
-after the other the lane needs 149 + 149 = 298 cycles from commit to commit,
-26 more than the two slots and 34 more than the target of 272 with 8 to
+after the other the lane needs 149 + 148 = 297 cycles from commit to commit,
+25 more than the two slots and 33 more than the target of 272 with 8 to
 spare. The fixed latencies alone (127, 64 reads, 13, two update latencies of
 7, 32 pairs and the gap of 16) take 266 cycles, so the target would need the
 drains to overlap the reads (per-group readiness) and a port rate of several
-writes a cycle. Neither is built. The lane therefore falls 26 cycles behind
+writes a cycle. Neither is built. The lane therefore falls 25 cycles behind
 the grid in each iteration in which both halves reach their worst case, and
 regains it in an iteration with lighter halves, since a half never starts
-before its own boundary. In the sixth such iteration in a row a half is still
-open at the end of the following slot. This is a miss against the target and is listed in
-the known issues.
+before its own boundary. After about five such iterations in a row a step is
+still owed at the next slot end, which ``a_late_in_slot`` reports. This is a
+miss against the target and is listed in the known issues.
 
 At the operating point and in the directed scenarios the halves are far from
 both worst cases at once. The full-rate R8 case of the zf_sched unit test

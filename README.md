@@ -106,7 +106,7 @@ transfer and mid-transmit block with an access in the first cycle after it
 (doc/verification.rst). Tests that fail for a known cause are listed in
 `dv/tests/known_failures.txt` and reported as XFAIL.
 
-Every top-level scenario but `inner_tail_group` is bit exact against the model
+Every top-level scenario is bit exact against the model
 on every output word and counter, in both simulators, including the
 full-rate scenarios of the update groups, the flip classes, back-to-back
 blocks and Chien jobs of degree 8. `make coverage` reports 98.1% of lines and
@@ -143,27 +143,24 @@ or, in one case, waived as equivalent.
   cycle per group port. The unbudgeted decoder leaves 8 to 462 errors over
   five seeds (doc/model.rst, section 7).
 - The two worst cases of a lane's halves do not fit the lane's 272 cycles
-  together: the inner half after a worst-case outer half would end at slot
-  cycle 145 (specification 8.3). zf_sched evaluates a half only at the end
-  cycle of its slot, so an outer half that runs past it is not evaluated and
-  its block does not stop (proof `sched_outer_contract`). The full-rate R8
-  case of the zf_sched unit test overruns the slot, and the scenario
-  `inner_tail_group` leaves the outer solver less than its 16-cycle gap before
-  the commit, after which the counters differ from the model. The review of
-  the revised specification found further cases of the same cause (T2, T3 and
-  T5 of doc/design_review.rst): a waiting block's syndromes can move into a
-  lane while its solver read is still open. No directed test of them is
-  written yet.
+  together: from commit to commit they need 297 cycles, against a target of
+  272 with 8 to spare (specification 8.3). zf_sched evaluates a late half when
+  it lands and takes the lane's next step then, so no half is left
+  unevaluated, but in that case the lane falls 25 cycles behind the grid per
+  iteration, and after about five such iterations in a row the assertion
+  `a_late_in_slot` fires. The drains do not yet overlap the next half's reads
+  (per-group readiness), and a port writes one codeword a cycle.
+- A block admitted while the due lane runs a non-final outer half that has
+  not been evaluated finds that lane busy, where the model frees it if the
+  half ends clean (review finding T5, assertion `a_admit_lane_settled`). A
+  waiting block whose other lane's solver read is still open is refused and
+  counted as cut (T2). No directed test of either is written yet.
 - The flip deadline assumes that zf_xupd offers every flip of a slot within
   32 cycles after the slot and in slot order per macro class (specification
   9.2). zf_xupd serves outer flips first and its flip banks by bank number, so
   neither is guaranteed, and a case was worked through on paper in which a
   flip is offered 56 cycles after its slot (review finding T4). The
   pending-flip assertion at every output read has not fired in any scenario.
-- The ports of the update groups are shared by the two lanes, and the
-  outcome when the drain of one lane's outer half meets the other lane's next
-  outer half on one port is not stated (review finding T6), nor the counters
-  of a waiting block that a relock drops (T9).
 - The bounded drain proof of the whole zf_xupd (`xupd_drain`) does not finish
   within its time limit, so the balance of clears, increments and flips is
   checked in simulation only.
