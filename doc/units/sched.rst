@@ -521,22 +521,23 @@ totals with the expected schedule. The cases are listed in the next table.
 The testbench takes each lane's step in the cycle in which the lane takes it,
 and checks then that the half was complete, that a commit keeps the gap of
 ``OUTER_COMMIT_GAP`` cycles after the last pair, and that no step is still
-owed at the next slot end. The measured results are listed in the next table
-(event-driven simulator, seed 1). Slot cycles count from the start of the
-slot in which the half is due.
+owed at the next slot end. The measured results of the R8 cases are listed in
+the next table for both simulators, which draw different random gaps and
+errors from seed 1. Slot cycles count from the start of the slot in which the
+half is due.
 
 .. table:: Measured results
 
-   ============================================  ======================
-   Result                                        Value
-   ============================================  ======================
-   R8 inner half, last solver pair, full rate    Slot cycle 119
-   R8 outer half, landed, full rate              Slot cycle 140
-   R8 outer half, landed, 18 % idle              Slot cycle 141
-   Smallest gap from last pair to commit         17 cycles
-   Latest lane step after its boundary           7 cycles
-   ============================================  ======================
+   ============================================  ===============  ===========
+   Result                                        Event-driven     Verilator
+   ============================================  ===============  ===========
+   Inner half, last solver pair, full rate       Slot cycle 119   119
+   Outer half, landed, full rate                 Slot cycle 140   141
+   Outer half, landed, 18 % idle                 Slot cycle 141   140
+   Smallest gap from last pair to commit         17 cycles        17
+   Latest lane step after its boundary           7 cycles         8
+   ============================================  ===============  ===========
 
-Every case passes. At full rate the R8 outer half lands four cycles past its
-slot end at cycle 135, and the lane's next inner half starts up to seven
-cycles after its boundary. Its commit keeps the gap.
+Every case passes in both simulators. At full rate the R8 outer half lands
+up to six cycles past its slot end at cycle 135, and the lane's next inner
+half starts up to eight cycles after its boundary. Its commit keeps the gap.
