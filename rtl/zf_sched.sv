@@ -333,7 +333,7 @@ module zf_sched
   assign o_in_cw_valid  = read_dirty;
   assign o_in_tag.lane  = read_lane;
   assign o_in_tag.iter  = lane_iter[read_lane];
-  assign o_in_tag.group = $bits(o_in_tag.group)'(lane_group[read_lane]);
+  assign o_in_tag.group = lane_group[read_lane];
   assign o_in_tag.last  = (lane_group[read_lane] == SCHED_GROUP_W'(SCHED_GROUPS - 1));
   assign o_in_syn       = read_head;
 

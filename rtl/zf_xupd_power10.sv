@@ -25,15 +25,19 @@ module zf_xupd_power10
     return result;
   endfunction
 
-  // a^(scale k) for one digit k of the degree, a table of constants
-  function automatic gf10_t digit_power(logic [LO_BITS-1:0] digit, int scale);
-    gf10_t result;
-    result = '0;
-    for (int k = 0; k < (1 << LO_BITS); k++) begin
-      if (digit == LO_BITS'(k)) result = gf10_alpha(scale * k);
-    end
-    return result;
+  // a^(scale k) for every value k of one digit of the degree
+  typedef gf10_t digit_table_t[1 << LO_BITS];
+
+  function automatic digit_table_t digit_table(int scale);
+    digit_table_t values;
+    for (int k = 0; k < (1 << LO_BITS); k++) values[k] = gf10_alpha(scale * k);
+    return values;
   endfunction
+
+  localparam digit_table_t POW_LO = digit_table(1);
+  localparam digit_table_t POW_HI = digit_table(1 << LO_BITS);
+  localparam digit_table_t POW3_LO = digit_table(3);
+  localparam digit_table_t POW3_HI = digit_table(3 << LO_BITS);
 
   // ==========================================================================
   // Stage 1: gamma = a^D, gamma^3 and gamma^4
@@ -45,15 +49,15 @@ module zf_xupd_power10
   gf10_t gamma4_r;
 
   assign gamma = gf10_mul(
-    digit_power(LO_BITS'(i_degree[IN_M-1:LO_BITS]), 1 << LO_BITS),
-    digit_power(i_degree[LO_BITS-1:0], 1)
+    POW_HI[i_degree[IN_M-1:LO_BITS]],
+    POW_LO[i_degree[LO_BITS-1:0]]
   );
 
   always_ff @(posedge i_clk) begin
     gamma_r <= gamma;
     gamma3_r <= gf10_mul(
-      digit_power(LO_BITS'(i_degree[IN_M-1:LO_BITS]), 3 << LO_BITS),
-      digit_power(i_degree[LO_BITS-1:0], 3)
+      POW3_HI[i_degree[IN_M-1:LO_BITS]],
+      POW3_LO[i_degree[LO_BITS-1:0]]
     );
     gamma4_r <= square(square(gamma));
   end

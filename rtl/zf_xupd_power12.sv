@@ -25,15 +25,19 @@ module zf_xupd_power12
     return result;
   endfunction
 
-  // a^(scale k) for one digit k of the degree, a table of constants
-  function automatic gf12_t digit_power(logic [LO_BITS-1:0] digit, int scale);
-    gf12_t result;
-    result = '0;
-    for (int k = 0; k < (1 << LO_BITS); k++) begin
-      if (digit == LO_BITS'(k)) result = gf12_alpha(scale * k);
-    end
-    return result;
+  // a^(scale k) for every value k of one digit of the degree
+  typedef gf12_t digit_table_t[1 << LO_BITS];
+
+  function automatic digit_table_t digit_table(int scale);
+    digit_table_t values;
+    for (int k = 0; k < (1 << LO_BITS); k++) values[k] = gf12_alpha(scale * k);
+    return values;
   endfunction
+
+  localparam digit_table_t POW_LO = digit_table(1);
+  localparam digit_table_t POW_HI = digit_table(1 << LO_BITS);
+  localparam digit_table_t POW3_LO = digit_table(3);
+  localparam digit_table_t POW3_HI = digit_table(3 << LO_BITS);
 
   // ==========================================================================
   // Stage 1: beta = a^d, beta^3 and their linear powers
@@ -52,12 +56,12 @@ module zf_xupd_power12
   gf12_t beta12_r;
 
   assign beta = gf12_mul(
-    digit_power(LO_BITS'(i_degree[OUT_M-1:LO_BITS]), 1 << LO_BITS),
-    digit_power(i_degree[LO_BITS-1:0], 1)
+    POW_HI[i_degree[OUT_M-1:LO_BITS]],
+    POW_LO[i_degree[LO_BITS-1:0]]
   );
   assign beta3 = gf12_mul(
-    digit_power(LO_BITS'(i_degree[OUT_M-1:LO_BITS]), 3 << LO_BITS),
-    digit_power(i_degree[LO_BITS-1:0], 3)
+    POW3_HI[i_degree[OUT_M-1:LO_BITS]],
+    POW3_LO[i_degree[LO_BITS-1:0]]
   );
 
   always_ff @(posedge i_clk) begin
