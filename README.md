@@ -120,7 +120,7 @@ or, in one case, waived as equivalent.
 ## Known issues
 
 - The cell count is far over the limit: 782,333 cells for the full-size
-  design and 742,700 for the units against 450,000 (`make synth`). Only
+  design and 742,736 for the units against 450,000 (`make synth`). Only
   zf_rx_align and zf_inner are within their shares. The syndrome state of
   zf_sched and zf_rx_map, the Chien engines and the key-equation solver of
   zf_outer and the flip storage of zf_xupd and zf_bufctl set the floor
