@@ -3,9 +3,11 @@
 // Free-valued stand-in for the scheduler syndrome bank
 // ============================================================================
 
-// The window proof reads this in place of the bank module. Its
-// outputs are left undriven and the proof script sets every undriven net to
-// a free value in each cycle, so dirty counts and bank heads take any value.
+// The scheduler proofs read this in place of the bank module. The proof
+// script sets every undriven net to a free value in each cycle, so each
+// head codeword is clean or dirty at will and the zero flag is free. The
+// scheduler looks at a head only through its OR, so one free bit per
+// codeword covers every head value and keeps the solver's inputs few.
 
 module zf_syn_bank #(
   parameter int NUM_CW = 256,
@@ -23,4 +25,11 @@ module zf_syn_bank #(
   output logic [  STEP-1:0][SYN_W-1:0] o_head,
   output logic                         o_zero
 );
+
+  logic [STEP-1:0] dirty;
+
+  for (genvar e = 0; e < STEP; e++) begin : g_head
+    assign o_head[e] = SYN_W'(dirty[e]);
+  end
+
 endmodule
