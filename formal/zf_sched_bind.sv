@@ -20,7 +20,8 @@ bind zf_sched_ctrl zf_sched_ctrl_props u_props (
   .i_hold_lane    (hold_lane_r),
   .i_hold_wait    (hold_wait_r),
   .i_lane_occupied(i_lane_occupied),
-  .i_lane_stop    (i_lane_stop)
+  .i_lane_stop    (i_lane_stop),
+  .i_lane_report  (i_lane_report)
 );
 
 bind zf_sched_lane zf_sched_lane_props u_props (

@@ -24,7 +24,8 @@ module zf_sched_ctrl_props
   input lane_t       i_hold_lane,
   input logic        i_hold_wait,
   input logic  [1:0] i_lane_occupied,
-  input logic  [1:0] i_lane_stop
+  input logic  [1:0] i_lane_stop,
+  input logic  [1:0] i_lane_report
 );
 
   // The 13th slot end after the last word is the last at which a block may
@@ -38,11 +39,33 @@ module zf_sched_ctrl_props
 
   // A tracker follows the block of each lane from its admission and counts
   // the slot ends since then. It starts at the admission slot end and moves
-  // at every slot end, one cycle ahead of the lane itself.
+  // at every slot end, one cycle ahead of the lane itself. A block that stops
+  // at an evaluation after its slot end leaves the tracker when its lane
+  // reports it.
   logic [1:0]            tracked_r;
   logic [1:0]            held_r;
   logic [1:0][AGE_W-1:0] age_r;
   logic                  hold_tracked_r;
+  logic [1:0]            retiring_r;
+  logic [1:0]            starts;
+
+  // A block that takes a lane at a slot end while the lane's previous block
+  // is still there: the next report of that lane is the previous block's.
+  always_comb begin
+    starts = '0;
+    if (i_release_hold) starts[i_hold_lane] = 1'b1;
+    if (i_accept && !i_blk_clean && i_direct) starts[i_due_lane] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retiring_r <= '0;
+    end else if (i_slot_end) begin
+      retiring_r <= starts & i_lane_occupied;
+    end else begin
+      retiring_r <= retiring_r & ~i_lane_report;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -50,6 +73,10 @@ module zf_sched_ctrl_props
       held_r         <= '0;
       age_r          <= '0;
       hold_tracked_r <= 1'b0;
+    end else if (!i_slot_end) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (i_lane_report[lane] && !retiring_r[lane]) tracked_r[lane] <= 1'b0;
+      end
     end else if (i_slot_end) begin
       for (int lane = 0; lane < 2; lane++) begin
         if (tracked_r[lane]) begin

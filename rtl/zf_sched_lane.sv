@@ -358,8 +358,9 @@ module zf_sched_lane
   assign o_inner_half   = inner_half_r;
   assign o_final_half   = final_half;
   assign o_last_iter    = occupied_r && (iter_r == iterations_r);
-  assign o_stop         = occupied_r && (stop_r || cut_r || relock_now || final_half);
-  assign o_decided      = !occupied_r || (phase_r == PH_DONE) || o_stop;
+  assign o_stop         = occupied_r && (stop_r || cut_r || relock_now || final_half ||
+                                         ((phase_r == PH_EVAL) && clean));
+  assign o_decided      = !occupied_r || (phase_r == PH_EVAL) || (phase_r == PH_DONE) || o_stop;
   assign o_read_done    = !occupied_r || !inner_half_r || (phase_r == PH_EVAL) || (phase_r == PH_DONE);
   assign o_iter         = iter_r;
   assign o_base         = base_r;
