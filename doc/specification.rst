@@ -444,8 +444,8 @@ At admission, the block enters the lane that has the inner unit in the first
 slot, if that lane is free. Otherwise it waits one slot and enters the other
 lane, which is then due for the inner unit and free. The lane is free when it
 is empty, when its block runs the last half of its iterations, when a relock
-has cut its block, or when its block has stopped at an evaluation made before
-the admission cycle. With blocks arriving every six slots, every other block
+has cut its block, or when its block stops at an evaluation made in the
+admission cycle or before it. With blocks arriving every six slots, every other block
 waits one slot, and the last half of any block is due at most 13 slots (1,768
 words) after its last word.
 
