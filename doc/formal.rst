@@ -121,7 +121,9 @@ outer done. The values of each task are given in section 4.
 
 The properties are listed in the next table. A tracker in
 ``zf_sched_ctrl_props`` follows the block of each lane from its admission
-and counts the slot ends since then.
+and counts the slot ends since then. It drops the block at the slot end at
+which its lane shows the stop, or, for a stop evaluated after the slot end,
+when the lane reports it.
 
 .. table:: Window properties
 
@@ -388,5 +390,5 @@ table.
 Both runs stop at that first failure, in the first cycles of traffic, so the
 scheduler properties ran only until then. The testbench is listed in
 ``dv/tests/known_failures.txt``. The scheduler's own concurrent assertions,
-among them ``a_half_bound`` and ``a_half_in_slot``, run in the zf_sched unit
+among them ``a_half_bound`` and ``a_late_in_slot``, run in the zf_sched unit
 testbench and in every top-level test.

@@ -600,9 +600,11 @@ An outer half starts only after the outer decoder has delivered the other
 lane's outer half, and its first decode comes ``OUTER_FIRST_DEC`` = 20
 cycles after its commit, later than the 18 cycles that the other lane's
 drain can take. The drains of two outer halves therefore never meet at a
-port. The inner read port serves one lane at a time, and an inner half starts
-at the earliest 136 cycles after the other lane's, so its first increments
-reach a port long after the other lane's inner half has drained.
+port. An inner half starts at its own boundary or later, 136 cycles after the
+other lane's boundary, so its first increments reach a port after the other
+lane's inner half has drained, unless that half started more than about 50
+cycles late. A port then takes the earlier lane's crossings first, in arrival
+order, and the later half lands after them.
 
 The budgets cost residual errors, because the largest group loads at the
 operating point are about 60 in an inner half and 55 in an outer half. The
