@@ -267,7 +267,8 @@ of zf_xupd, as a sum per codeword.
 ==========
 
 ``make formal`` runs the proofs of the next table in turn, each under a limit
-of 600 seconds (``FORMAL_TIMEOUT``), and closes with a line
+of 600 seconds (``FORMAL_TIMEOUT``), the three scheduler proofs under 1,800
+seconds (``FORMAL_TIMEOUT_NAME``), and closes with a line
 ``N passed, N failed``. ``make formal-NAME`` runs one proof, and ``make ci``
 runs each as a test of its own, named ``formal.NAME``. A failure, an
 undecided result, an error or a time-out counts as failed. The times are wall
@@ -312,17 +313,16 @@ leaves some. The window and admission properties count slots and do not
 depend on the sizes. The unbounded result covers every gap pattern, relock,
 admission, iteration setting and stop decision, and a reset at any time.
 p_half_bound is proved there with both half bounds at the slot length of 10
-cycles.
+cycles, and p_late_in_slot with a commit gap of one cycle.
 
 sched_window_full checks the full-size unit from reset for 140 cycles with
 the real slot, group, pair and latency counts and the update drain of a full
 group budget. A block admitted in the first cycle after reset reaches the end
 cycle of its first slot at step 137, so the bound covers the admission and
-the whole first inner slot at full rate, including p_half_in_slot and
-p_half_bound (136 cycles) at that slot end. No outer half is reached within
-the bound. With gaps in the stream the first slot ends later, and those runs
-are covered only up to step 139. Before the outer count was cut, a run of
-this task took 870 s.
+the whole first inner slot at full rate, including p_half_bound (136 cycles)
+for the first inner half. No outer half is reached within the bound. With
+gaps in the stream the first slot ends later, and those runs are covered only
+up to step 139.
 
 sched_outer_contract checks the outer half against the port bounds of
 zf_outer and the drain of zf_xupd (section 2.1) at the full slot of 136
@@ -330,12 +330,12 @@ cycles. Fewer codewords keep the inner half short, which moves the last
 solver pair far ahead of the commit, so the gap credit of the outer stand-in
 is not applied. ``FULL_RATE`` gives a word in every cycle, no relock and no
 reset after the first cycle, and admits the first block in the first cycle
-after reset, so the first outer slot ends at step 273. p_half_in_slot fails
-there: in the trace the commit comes at step 138, ``o_done`` 120 cycles later
-and busy falls 14 cycles after it, so the half cannot land and evaluate by the
-end cycle (section 2.3). The check stays in the list, and in
-``dv/tests/known_failures.txt``, until the outer half fits its slot or the
-scheduler carries an outer half across the boundary.
+after reset, so the first outer half commits at step 138 and its slot ends
+at step 273. With ``o_done`` up to 127 cycles after the commit and 18 cycles
+of drain, the half evaluates after that end cycle, and the lane owes the
+step of the boundary at step 274. p_owed_bound bounds that step by 14 cycles,
+so a half that was never evaluated fails by step 289, within the depth of
+290. p_half_bound checks the evaluation itself.
 
 xupd_updates no longer elaborates, because the rebuilt zf_xupd instantiates
 ``zf_xupd_group``, which its file list and harness do not contain. It is

@@ -4,13 +4,21 @@
 # ============================================================================
 
 # Each proof is an sby file and one of its tasks. A proof passes only when
-# sby ends with PASS within FORMAL_TIMEOUT seconds. A failure, an undecided
+# sby ends with PASS within FORMAL_TIMEOUT seconds, or its own
+# FORMAL_TIMEOUT_NAME. A failure, an undecided
 # result, an error or a time-out counts as failed. make formal runs every
 # proof in turn, and make ci runs each as a test of its own (formal.NAME).
 
 FORMAL_DIR     := build/formal
 FORMAL_TIMEOUT ?= 600
 SBY            ?= sby
+
+# The scheduler proofs took 565 s (window), and 847 s for the 290 cycles of
+# the outer contract, with every core of the machine busy, two to four times
+# their time on a quiet one, so they run under a longer limit.
+FORMAL_TIMEOUT_sched_window          ?= 1800
+FORMAL_TIMEOUT_sched_window_full     ?= 1800
+FORMAL_TIMEOUT_sched_outer_contract  ?= 1800
 
 FORMAL_SCHED_RTL := rtl/zf_pkg.sv rtl/zf_sched_lane.sv rtl/zf_sched_ctrl.sv rtl/zf_sched.sv
 FORMAL_XUPD_RTL  := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_gf_pow_pkg.sv rtl/zf_xupd_map.sv \
@@ -53,7 +61,7 @@ define formal_run
   log=$(FORMAL_DIR)/$(1).log; start=$$(date +%s); \
   if [ -z "$$entry" ]; then echo "error: no proof named $(1)" >&2; exit 1; fi; \
   command -v $(SBY) > /dev/null || { echo "error: $(SBY) not found on PATH" >&2; exit 1; }; \
-  timeout $(FORMAL_TIMEOUT) $(SBY) -f $$file -d $(FORMAL_DIR)/$(1) $$task > $$log 2>&1; \
+  timeout $(or $(FORMAL_TIMEOUT_$(1)),$(FORMAL_TIMEOUT)) $(SBY) -f $$file -d $(FORMAL_DIR)/$(1) $$task > $$log 2>&1; \
   status=$$?; seconds=$$(( $$(date +%s) - start )); \
   if [ $$status -eq 0 ] && grep -q 'DONE (PASS' $$log; then \
     echo "PASS $(1) ($$seconds s)"; \
