@@ -13,9 +13,9 @@ FORMAL_DIR     := build/formal
 FORMAL_TIMEOUT ?= 600
 SBY            ?= sby
 
-# The scheduler proofs took 565 s (window), and 847 s for the 290 cycles of
-# the outer contract, with every core of the machine busy, two to four times
-# their time on a quiet one, so they run under a longer limit.
+# With every core of the machine busy, the scheduler window proof took 942 s
+# and the 290 cycles of the outer contract 847 s, where the previous design's
+# took 181 s and 227 s on a less loaded machine. They run under a longer limit.
 FORMAL_TIMEOUT_sched_window          ?= 1800
 FORMAL_TIMEOUT_sched_window_full     ?= 1800
 FORMAL_TIMEOUT_sched_outer_contract  ?= 1800
