@@ -273,30 +273,30 @@ seconds (``FORMAL_TIMEOUT_NAME``), and closes with a line
 runs each as a test of its own, named ``formal.NAME``. A failure, an
 undecided result, an error or a time-out counts as failed. The times are wall
 times of ``make formal-NAME`` on an 8-core machine with other jobs running.
-An earlier run of sched_window_full with sby directly, under heavier load,
-took 431 s.
+The scheduler proofs ran with every core busy (a load average of about 25).
 
 .. table:: Proof runs
 
    =====================  ===========  ==============================  ================  ==========  ========
    Proof                  Engine       Sizes                           Mode              Result      Time
    =====================  ===========  ==============================  ================  ==========  ========
-   sched_window           abc pdr      4 inner and 2 outer codewords   Unbounded         Pass        181 s
+   sched_window           abc pdr      4 inner and 2 outer codewords   Unbounded         Pass        942 s
                                        in one update group,
                                        INNER_LATENCY 1, slot of 10
                                        words, both half bounds 10
-                                       cycles, OUTER_SPAN 5,
-                                       XUPD_TAIL 1, XUPD_IN_TAIL 1
+                                       cycles, commit gap 1,
+                                       OUTER_SPAN 5, XUPD_TAIL 1,
+                                       XUPD_IN_TAIL 1
    sched_window_full      abc bmc3     Full, OUTER_SPAN 127,           Bounded, 140      Pass        295 s
                                        OUTER_FLOOR 84, XUPD_TAIL 18,   cycles
                                        XUPD_IN_TAIL 23
-   sched_outer_contract   abc bmc3     Full slot, latencies and        Bounded, 290      Fail at     227 s
-                                       bounds, 4 inner and 2 outer     cycles            step 274
+   sched_outer_contract   abc bmc3     Full slot, latencies and        Bounded, 290      Pass        847 s
+                                       bounds, 4 inner and 2 outer     cycles
                                        codewords in one update group,
                                        FULL_RATE, OUTER_SPAN 127,
                                        XUPD_TAIL 18, XUPD_IN_TAIL 23
-   xupd_group_outer       abc pdr      Outer-bank port, budget 4       Unbounded         Pass        35 s
-   xupd_group_inner       abc pdr      Inner-bank port, budget 3       Unbounded         Pass        17 s
+   xupd_group_outer       abc pdr      Outer-bank port, budget 4       Unbounded         Pass        24 s
+   xupd_group_inner       abc pdr      Inner-bank port, budget 3       Unbounded         Pass        9 s
    xupd_group_outer_bmc   abc bmc3     As xupd_group_outer             Bounded, 24       Pass        36 s
                                                                        cycles
    xupd_group_inner_bmc   abc bmc3     As xupd_group_inner             Bounded, 24       Pass        10 s

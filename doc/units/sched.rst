@@ -455,12 +455,15 @@ The synthesis results are listed in the next table.
    ===========================  ==========
    Figure                       Value
    ===========================  ==========
-   Cells                        120,422
+   Cells                        120,240
    Registers                    33,274
    Clock gates                  640
-   Worst slack                  +172 ps
+   Worst slack                  +76 ps
    Share of the unit            105,000
    ===========================  ==========
+
+The worst path runs from a lane's iteration register through the stop
+test and the admission to the clock gate enables of an inner bank.
 
 A bank bit came out at exactly three cells (a flip-flop, an AO332 and an
 XNOR2): 98,304 cells for the 32,768 lane bits and 640 clock gates. The inner

@@ -68,14 +68,14 @@ specification.
 |---|---|---|---|
 | zf_rx_align | 16,572 | 17,000 | +889 |
 | zf_rx_map | 66,646 | 40,000 | +758 |
-| zf_sched | 120,422 | 105,000 | +172 |
+| zf_sched | 120,240 | 105,000 | +76 |
 | zf_inner | 46,929 | 48,000 | +11 |
 | zf_outer | 175,959 | 130,000 | +106 |
 | zf_xupd | 176,103 | 28,000 | -126 |
 | zf_bufctl | 65,872 | 20,000 | +484 |
 | zf_rx_out and zf_regs | 7,138 | 7,000 | +367 |
 | zf_tx | 67,095 | 40,000 | +555 |
-| Sum of units | 742,736 | 444,000 | |
+| Sum of units | 742,554 | 444,000 | |
 | zf_top, full size | 782,333 | 450,000 | -305 |
 
 Storage is 67 single-port macros of 256 by 64 bits, 1,097,728 bits, against
@@ -120,7 +120,7 @@ or, in one case, waived as equivalent.
 ## Known issues
 
 - The cell count is far over the limit: 782,333 cells for the full-size
-  design and 742,736 for the units against 450,000 (`make synth`). Only
+  design and 742,554 for the units against 450,000 (`make synth`). Only
   zf_rx_align and zf_inner are within their shares. The syndrome state of
   zf_sched and zf_rx_map, the Chien engines and the key-equation solver of
   zf_outer and the flip storage of zf_xupd and zf_bufctl set the floor
