@@ -287,7 +287,7 @@ The scheduler proofs ran with every core busy (a load average of about 25).
                                        cycles, commit gap 1,
                                        OUTER_SPAN 5, XUPD_TAIL 1,
                                        XUPD_IN_TAIL 1
-   sched_window_full      abc bmc3     Full, OUTER_SPAN 127,           Bounded, 140      Pass        295 s
+   sched_window_full      abc bmc3     Full, OUTER_SPAN 127,           Bounded, 140      Pass        245 s
                                        OUTER_FLOOR 84, XUPD_TAIL 18,   cycles
                                        XUPD_IN_TAIL 23
    sched_outer_contract   abc bmc3     Full slot, latencies and        Bounded, 290      Pass        847 s

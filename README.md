@@ -112,8 +112,10 @@ full-rate scenarios of the update groups, the flip classes, back-to-back
 blocks and Chien jobs of degree 8. `make coverage` reports 98.1% of lines and
 97.5% of branches of the RTL over the passing Verilator runs, every unit at
 90% or more, and every cover group bin hit. `make formal` proves the group
-ports of zf_xupd unbounded at reduced budgets and the scheduler window
-unbounded at reduced sizes and to 140 cycles at full size (doc/formal.rst).
+ports of zf_xupd unbounded at reduced budgets, the scheduler window
+unbounded at reduced sizes and to 140 cycles at full size, and the
+evaluation of an outer half that runs past its slot to 290 cycles
+(doc/formal.rst).
 The mutant table holds 38 rows, of which the 34 of joined units are killed
 or, in one case, waived as equivalent.
 
