@@ -445,9 +445,9 @@ slot, if that lane is free. Otherwise it waits one slot and enters the other
 lane, which is then due for the inner unit and free. The lane is free when it
 is empty, when its block runs the last half of its iterations, when a relock
 has cut its block, or when its block stops at an evaluation made in the
-admission cycle or before it. With blocks arriving every six slots, every other block
-waits one slot, and the last half of any block is due at most 13 slots (1,768
-words) after its last word.
+admission cycle or before it. With blocks arriving every six slots, every
+other block waits one slot, and the last half of any block is due at most 13
+slots (1,768 words) after its last word.
 
 Whether a block stops early is known only when its half has been evaluated,
 and that can be after the slot's last cycle. An admission that meets a
@@ -513,11 +513,12 @@ a half to its evaluation are checked by assertions at every evaluation.
 
 One iteration of a lane has two slots, 272 cycles. With both worst cases one
 after the other the lane needs 149 + 148 = 297 cycles from commit to commit,
-25 more than the two slots and 33 more than the target of 272 with 8 to
-spare. The fixed latencies alone (127, 64 reads, 13, two update latencies of
-7, 32 pairs and the gap of 16) take 266 cycles, so the target would need the
-drains to overlap the reads (per-group readiness) and a port rate of several
-writes a cycle. Neither is built. The lane therefore falls 25 cycles behind
+25 more than the two slots and 33 more than the 264 cycles that would leave
+8 to spare. The fixed latencies alone (127, 64 reads, 13, two update
+latencies of 7, 32 pairs and the gap of 16) take 266 cycles, so the target
+needs the drains to overlap the reads (per-group readiness) as well as a port
+rate of several writes a cycle. Neither is built, because the rotating banks
+take no increment while they are read. The lane therefore falls 25 cycles behind
 the grid in each iteration in which both halves reach their worst case, and
 regains it in an iteration with lighter halves, since a half never starts
 before its own boundary. After about five such iterations in a row a step is

@@ -525,8 +525,9 @@ The testbench takes each lane's step in the cycle in which the lane takes it,
 and checks then that the half was complete, that a commit keeps the gap of
 ``OUTER_COMMIT_GAP`` cycles after the last pair, and that no step is still
 owed at the next slot end. The measured results of the R8 cases are listed in
-the next table for both simulators, which draw different random gaps and
-errors from seed 1. Slot cycles count from the start of the slot in which the
+the next table for both simulators (``make
+build/test/results/unit.zf_sched.sim.res`` and ``.verilator.res``), which draw
+different random gaps and errors from seed 1. Slot cycles count from the start of the slot in which the
 half is due.
 
 .. table:: Measured results
