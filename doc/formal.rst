@@ -380,15 +380,14 @@ table.
 
 .. table:: Simulation runs
 
-   =================  ==========  ============================================
-   Simulator          Result      First failure
-   =================  ==========  ============================================
-   Event-driven       Fail        p_flips_bound of zf_xupd at time 67
-   Verilator          Fail        p_flips_bound of zf_xupd at time 39
-   =================  ==========  ============================================
+   =================  ==========  ============================================================
+   Simulator          Result      Target
+   =================  ==========  ============================================================
+   Event-driven       Pass        ``make build/test/results/unit.zf_formal_sva.sim.res``
+   Verilator          Pass        ``make build/test/results/unit.zf_formal_sva.verilator.res``
+   =================  ==========  ============================================================
 
-Both runs stop at that first failure, in the first cycles of traffic, so the
-scheduler properties ran only until then. The testbench is listed in
-``dv/tests/known_failures.txt``. The scheduler's own concurrent assertions,
-among them ``a_half_bound`` and ``a_late_in_slot``, run in the zf_sched unit
+Both runs pass with the late-half properties of section 2.2 bound into
+zf_sched. The scheduler's own concurrent assertions, among them
+``a_half_bound`` and ``a_late_in_slot``, also run in the zf_sched unit
 testbench and in every top-level test.
