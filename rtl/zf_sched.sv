@@ -26,19 +26,19 @@ module zf_sched
   output in_syn_t [INNER_ENGINES-1:0] o_in_syn,
 
   // Outer decoder
-  output logic           o_kes_valid,
-  output logic     [1:0] o_kes_cw_valid,
-  output lane_t          o_kes_lane,
+  output logic                        o_kes_valid,
+  output logic     [             1:0] o_kes_cw_valid,
+  output lane_t                       o_kes_lane,
   output logic     [SCHED_PAIR_W-1:0] o_kes_pair,
-  output out_syn_t [1:0] o_kes_syn,
-  output logic           o_kes_first,
-  output logic           o_kes_last,
-  output logic           o_commit_start,
-  output lane_t          o_commit_lane,
-  output logic           o_discard_valid,
-  output lane_t          o_discard_lane,
-  input  logic           i_outer_done,
-  input  lane_t          i_outer_done_lane,
+  output out_syn_t [             1:0] o_kes_syn,
+  output logic                        o_kes_first,
+  output logic                        o_kes_last,
+  output logic                        o_commit_start,
+  output lane_t                       o_commit_lane,
+  output logic                        o_discard_valid,
+  output lane_t                       o_discard_lane,
+  input  logic                        i_outer_done,
+  input  lane_t                       i_outer_done_lane,
 
   // Updates from zf_xupd
   input logic     [INNER_ENGINES-1:0]                                           i_in_clear_valid,
@@ -83,38 +83,38 @@ module zf_sched
   // Control
   // ==========================================================================
 
-  logic                            blk_clean;
-  logic                            slot_end;
-  logic                            boundary;
-  logic     [1:0]                  slot_inner;
-  logic                            relock;
-  logic     [1:0]                  enter;
-  iter_t                           enter_iterations;
-  rx_addr_t                        enter_base;
-  logic     [1:0]                  load;
+  logic                              blk_clean;
+  logic                              slot_end;
+  logic                              boundary;
+  logic     [1:0]                    slot_inner;
+  logic                              relock;
+  logic     [1:0]                    enter;
+  iter_t                             enter_iterations;
+  rx_addr_t                          enter_base;
+  logic     [1:0]                    load;
 
-  logic     [1:0]                  lane_in_read;
+  logic     [1:0]                    lane_in_read;
   logic     [1:0][SCHED_GROUP_W-1:0] lane_group;
   logic     [1:0][SCHED_GROUP_W-1:0] lane_offset;
-  logic     [1:0]                  lane_kes_read;
-  logic     [1:0]                  lane_kes_send;
+  logic     [1:0]                    lane_kes_read;
+  logic     [1:0]                    lane_kes_send;
   logic     [1:0][ SCHED_PAIR_W-1:0] lane_pair;
-  logic     [1:0]                  lane_occupied;
-  logic     [1:0]                  lane_inner_half;
-  logic     [1:0]                  lane_final_half;
-  logic     [1:0]                  lane_last_iter;
-  logic     [1:0]                  lane_stop;
-  logic     [1:0]                  lane_decided;
-  logic     [1:0]                  lane_read_done;
-  iter_t    [1:0]                  lane_iter;
-  rx_addr_t [1:0]                  lane_base;
-  logic     [1:0]                  lane_half_start;
-  logic     [1:0]                  lane_commit;
-  logic     [1:0]                  lane_discard;
-  logic     [1:0]                  lane_report;
-  logic     [1:0]                  lane_report_cut;
-  logic     [1:0][ IN_COUNT_W-1:0] lane_report_inner;
-  logic     [1:0][OUT_COUNT_W-1:0] lane_report_outer;
+  logic     [1:0]                    lane_occupied;
+  logic     [1:0]                    lane_inner_half;
+  logic     [1:0]                    lane_final_half;
+  logic     [1:0]                    lane_last_iter;
+  logic     [1:0]                    lane_stop;
+  logic     [1:0]                    lane_decided;
+  logic     [1:0]                    lane_read_done;
+  iter_t    [1:0]                    lane_iter;
+  rx_addr_t [1:0]                    lane_base;
+  logic     [1:0]                    lane_half_start;
+  logic     [1:0]                    lane_commit;
+  logic     [1:0]                    lane_discard;
+  logic     [1:0]                    lane_report;
+  logic     [1:0]                    lane_report_cut;
+  logic     [1:0][   IN_COUNT_W-1:0] lane_report_inner;
+  logic     [1:0][  OUT_COUNT_W-1:0] lane_report_outer;
 
   assign blk_clean = !(|i_syn_in) && !(|i_syn_out);
 

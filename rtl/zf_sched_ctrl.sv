@@ -19,9 +19,9 @@ module zf_sched_ctrl
   input rx_addr_t i_blk_base,
 
   // Lane state
-  input logic [1:0]                       i_lane_occupied,
-  input logic [1:0]                       i_lane_inner_half,
-  input logic [1:0]                       i_lane_last_iter,
+  input logic [1:0]                        i_lane_occupied,
+  input logic [1:0]                        i_lane_inner_half,
+  input logic [1:0]                        i_lane_last_iter,
   input logic [1:0]                        i_lane_stop,
   input logic [1:0]                        i_lane_decided,
   input logic [1:0]                        i_lane_read_done,

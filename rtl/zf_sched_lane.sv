@@ -70,6 +70,8 @@ module zf_sched_lane
   localparam int GAP_W = $clog2(OUTER_COMMIT_GAP + 1);
   localparam int HALF_LIMIT = 2 * SCHED_OUTER_BOUND;
   localparam int HALF_W = $clog2(HALF_LIMIT + 1);
+  localparam logic [SCHED_GROUP_W-1:0] LAST_GROUP = SCHED_GROUP_W'(SCHED_GROUPS - 1);
+  localparam logic [SCHED_PAIR_W-1:0] LAST_PAIR = SCHED_PAIR_W'(SCHED_PAIRS - 1);
 
   typedef enum logic [3:0] {
     PH_IDLE,
@@ -121,18 +123,25 @@ module zf_sched_lane
   logic                         stays;
   logic                         commit_due;
   logic                         gap_kept;
+  logic                         resting;
   logic                         settled;
+  logic                         evaluated;
+  logic                         eval_clean;
+  logic                         stop_known;
   logic                         step;
   logic                         in_last;
   logic                         kes_last;
   logic     [  OUT_COUNT_W-1:0] unsolved_sum;
   logic                         clean;
 
-  assign landed     = !i_busy && !i_update;
-  assign final_half = occupied_r && !inner_half_r && (iter_r == iterations_r);
-  assign in_last    = (phase_r == PH_IN_READ) && (group_r == SCHED_GROUP_W'(SCHED_GROUPS - 1));
-  assign kes_last   = (phase_r == PH_KES_READ) && (pair_r == SCHED_PAIR_W'(SCHED_PAIRS - 1));
-  assign clean      = !final_half && i_inner_zero && (unsolved_sum == '0);
+  assign landed      = !i_busy && !i_update;
+  assign final_half  = occupied_r && !inner_half_r && (iter_r == iterations_r);
+  assign in_last     = (phase_r == PH_IN_READ) && (group_r == LAST_GROUP);
+  assign kes_last    = (phase_r == PH_KES_READ) && (pair_r == LAST_PAIR);
+  assign clean       = !final_half && i_inner_zero && (unsolved_sum == '0);
+  assign evaluated   = (phase_r == PH_EVAL) || (phase_r == PH_DONE);
+  assign eval_clean  = (phase_r == PH_EVAL) && clean;
+  assign stop_known  = stop_r || cut_r || relock_now || final_half || eval_clean;
 
   // A relock word belongs to the half that is due in its slot. From the
   // boundary cycle until an owed step it belongs to the next half.
@@ -146,14 +155,14 @@ module zf_sched_lane
   // The boundary's step waits for the half to be evaluated, and an inner
   // half that goes on also waits for the commit gap and an idle outer
   // decoder. The step then comes in the first cycle in which all hold.
-  assign retire     = occupied_r && (stop_r || cut_r);
-  assign enter      = (i_boundary && i_enter) || (owed_r && enter_owed_r);
-  assign stays      = enter || (occupied_r && !retire);
-  assign commit_due = occupied_r && inner_half_r && !retire;
-  assign gap_kept   = since_pair_r == GAP_W'(OUTER_COMMIT_GAP);
-  assign settled    = ((phase_r == PH_IDLE) || (phase_r == PH_DONE))
-      && (!commit_due || (gap_kept && i_outer_idle));
-  assign step       = settled && (i_boundary || owed_r);
+  assign retire      = occupied_r && (stop_r || cut_r);
+  assign enter       = (i_boundary && i_enter) || (owed_r && enter_owed_r);
+  assign stays       = enter || (occupied_r && !retire);
+  assign commit_due  = occupied_r && inner_half_r && !retire;
+  assign gap_kept    = since_pair_r == GAP_W'(OUTER_COMMIT_GAP);
+  assign resting     = (phase_r == PH_IDLE) || (phase_r == PH_DONE);
+  assign settled     = resting && (!commit_due || (gap_kept && i_outer_idle));
+  assign step        = settled && (i_boundary || owed_r);
 
   // ==========================================================================
   // Phase within the half
@@ -358,10 +367,9 @@ module zf_sched_lane
   assign o_inner_half   = inner_half_r;
   assign o_final_half   = final_half;
   assign o_last_iter    = occupied_r && (iter_r == iterations_r);
-  assign o_stop         = occupied_r && (stop_r || cut_r || relock_now || final_half ||
-                                         ((phase_r == PH_EVAL) && clean));
-  assign o_decided      = !occupied_r || (phase_r == PH_EVAL) || (phase_r == PH_DONE) || o_stop;
-  assign o_read_done    = !occupied_r || !inner_half_r || (phase_r == PH_EVAL) || (phase_r == PH_DONE);
+  assign o_stop         = occupied_r && stop_known;
+  assign o_decided      = !occupied_r || evaluated || o_stop;
+  assign o_read_done    = !occupied_r || !inner_half_r || evaluated;
   assign o_iter         = iter_r;
   assign o_base         = base_r;
 
@@ -372,6 +380,7 @@ module zf_sched_lane
   assign o_report_cut   = cut_r;
   assign o_report_inner = count_inner_r;
   assign o_report_outer = count_outer_r;
+
 
   // ==========================================================================
   // Assertions
@@ -384,8 +393,7 @@ module zf_sched_lane
 
   // Every half ends within the bound of its kind.
   a_half_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (phase_r == PH_EVAL) |-> half_in_bound);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == PH_EVAL) |-> half_in_bound);
 
   // A commit keeps the outer decoder's gap after the last solver pair.
   a_commit_gap :

@@ -26,7 +26,7 @@ module zf_xupd_power10
   endfunction
 
   // a^(scale k) for every value k of one digit of the degree
-  typedef gf10_t digit_table_t[1 << LO_BITS];
+  typedef gf10_t digit_table_t[1<<LO_BITS];
 
   function automatic digit_table_t digit_table(int scale);
     digit_table_t values;
@@ -48,17 +48,11 @@ module zf_xupd_power10
   gf10_t gamma3_r;
   gf10_t gamma4_r;
 
-  assign gamma = gf10_mul(
-    POW_HI[i_degree[IN_M-1:LO_BITS]],
-    POW_LO[i_degree[LO_BITS-1:0]]
-  );
+  assign gamma = gf10_mul(POW_HI[i_degree[IN_M-1:LO_BITS]], POW_LO[i_degree[LO_BITS-1:0]]);
 
   always_ff @(posedge i_clk) begin
-    gamma_r <= gamma;
-    gamma3_r <= gf10_mul(
-      POW3_HI[i_degree[IN_M-1:LO_BITS]],
-      POW3_LO[i_degree[LO_BITS-1:0]]
-    );
+    gamma_r  <= gamma;
+    gamma3_r <= gf10_mul(POW3_HI[i_degree[IN_M-1:LO_BITS]], POW3_LO[i_degree[LO_BITS-1:0]]);
     gamma4_r <= square(square(gamma));
   end
 

@@ -26,7 +26,7 @@ module zf_xupd_power12
   endfunction
 
   // a^(scale k) for every value k of one digit of the degree
-  typedef gf12_t digit_table_t[1 << LO_BITS];
+  typedef gf12_t digit_table_t[1<<LO_BITS];
 
   function automatic digit_table_t digit_table(int scale);
     digit_table_t values;
@@ -55,14 +55,8 @@ module zf_xupd_power12
   gf12_t beta8_r;
   gf12_t beta12_r;
 
-  assign beta = gf12_mul(
-    POW_HI[i_degree[OUT_M-1:LO_BITS]],
-    POW_LO[i_degree[LO_BITS-1:0]]
-  );
-  assign beta3 = gf12_mul(
-    POW3_HI[i_degree[OUT_M-1:LO_BITS]],
-    POW3_LO[i_degree[LO_BITS-1:0]]
-  );
+  assign beta  = gf12_mul(POW_HI[i_degree[OUT_M-1:LO_BITS]], POW_LO[i_degree[LO_BITS-1:0]]);
+  assign beta3 = gf12_mul(POW3_HI[i_degree[OUT_M-1:LO_BITS]], POW3_LO[i_degree[LO_BITS-1:0]]);
 
   always_ff @(posedge i_clk) begin
     beta_r   <= beta;

@@ -835,19 +835,33 @@ module tb_zf_sched;
       end
       stop = pend_cut[lane] || block_clean(b) ||
         (!lane_inner[lane] && lane_iter_ref[lane] == b.iterations);
-      if (cycle < 10000) $display("DBG stop lane %0d blk %0d cycle %0d stop %0d inner %0d iter %0d", lane, lane_blk[lane], cycle, stop, lane_inner[lane], lane_iter_ref[lane]);
+      if (cycle < 10000)
+        $display(
+          "DBG stop lane %0d blk %0d cycle %0d stop %0d inner %0d iter %0d",
+          lane,
+          lane_blk[lane],
+          cycle,
+          stop,
+          lane_inner[lane],
+          lane_iter_ref[lane]
+        );
       if (stop) begin
         if (pend_cut[lane]) expect_cut++;
         else expect_decoded++;
         expect_uncorr_inner += block_clean(b) ? 0 : longint'(b.inner_left);
         expect_uncorr_outer += longint'(dirty_outer(b));
         expect_discard[lane] = lane_inner[lane] && kes_seen[lane];
-        lane_blk[lane] = NONE;
+        lane_blk[lane]       = NONE;
       end else if (lane_inner[lane]) begin
         expect_commit[lane] = 1'b1;
         if (cycle - last_kes_pair < OUTER_COMMIT_GAP)
-          $fatal(1, "cycle %0d: lane %0d commit %0d cycles after its last pair", cycle, lane,
-                 cycle - last_kes_pair);
+          $fatal(
+            1,
+            "cycle %0d: lane %0d commit %0d cycles after its last pair",
+            cycle,
+            lane,
+            cycle - last_kes_pair
+          );
       end else begin
         lane_iter_ref[lane]++;
       end
@@ -857,17 +871,17 @@ module tb_zf_sched;
       lane_blk[lane]      = pend_enter[lane];
       lane_iter_ref[lane] = 1;
     end
-    lane_inner[lane]        = (int'(slot_odd) == lane);
+    lane_inner[lane] = (int'(slot_odd) == lane);
     expect_half_start[lane] = lane_blk[lane] != NONE;
-    groups_seen[lane]       = 0;
-    pairs_seen[lane]        = 0;
-    kes_seen[lane]          = 1'b0;
-    inner_end[lane]         = 0;
-    outer_land[lane]        = NONE;
-    due_start[lane]         = pend_slot[lane];
-    max_late                = (cycle - pend_slot[lane] > max_late) ? cycle - pend_slot[lane] : max_late;
-    pend[lane]              = 1'b0;
-    last_step               = cycle;
+    groups_seen[lane] = 0;
+    pairs_seen[lane] = 0;
+    kes_seen[lane] = 1'b0;
+    inner_end[lane] = 0;
+    outer_land[lane] = NONE;
+    due_start[lane] = pend_slot[lane];
+    max_late = (cycle - pend_slot[lane] > max_late) ? cycle - pend_slot[lane] : max_late;
+    pend[lane] = 1'b0;
+    last_step = cycle;
   endtask
 
   task automatic check_counters(string where);
@@ -887,7 +901,7 @@ module tb_zf_sched;
   // ==========================================================================
 
   task automatic slot_end(bit restart, bit admit_now, int new_id);
-    bit     free      [2];
+    bit     free       [2];
     bit     new_parity;
     int     due;
     int     other;
@@ -982,16 +996,16 @@ module tb_zf_sched;
     plan_end.delete();
     plan_id.delete();
     relock_at.delete();
-    outer_done_at   = NONE;
-    outer_done_to   = 0;
-    word_count      = 0;
-    slot_odd        = 1'b0;
-    slot_cut        = 1'b0;
-    slot_start      = 0;
-    hold_blk        = NONE;
-    hold_lane       = 0;
-    words_sent      = 0;
-    last_step       = 0;
+    outer_done_at = NONE;
+    outer_done_to = 0;
+    word_count    = 0;
+    slot_odd      = 1'b0;
+    slot_cut      = 1'b0;
+    slot_start    = 0;
+    hold_blk      = NONE;
+    hold_lane     = 0;
+    words_sent    = 0;
+    last_step     = 0;
     for (int lane = 0; lane < 2; lane++) begin
       lane_blk[lane]          = NONE;
       lane_inner[lane]        = 1'b0;
@@ -1094,7 +1108,8 @@ module tb_zf_sched;
     end
     repeat (extra_slots * SLOT_WORDS * 2) @(negedge clk);
     check_counters("idle");
-    $display("DBG idle at %0d decoded %0d cut %0d inner %0d outer %0d", cycle, seen_decoded, seen_cut, seen_uncorr_inner, seen_uncorr_outer);
+    $display("DBG idle at %0d decoded %0d cut %0d inner %0d outer %0d", cycle, seen_decoded,
+             seen_cut, seen_uncorr_inner, seen_uncorr_outer);
   endtask
 
   task automatic apply_reset();
