@@ -273,14 +273,16 @@ seconds (``FORMAL_TIMEOUT_NAME``), and closes with a line
 runs each as a test of its own, named ``formal.NAME``. A failure, an
 undecided result, an error or a time-out counts as failed. The times are wall
 times of ``make formal-NAME`` on an 8-core machine with other jobs running.
-The scheduler proofs ran with every core busy (a load average of about 25).
+The scheduler proofs ran at a load average of about 10. With every core
+busy (a load average of about 25) sched_window took 942 s and
+sched_outer_contract 847 s, which sets their limit of 1,800 s.
 
 .. table:: Proof runs
 
    =====================  ===========  ==============================  ================  ==========  ========
    Proof                  Engine       Sizes                           Mode              Result      Time
    =====================  ===========  ==============================  ================  ==========  ========
-   sched_window           abc pdr      4 inner and 2 outer codewords   Unbounded         Pass        942 s
+   sched_window           abc pdr      4 inner and 2 outer codewords   Unbounded         Pass        493 s
                                        in one update group,
                                        INNER_LATENCY 1, slot of 10
                                        words, both half bounds 10
@@ -290,7 +292,7 @@ The scheduler proofs ran with every core busy (a load average of about 25).
    sched_window_full      abc bmc3     Full, OUTER_SPAN 127,           Bounded, 140      Pass        245 s
                                        OUTER_FLOOR 84, XUPD_TAIL 18,   cycles
                                        XUPD_IN_TAIL 23
-   sched_outer_contract   abc bmc3     Full slot, latencies and        Bounded, 290      Pass        847 s
+   sched_outer_contract   abc bmc3     Full slot, latencies and        Bounded, 290      Pass        310 s
                                        bounds, 4 inner and 2 outer     cycles
                                        codewords in one update group,
                                        FULL_RATE, OUTER_SPAN 127,
