@@ -515,6 +515,9 @@ totals with the expected schedule. The cases are listed in the next table.
                                          all iterations between clean and light ones,
                                          loads into lanes ending or running their last
                                          half
+   Relock while a step is owed           Two R8 blocks at full rate with a relock three
+                                         words after a boundary whose step is still
+                                         owed: the relock cuts the next half
    Design review R8, 18 % idle           256 dirty inner codewords and 16 Chien decodes
                                          for outer codewords 48 to 63
    Design review R8, full rate           Same, against the slot of 136 cycles, with
@@ -536,10 +539,10 @@ half is due.
    Result                                        Event-driven     Verilator
    ============================================  ===============  ===========
    Inner half, last solver pair, full rate       Slot cycle 119   119
-   Outer half, landed, full rate                 Slot cycle 140   141
-   Outer half, landed, 18 % idle                 Slot cycle 141   140
+   Outer half, landed, full rate                 Slot cycle 141   140
+   Outer half, landed, 18 % idle                 Slot cycle 139   141
    Smallest gap from last pair to commit         17 cycles        17
-   Latest lane step after its boundary           7 cycles         8
+   Latest lane step after its boundary           8 cycles         7
    ============================================  ===============  ===========
 
 Every case passes in both simulators. At full rate the R8 outer half lands

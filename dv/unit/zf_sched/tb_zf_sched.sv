@@ -1316,6 +1316,39 @@ module tb_zf_sched;
              max_late);
   endtask
 
+  // A relock a few words into the slot after a late R8 outer half, while the
+  // lane still owes the step of that boundary, so the relock belongs to the
+  // lane's next half. The count reads the lane's owed state only to show
+  // that the case was reached.
+  int owed_relocks;
+
+  always @(posedge clk) begin
+    if (rst_n && word_valid && word_relock) begin
+      if (u_dut.g_lane[0].u_lane.owed_r || u_dut.g_lane[1].u_lane.owed_r) owed_relocks++;
+    end
+  end
+
+  task automatic scenario_owed_cut();
+    block_c list[$];
+    block_c b;
+    gap_pct      = 0;
+    owed_relocks = 0;
+    for (int k = 0; k < 2; k++) begin
+      b = new_block(MAX_ITER, 1'b1);
+      for (int c = 0; c < IN_CW; c++) begin
+        add_inner_payload_error(b, c, $urandom_range(IN_N - 1, IN_PAR));
+      end
+      add_outer_cluster(b, 48, 16, 64 * k + 32, 5);
+      list.push_back(b);
+    end
+    plan_blocks(30, list);
+    relock_at.push_back(30 + 1 + 2 * SLOT_WORDS + 3);
+    run_until_idle(1);
+    if (owed_relocks == 0) $fatal(1, "owed cut: the relock met no owed step");
+    $display("owed cut: %0d relock words while a lane owed its step, done at cycle %0d",
+             owed_relocks, cycle);
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1369,6 +1402,8 @@ module tb_zf_sched;
     $display("smallest gap from the last KES pair to its commit: %0d cycles (zf_outer needs %0d)",
              min_commit_gap, OUTER_COMMIT_GAP);
     $display("latest lane step: %0d cycles after its boundary", max_late);
+    apply_reset();
+    scenario_owed_cut();
     apply_reset();
     scenario_r8(18);
     apply_reset();
