@@ -121,18 +121,19 @@ outer done. The values of each task are given in section 4.
 
 The properties are listed in the next table. A tracker in
 ``zf_sched_ctrl_props`` follows the block of each lane from its admission
-and counts the slot ends since then.
+and counts the slot ends since then. It drops the block at the slot end at
+which its lane shows the stop, or, for a stop evaluated after the slot end,
+when the lane reports it.
 
 .. table:: Window properties
 
    =====================  ===================  ===============================================
    Property               Module               Check
    =====================  ===================  ===============================================
-   p_half_in_slot         zf_sched_lane        An occupied lane has evaluated its half by the
-                                               end cycle of the slot, so no half of a lane
-                                               starts before the previous one ends
-   p_half_bound           zf_sched_lane        At the end cycle of its slot, an occupied
-                                               lane's half has evaluated within
+   p_late_in_slot         zf_sched_lane        No lane owes a step at a slot end, so a half
+                                               that runs past its slot is evaluated, and its
+                                               lane steps, before the next slot ends
+   p_half_bound           zf_sched_lane        Every half is evaluated within
                                                ``SCHED_INNER_BOUND`` or ``SCHED_OUTER_BOUND``
                                                cycles of its start
    p_window_lane0, 1      zf_sched_ctrl        A block stops at the latest at the 13th slot
@@ -143,11 +144,18 @@ and counts the slot ends since then.
                                                slot
    p_hold_single          zf_sched_ctrl        An admitted block finds no other block
                                                waiting
-   p_lane_tracked         zf_sched_ctrl        Every admitted block sits in its lane, and no
-                                               lane holds an untracked block
+   p_lane_tracked         zf_sched_ctrl        At every slot end, every admitted block sits in
+                                               its lane, and no lane holds an untracked block
    p_hold_tracked         zf_sched_ctrl        The waiting state holds exactly the blocks that
                                                wait
    =====================  ===================  ===============================================
+
+With ``FULL_RATE`` the harness also checks p_owed_bound: a lane owes its step
+at most ``OUTER_SPAN + XUPD_TAIL + 5 - SLOT_WORDS`` cycles (14 in
+sched_outer_contract). An outer half that starts in its boundary cycle lands
+within ``OUTER_SPAN + XUPD_TAIL`` cycles of its commit and evaluates three
+cycles later, so a lane that never evaluated its half fails this check
+within the depth.
 
 The harness adds the lemmas of the next table. They are proved with the
 properties and only shorten the search.
@@ -164,30 +172,28 @@ properties and only shorten the search.
    l_relock_cut       The grid stops within two slots of a relock
    l_iterations       A lane runs iteration 1 to its own setting, at most 6
    l_age              Slot ends since admission equal the halves run, plus one
-                      for a block that waited
+                      for a block that waited, while the lane owes no step
+   l_enter_owed       A kept block entry belongs to an owed step
+   l_cut_next         A relock kept for the next half belongs to an owed step
+   l_outer_open       The scheduler's outer decoder state matches the stand-in
    =================  ===========================================================
 
-2.3 Slot budget
+2.3 Late halves
 ---------------
 
-At full rate, a lane reads its first inner group two cycles after the
-boundary cycle ``B`` and its last at ``B+65``. Once the landing check passes
-at cycle ``X``, the solver read takes 32 cycles and the evaluation one more,
-so the half ends in time when ``X <= B+101``. ``i_xupd_busy`` must therefore
-fall within 36 cycles of the last inner group. The inner result comes 13
-cycles after the group and its drain takes 22, so busy falls after exactly
-36 cycles, with no cycle to spare.
+At full rate, a lane reads its first inner group two cycles after its step
+``S`` and its last at ``S+65``. The inner result comes 13 cycles after the
+group and its drain takes 22, so busy falls 36 cycles after the last group,
+and the solver read and the evaluation end at ``S+134``. The commit then
+waits until the last pair is ``OUTER_COMMIT_GAP`` cycles old.
 
-In an outer half, the lane sees ``i_outer_done`` at ``B+d``, waits
-``SCHED_DONE_WAIT`` = 1 cycle and evaluates in the cycle after busy is low,
-so it has evaluated by the end cycle ``B+135`` only when busy falls by
-``B+133``. With ``o_done`` at ``B+127`` and 18 cycles of drain, busy falls at
-``B+146`` and the half evaluates at ``B+147``, 12 cycles past the end cycle.
-The window task uses a bound that fits at its size.
-
-The solver read of an inner half whose updates land last ends at ``B+132``,
-4 cycles before the commit. That is less than ``OUTER_COMMIT_GAP``, and then
-zf_outer gives no bound at all. The gap rule is not checked by the proofs.
+In an outer half, the lane sees ``i_outer_done`` at ``S+d``, waits
+``SCHED_DONE_WAIT`` = 1 cycle and evaluates in the cycle after busy is low.
+With ``o_done`` at ``S+127`` and 18 cycles of drain, busy falls at ``S+146``
+and the half evaluates at ``S+147``, past the end cycle of its slot. The lane
+then owes the step of the boundary and takes it when the half is evaluated,
+and the next inner half starts there. p_late_in_slot checks that the step
+comes before the next slot ends.
 
 3. Update conservation
 ======================
@@ -263,35 +269,38 @@ of zf_xupd, as a sum per codeword.
 ==========
 
 ``make formal`` runs the proofs of the next table in turn, each under a limit
-of 600 seconds (``FORMAL_TIMEOUT``), and closes with a line
+of 600 seconds (``FORMAL_TIMEOUT``), the three scheduler proofs under 1,800
+seconds (``FORMAL_TIMEOUT_NAME``), and closes with a line
 ``N passed, N failed``. ``make formal-NAME`` runs one proof, and ``make ci``
 runs each as a test of its own, named ``formal.NAME``. A failure, an
 undecided result, an error or a time-out counts as failed. The times are wall
 times of ``make formal-NAME`` on an 8-core machine with other jobs running.
-An earlier run of sched_window_full with sby directly, under heavier load,
-took 431 s.
+The scheduler proofs ran at a load average of about 10. With every core
+busy (a load average of about 25) sched_window took 942 s and
+sched_outer_contract 847 s, which sets their limit of 1,800 s.
 
 .. table:: Proof runs
 
    =====================  ===========  ==============================  ================  ==========  ========
    Proof                  Engine       Sizes                           Mode              Result      Time
    =====================  ===========  ==============================  ================  ==========  ========
-   sched_window           abc pdr      4 inner and 2 outer codewords   Unbounded         Pass        181 s
+   sched_window           abc pdr      4 inner and 2 outer codewords   Unbounded         Pass        493 s
                                        in one update group,
                                        INNER_LATENCY 1, slot of 10
                                        words, both half bounds 10
-                                       cycles, OUTER_SPAN 5,
-                                       XUPD_TAIL 1, XUPD_IN_TAIL 1
-   sched_window_full      abc bmc3     Full, OUTER_SPAN 127,           Bounded, 140      Pass        295 s
+                                       cycles, commit gap 1,
+                                       OUTER_SPAN 5, XUPD_TAIL 1,
+                                       XUPD_IN_TAIL 1
+   sched_window_full      abc bmc3     Full, OUTER_SPAN 127,           Bounded, 140      Pass        245 s
                                        OUTER_FLOOR 84, XUPD_TAIL 18,   cycles
                                        XUPD_IN_TAIL 23
-   sched_outer_contract   abc bmc3     Full slot, latencies and        Bounded, 290      Fail at     227 s
-                                       bounds, 4 inner and 2 outer     cycles            step 274
+   sched_outer_contract   abc bmc3     Full slot, latencies and        Bounded, 290      Pass        310 s
+                                       bounds, 4 inner and 2 outer     cycles
                                        codewords in one update group,
                                        FULL_RATE, OUTER_SPAN 127,
                                        XUPD_TAIL 18, XUPD_IN_TAIL 23
-   xupd_group_outer       abc pdr      Outer-bank port, budget 4       Unbounded         Pass        35 s
-   xupd_group_inner       abc pdr      Inner-bank port, budget 3       Unbounded         Pass        17 s
+   xupd_group_outer       abc pdr      Outer-bank port, budget 4       Unbounded         Pass        24 s
+   xupd_group_inner       abc pdr      Inner-bank port, budget 3       Unbounded         Pass        9 s
    xupd_group_outer_bmc   abc bmc3     As xupd_group_outer             Bounded, 24       Pass        36 s
                                                                        cycles
    xupd_group_inner_bmc   abc bmc3     As xupd_group_inner             Bounded, 24       Pass        10 s
@@ -309,17 +318,16 @@ leaves some. The window and admission properties count slots and do not
 depend on the sizes. The unbounded result covers every gap pattern, relock,
 admission, iteration setting and stop decision, and a reset at any time.
 p_half_bound is proved there with both half bounds at the slot length of 10
-cycles.
+cycles, and p_late_in_slot with a commit gap of one cycle.
 
 sched_window_full checks the full-size unit from reset for 140 cycles with
 the real slot, group, pair and latency counts and the update drain of a full
 group budget. A block admitted in the first cycle after reset reaches the end
 cycle of its first slot at step 137, so the bound covers the admission and
-the whole first inner slot at full rate, including p_half_in_slot and
-p_half_bound (136 cycles) at that slot end. No outer half is reached within
-the bound. With gaps in the stream the first slot ends later, and those runs
-are covered only up to step 139. Before the outer count was cut, a run of
-this task took 870 s.
+the whole first inner slot at full rate, including p_half_bound (136 cycles)
+for the first inner half. No outer half is reached within the bound. With
+gaps in the stream the first slot ends later, and those runs are covered only
+up to step 139.
 
 sched_outer_contract checks the outer half against the port bounds of
 zf_outer and the drain of zf_xupd (section 2.1) at the full slot of 136
@@ -327,12 +335,12 @@ cycles. Fewer codewords keep the inner half short, which moves the last
 solver pair far ahead of the commit, so the gap credit of the outer stand-in
 is not applied. ``FULL_RATE`` gives a word in every cycle, no relock and no
 reset after the first cycle, and admits the first block in the first cycle
-after reset, so the first outer slot ends at step 273. p_half_in_slot fails
-there: in the trace the commit comes at step 138, ``o_done`` 120 cycles later
-and busy falls 14 cycles after it, so the half cannot land and evaluate by the
-end cycle (section 2.3). The check stays in the list, and in
-``dv/tests/known_failures.txt``, until the outer half fits its slot or the
-scheduler carries an outer half across the boundary.
+after reset, so the first outer half commits at step 138 and its slot ends
+at step 273. With ``o_done`` up to 127 cycles after the commit and 18 cycles
+of drain, the half evaluates after that end cycle, and the lane owes the
+step of the boundary at step 274. p_owed_bound bounds that step by 14 cycles,
+so a half that was never evaluated fails by step 289, within the depth of
+290. p_half_bound checks the evaluation itself.
 
 xupd_updates no longer elaborates, because the rebuilt zf_xupd instantiates
 ``zf_xupd_group``, which its file list and harness do not contain. It is
@@ -377,15 +385,14 @@ table.
 
 .. table:: Simulation runs
 
-   =================  ==========  ============================================
-   Simulator          Result      First failure
-   =================  ==========  ============================================
-   Event-driven       Fail        p_flips_bound of zf_xupd at time 67
-   Verilator          Fail        p_flips_bound of zf_xupd at time 39
-   =================  ==========  ============================================
+   =================  ==========  ============================================================
+   Simulator          Result      Target
+   =================  ==========  ============================================================
+   Event-driven       Pass        ``make build/test/results/unit.zf_formal_sva.sim.res``
+   Verilator          Pass        ``make build/test/results/unit.zf_formal_sva.verilator.res``
+   =================  ==========  ============================================================
 
-Both runs stop at that first failure, in the first cycles of traffic, so the
-scheduler properties ran only until then. The testbench is listed in
-``dv/tests/known_failures.txt``. The scheduler's own concurrent assertions,
-among them ``a_half_bound`` and ``a_half_in_slot``, run in the zf_sched unit
+Both runs pass with the late-half properties of section 2.2 bound into
+zf_sched. The scheduler's own concurrent assertions, among them
+``a_half_bound`` and ``a_late_in_slot``, also run in the zf_sched unit
 testbench and in every top-level test.

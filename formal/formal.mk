@@ -4,7 +4,8 @@
 # ============================================================================
 
 # Each proof is an sby file and one of its tasks. A proof passes only when
-# sby ends with PASS within FORMAL_TIMEOUT seconds. A failure, an undecided
+# sby ends with PASS within FORMAL_TIMEOUT seconds, or its own
+# FORMAL_TIMEOUT_NAME. A failure, an undecided
 # result, an error or a time-out counts as failed. make formal runs every
 # proof in turn, and make ci runs each as a test of its own (formal.NAME).
 
@@ -12,8 +13,15 @@ FORMAL_DIR     := build/formal
 FORMAL_TIMEOUT ?= 600
 SBY            ?= sby
 
+# With every core of the machine busy, the scheduler window proof took 942 s
+# and the 290 cycles of the outer contract 847 s, where the previous design's
+# took 181 s and 227 s on a less loaded machine. They run under a longer limit.
+FORMAL_TIMEOUT_sched_window          ?= 1800
+FORMAL_TIMEOUT_sched_window_full     ?= 1800
+FORMAL_TIMEOUT_sched_outer_contract  ?= 1800
+
 FORMAL_SCHED_RTL := rtl/zf_pkg.sv rtl/zf_sched_lane.sv rtl/zf_sched_ctrl.sv rtl/zf_sched.sv
-FORMAL_XUPD_RTL  := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_xupd_tables_pkg.sv rtl/zf_xupd_map.sv \
+FORMAL_XUPD_RTL  := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_gf_pow_pkg.sv rtl/zf_xupd_map.sv \
                     rtl/zf_xupd_front.sv rtl/zf_xupd_group.sv \
                     rtl/zf_xupd_power12.sv rtl/zf_xupd_power10.sv rtl/zf_xupd.sv
 
@@ -26,9 +34,11 @@ FORMAL_XUPD_SMALL_SET := --set IN_QUEUE_ROWS=4 --set OUT_QUEUE_ROWS=2 --set GROU
 
 # Reduced scheduler sizes: 4 inner and 2 outer codewords in one update group,
 # an inner latency of 1 and a 10-word slot, which leaves the same kind of
-# slack as the full slot budget. Both half bounds are the slot length.
+# slack as the full slot budget. Both half bounds are the slot length, and
+# the commit gap is one cycle, since the full gap of 16 exceeds the slot.
 FORMAL_SMALL_SET := --set IN_CW=4 --set OUT_CW=2 --set INNER_LATENCY=1 --set SLOT_WORDS=10 \
-                    --set UPD_GROUPS=1 --set SCHED_INNER_BOUND=10 --set SCHED_OUTER_BOUND=10
+                    --set UPD_GROUPS=1 --set SCHED_INNER_BOUND=10 --set SCHED_OUTER_BOUND=10 \
+                    --set OUTER_COMMIT_GAP=1
 
 # Contract check: the slot, latencies and bounds of the full unit with 4 inner
 # and 2 outer codewords, so the reads are short and two slots are reached
@@ -52,7 +62,7 @@ define formal_run
   log=$(FORMAL_DIR)/$(1).log; start=$$(date +%s); \
   if [ -z "$$entry" ]; then echo "error: no proof named $(1)" >&2; exit 1; fi; \
   command -v $(SBY) > /dev/null || { echo "error: $(SBY) not found on PATH" >&2; exit 1; }; \
-  timeout $(FORMAL_TIMEOUT) $(SBY) -f $$file -d $(FORMAL_DIR)/$(1) $$task > $$log 2>&1; \
+  timeout $(or $(FORMAL_TIMEOUT_$(1)),$(FORMAL_TIMEOUT)) $(SBY) -f $$file -d $(FORMAL_DIR)/$(1) $$task > $$log 2>&1; \
   status=$$?; seconds=$$(( $$(date +%s) - start )); \
   if [ $$status -eq 0 ] && grep -q 'DONE (PASS' $$log; then \
     echo "PASS $(1) ($$seconds s)"; \

@@ -7,7 +7,6 @@ bind zf_sched_ctrl zf_sched_ctrl_props u_props (
   .i_clk          (i_clk),
   .i_rst_n        (i_rst_n),
   .i_slot_end     (slot_end),
-  .i_boundary     (boundary_r),
   .i_admit        (admit),
   .i_accept       (accept),
   .i_running      (running),
@@ -21,14 +20,15 @@ bind zf_sched_ctrl zf_sched_ctrl_props u_props (
   .i_hold_lane    (hold_lane_r),
   .i_hold_wait    (hold_wait_r),
   .i_lane_occupied(i_lane_occupied),
-  .i_lane_stop    (i_lane_stop)
+  .i_lane_stop    (i_lane_stop),
+  .i_lane_report  (i_lane_report)
 );
 
 bind zf_sched_lane zf_sched_lane_props u_props (
   .i_clk          (i_clk),
   .i_rst_n        (i_rst_n),
   .i_slot_end     (i_slot_end),
-  .i_occupied     (occupied_r),
-  .i_half_done    (phase_r == PH_DONE),
+  .i_owed         (owed_r),
+  .i_evaluate     (phase_r == PH_EVAL),
   .i_half_in_bound(half_in_bound)
 );

@@ -34,7 +34,7 @@ opt -fast
 [file sources.f]
 strip/zf_pkg.sv
 strip/zf_xupd_pkg.sv
-strip/zf_xupd_tables_pkg.sv
+strip/zf_gf_pow_pkg.sv
 strip/zf_xupd_map.sv
 strip/zf_xupd_front.sv
 strip/zf_xupd_group.sv
@@ -48,7 +48,7 @@ zf_xupd_fv_top.sv
 [file sources_small.f]
 small/zf_pkg.sv
 small/zf_xupd_pkg.sv
-small/zf_xupd_tables_pkg.sv
+small/zf_gf_pow_pkg.sv
 small/zf_xupd_map.sv
 small/zf_xupd_front.sv
 small/zf_xupd_group.sv
@@ -62,7 +62,7 @@ zf_xupd_fv_top.sv
 [files]
 strip/zf_pkg.sv build/formal/strip/zf_pkg.sv
 strip/zf_xupd_pkg.sv build/formal/strip/zf_xupd_pkg.sv
-strip/zf_xupd_tables_pkg.sv build/formal/strip/zf_xupd_tables_pkg.sv
+strip/zf_gf_pow_pkg.sv build/formal/strip/zf_gf_pow_pkg.sv
 strip/zf_xupd_map.sv build/formal/strip/zf_xupd_map.sv
 strip/zf_xupd_front.sv build/formal/strip/zf_xupd_front.sv
 strip/zf_xupd_group.sv build/formal/strip/zf_xupd_group.sv
@@ -71,7 +71,7 @@ strip/zf_xupd_power10.sv build/formal/strip/zf_xupd_power10.sv
 strip/zf_xupd.sv build/formal/strip/zf_xupd.sv
 small/zf_pkg.sv build/formal/strip_xupd_small/zf_pkg.sv
 small/zf_xupd_pkg.sv build/formal/strip_xupd_small/zf_xupd_pkg.sv
-small/zf_xupd_tables_pkg.sv build/formal/strip_xupd_small/zf_xupd_tables_pkg.sv
+small/zf_gf_pow_pkg.sv build/formal/strip_xupd_small/zf_gf_pow_pkg.sv
 small/zf_xupd_map.sv build/formal/strip_xupd_small/zf_xupd_map.sv
 small/zf_xupd_front.sv build/formal/strip_xupd_small/zf_xupd_front.sv
 small/zf_xupd_group.sv build/formal/strip_xupd_small/zf_xupd_group.sv

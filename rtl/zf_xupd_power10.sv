@@ -5,12 +5,14 @@
 
 module zf_xupd_power10
   import zf_pkg::*;
-  import zf_xupd_tables_pkg::*;
+  import zf_gf_pow_pkg::*;
 (
   input  logic    i_clk,
   input  in_deg_t i_degree,
   output in_syn_t o_inc
 );
+
+  localparam int LO_BITS = 5;
 
   // Squaring is linear, so it is written as a sum of constant columns
   // rather than as a multiplier with equal inputs.
@@ -18,10 +20,24 @@ module zf_xupd_power10
     gf10_t result;
     result = '0;
     for (int i = 0; i < IN_M; i++) begin
-      if (value[i]) result ^= GF10_POW_LO[2*i];
+      if (value[i]) result ^= gf10_alpha(2 * i);
     end
     return result;
   endfunction
+
+  // a^(scale k) for every value k of one digit of the degree
+  typedef gf10_t digit_table_t[1<<LO_BITS];
+
+  function automatic digit_table_t digit_table(int scale);
+    digit_table_t values;
+    for (int k = 0; k < (1 << LO_BITS); k++) values[k] = gf10_alpha(scale * k);
+    return values;
+  endfunction
+
+  localparam digit_table_t POW_LO = digit_table(1);
+  localparam digit_table_t POW_HI = digit_table(1 << LO_BITS);
+  localparam digit_table_t POW3_LO = digit_table(3);
+  localparam digit_table_t POW3_HI = digit_table(3 << LO_BITS);
 
   // ==========================================================================
   // Stage 1: gamma = a^D, gamma^3 and gamma^4
@@ -32,15 +48,11 @@ module zf_xupd_power10
   gf10_t gamma3_r;
   gf10_t gamma4_r;
 
-  assign gamma = gf10_mul(
-    GF10_POW_HI[i_degree[IN_M-1:GF10_LO_BITS]], GF10_POW_LO[i_degree[GF10_LO_BITS-1:0]]
-  );
+  assign gamma = gf10_mul(POW_HI[i_degree[IN_M-1:LO_BITS]], POW_LO[i_degree[LO_BITS-1:0]]);
 
   always_ff @(posedge i_clk) begin
-    gamma_r <= gamma;
-    gamma3_r <= gf10_mul(
-      GF10_POW3_HI[i_degree[IN_M-1:GF10_LO_BITS]], GF10_POW3_LO[i_degree[GF10_LO_BITS-1:0]]
-    );
+    gamma_r  <= gamma;
+    gamma3_r <= gf10_mul(POW3_HI[i_degree[IN_M-1:LO_BITS]], POW3_LO[i_degree[LO_BITS-1:0]]);
     gamma4_r <= square(square(gamma));
   end
 

@@ -68,14 +68,14 @@ specification.
 |---|---|---|---|
 | zf_rx_align | 16,572 | 17,000 | +889 |
 | zf_rx_map | 66,646 | 40,000 | +758 |
-| zf_sched | 120,386 | 105,000 | +67 |
+| zf_sched | 120,240 | 105,000 | +76 |
 | zf_inner | 46,929 | 48,000 | +11 |
 | zf_outer | 175,959 | 130,000 | +106 |
 | zf_xupd | 176,103 | 28,000 | -126 |
 | zf_bufctl | 65,872 | 20,000 | +484 |
 | zf_rx_out and zf_regs | 7,138 | 7,000 | +367 |
 | zf_tx | 67,095 | 40,000 | +555 |
-| Sum of units | 742,700 | 444,000 | |
+| Sum of units | 742,554 | 444,000 | |
 | zf_top, full size | 782,333 | 450,000 | -305 |
 
 Storage is 67 single-port macros of 256 by 64 bits, 1,097,728 bits, against
@@ -108,21 +108,23 @@ transfer and mid-transmit block with an access in the first cycle after it
 (doc/verification.rst). Tests that fail for a known cause are listed in
 `dv/tests/known_failures.txt` and reported as XFAIL.
 
-Every top-level scenario but `inner_tail_group` is bit exact against the model
+Every top-level scenario is bit exact against the model
 on every output word and counter, in both simulators, including the
 full-rate scenarios of the update groups, the flip classes, back-to-back
 blocks and Chien jobs of degree 8. `make coverage` reports 98.1% of lines and
 97.5% of branches of the RTL over the passing Verilator runs, every unit at
 90% or more, and every cover group bin hit. `make formal` proves the group
-ports of zf_xupd unbounded at reduced budgets and the scheduler window
-unbounded at reduced sizes and to 140 cycles at full size (doc/formal.rst).
+ports of zf_xupd unbounded at reduced budgets, the scheduler window
+unbounded at reduced sizes and to 140 cycles at full size, and the
+evaluation of an outer half that runs past its slot to 290 cycles
+(doc/formal.rst).
 The mutant table holds 38 rows, of which the 34 of joined units are killed
 or, in one case, waived as equivalent.
 
 ## Known issues
 
 - The cell count is far over the limit: 782,333 cells for the full-size
-  design and 742,700 for the units against 450,000 (`make synth`). Only
+  design and 742,554 for the units against 450,000 (`make synth`). Only
   zf_rx_align and zf_inner are within their shares. The syndrome state of
   zf_sched and zf_rx_map, the Chien engines and the key-equation solver of
   zf_outer and the flip storage of zf_xupd and zf_bufctl set the floor
@@ -145,27 +147,24 @@ or, in one case, waived as equivalent.
   cycle per group port. The unbudgeted decoder leaves 8 to 462 errors over
   five seeds (doc/model.rst, section 7).
 - The two worst cases of a lane's halves do not fit the lane's 272 cycles
-  together: the inner half after a worst-case outer half would end at slot
-  cycle 145 (specification 8.3). zf_sched evaluates a half only at the end
-  cycle of its slot, so an outer half that runs past it is not evaluated and
-  its block does not stop (proof `sched_outer_contract`). The full-rate R8
-  case of the zf_sched unit test overruns the slot, and the scenario
-  `inner_tail_group` leaves the outer solver less than its 16-cycle gap before
-  the commit, after which the counters differ from the model. The review of
-  the revised specification found further cases of the same cause (T2, T3 and
-  T5 of doc/design_review.rst): a waiting block's syndromes can move into a
-  lane while its solver read is still open. No directed test of them is
-  written yet.
+  together: from commit to commit they need 297 cycles, against a target of
+  272 with 8 to spare (specification 8.3). zf_sched evaluates a late half when
+  it lands and takes the lane's next step then, so no half is left
+  unevaluated, but in that case the lane falls 25 cycles behind the grid per
+  iteration, and after about five such iterations in a row the assertion
+  `a_late_in_slot` fires. The drains do not yet overlap the next half's reads
+  (per-group readiness), and a port writes one codeword a cycle.
+- A block admitted while the due lane runs a non-final outer half that has
+  not been evaluated finds that lane busy, where the model frees it if the
+  half ends clean (review finding T5, assertion `a_admit_lane_settled`). A
+  waiting block whose other lane's solver read is still open is refused and
+  counted as cut (T2). No directed test of either is written yet.
 - The flip deadline assumes that zf_xupd offers every flip of a slot within
   32 cycles after the slot and in slot order per macro class (specification
   9.2). zf_xupd serves outer flips first and its flip banks by bank number, so
   neither is guaranteed, and a case was worked through on paper in which a
   flip is offered 56 cycles after its slot (review finding T4). The
   pending-flip assertion at every output read has not fired in any scenario.
-- The ports of the update groups are shared by the two lanes, and the
-  outcome when the drain of one lane's outer half meets the other lane's next
-  outer half on one port is not stated (review finding T6), nor the counters
-  of a waiting block that a relock drops (T9).
 - The bounded drain proof of the whole zf_xupd (`xupd_drain`) does not finish
   within its time limit, so the balance of clears, increments and flips is
   checked in simulation only.
