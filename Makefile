@@ -188,7 +188,7 @@ RESULTS := $(foreach test,$(TOP_VLT),$(RESULT_DIR)/top.$(test).verilator.res) \
 # RESULT and writes PASS only if it exits 0 and prints the PASS line. Make
 # runs a recipe line that names $(MAKE) even under -n, -q or -t, so such a run
 # only prints the command and writes no result.
-DRY_RUN := $(foreach flag,n q t,$(findstring $(flag),$(firstword -$(MAKEFLAGS))))
+DRY_RUN := $(strip $(foreach flag,n q t,$(findstring $(flag),$(firstword -$(MAKEFLAGS)))))
 
 ifneq ($(DRY_RUN),)
 define record
