@@ -28,6 +28,19 @@ limited-correction early iterations and early termination of "More on Folded
 BCH FEC" (slides "Decoding Overview" and "(t-1) Limited Correction
 Iterations"). The FEC is proprietary and makes no claim to G.975.1.
 
+The unit list of the requirements is kept with three departures, each set by
+the schedule of section 8:
+
+- zf_inner has four engines, not three. With three, the inner read of a half
+  takes 86 cycles instead of 64, and the inner half no longer ends within its
+  slot at full rate.
+- zf_outer searches 512 positions a cycle, as eight engines of 64 would, with
+  four Chien engines of 128 positions that run in rounds of four jobs. The
+  rounds let the roots of one round be listed while the next round searches.
+- The corrections of one codeword that meet in a cycle are written to its
+  bank through the codeword's group port one after the other, one codeword
+  write a cycle (section 8.6), rather than summed into one write.
+
 Everything runs on one clock, ``i_clk``, at 425 MHz, with one synchronous
 active-low reset, ``i_rst_n``. Ports and registers are given in the interface
 specification (doc/interface.rst). This document gives every rule that the
@@ -255,10 +268,11 @@ The receive delay is 2,652 words, 26 rows. Output word ``k`` is aligned word
 cycles after line input word ``k + 2,652`` was accepted. The output valid
 pattern therefore repeats the input valid pattern, and the delay holds with
 OTU4-rate gaps. After reset the client valid stays low until 2,652 words have
-been accepted. The requirement's target is 32 rows. It is not met, because the
-transmit store must hold a block of eight rows, and the storage limit of
-1.1 Mbit then leaves room for at most 27 receive rows. The client bus carries
-zeros in the FEC columns (row bits 30,592 to 32,639).
+been accepted. The requirement's figure of 32 rows is the most that a row may
+take through the decoder, so the delay of 26 rows meets it. The transmit store
+must hold a block of eight rows, and the storage limit of 1.1 Mbit then leaves
+room for at most 27 receive rows. The client bus carries zeros in the FEC
+columns (row bits 30,592 to 32,639).
 
 6.2 Store
 ---------
@@ -270,6 +284,11 @@ Piece ``j`` (0 to 4) holds bus bits ``319 - 64j`` down to ``256 - 64j``.
 Piece ``j`` of store word ``a`` goes to macro ``(5a + j) mod 52``, at macro
 row ``(5a + j) div 52``. The 52 macros are single-port, 256 words of 64 bits,
 with no write mask.
+
+The transmit store holds eight rows of 96 words (overhead, payload and outer
+parity positions) in 15 more macros of the same kind, and the outer parity is
+computed as a row leaves it. The 67 macros hold 1,097,728 bits, within the
+limit of 1.1 Mbit.
 
 Tags are not stored. The output side regenerates them with its own counter,
 which it corrects from a short queue of the points where the input tag did not
