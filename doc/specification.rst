@@ -616,9 +616,9 @@ codeword never meet at a bank port in one cycle. All of a group's crossings
 can come from the last results of a half (four inner decodes of four
 positions, or the last Chien decodes), so the drain after the last result
 is ``XUPD_INC_LATENCY`` plus the budget less one writes: 7 + 15 = 22 cycles
-for an inner half and 7 + 11 = 18 for an outer half. The second Chien round
-that delivers at cycle 128 with a full budget of 12 corrections on inner
-group 0 is such a case.
+for an inner half and 7 + 11 = 18 for an outer half. A last Chien round
+that delivers its results up to ``OUTER_DONE_LATENCY`` = 127 cycles after the
+commit with a full budget of 12 corrections on inner group 0 is such a case.
 
 The ports serve both lanes and keep the order in which corrections arrive.
 An outer half starts only after the outer decoder has delivered the other
