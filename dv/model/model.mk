@@ -32,11 +32,26 @@ MODEL_P         ?= 3.83e-3
 MODEL_BLOCKS    ?= 16345
 MODEL_P_HIGH    ?= 4.96e-3
 MODEL_BLOCKS_HIGH ?= 16345
-MODEL_THREADS   ?= $(shell nproc)
+MODEL_THREADS   ?= 2
 MODEL_SEED      ?= 1
 MODEL_BER_ARGS  ?=
 MODEL_SWEEP     ?= 5.2:5.8:0.1
 MODEL_SWEEP_BLOCKS ?= 2000
+
+# Group budgets follow the package unless given
+MODEL_GROUP_IN  ?= $(shell sed -n 's/^ *localparam int GROUP_BUDGET_IN *= *\([0-9]*\).*/\1/p' $(MODEL_PKG))
+MODEL_GROUP_OUT ?= $(shell sed -n 's/^ *localparam int GROUP_BUDGET_OUT *= *\([0-9]*\).*/\1/p' $(MODEL_PKG))
+
+# Chien candidate rules: ITERATIONS:DEGREE, 1 to turn on, tests per half
+MODEL_OUTER_LIMIT    ?=
+MODEL_SKIP_UNCHANGED ?=
+MODEL_SPLIT_TESTS    ?=
+
+MODEL_RULE_ARGS := $(if $(MODEL_GROUP_IN),--group-in $(MODEL_GROUP_IN)) \
+                   $(if $(MODEL_GROUP_OUT),--group-out $(MODEL_GROUP_OUT)) \
+                   $(if $(MODEL_OUTER_LIMIT),--outer-limit $(MODEL_OUTER_LIMIT)) \
+                   $(if $(filter 1,$(MODEL_SKIP_UNCHANGED)),--skip-unchanged) \
+                   $(if $(MODEL_SPLIT_TESTS),--split-tests $(MODEL_SPLIT_TESTS))
 
 # ============================================================================
 # Build
@@ -91,8 +106,8 @@ model-dpi:
 ber: $(MODEL_BUILD)/zf_ber
 	$(MODEL_BUILD)/zf_ber --p $(MODEL_P) --blocks $(MODEL_BLOCKS) \
 	  $(if $(MODEL_P_HIGH),--report-p $(MODEL_P_HIGH) --report-blocks $(MODEL_BLOCKS_HIGH)) \
-	  --threads $(MODEL_THREADS) --seed $(MODEL_SEED) $(MODEL_BER_ARGS)
+	  --threads $(MODEL_THREADS) --seed $(MODEL_SEED) $(MODEL_RULE_ARGS) $(MODEL_BER_ARGS)
 
 ber-sweep: $(MODEL_BUILD)/zf_ber
 	$(MODEL_BUILD)/zf_ber --sweep $(MODEL_SWEEP) --blocks $(MODEL_SWEEP_BLOCKS) --threads $(MODEL_THREADS) \
-	  --seed $(MODEL_SEED) $(MODEL_BER_ARGS)
+	  --seed $(MODEL_SEED) $(MODEL_RULE_ARGS) $(MODEL_BER_ARGS)

@@ -115,10 +115,12 @@ bool BlockDecoder::apply(const std::vector<RowBit>& positions, const Budgets& bu
 
   // Flips and crossing increments
   for (int g = 0; g < UPD_GROUPS; g++) result.group_updates[g] += group_need[g];
+  bool zero_flip = false;
   for (const RowBit& bit : positions) {
     int i = BlockMap::index(bit.row, bit.p);
     result.class_flips[map.cls[i]]++;
     int before = bits.flip(bit.row, bit.p);
+    zero_flip = zero_flip || !before;
     if (bit.p < PAYLOAD_BITS) {
       if (before) result.ones++;
       else result.zeros++;
@@ -136,6 +138,7 @@ bool BlockDecoder::apply(const std::vector<RowBit>& positions, const Budgets& bu
       }
     }
   }
+  result.zero_flip_decodes += zero_flip ? 1 : 0;
   result.accepted++;
   return true;
 }
@@ -182,16 +185,22 @@ HalfResult BlockDecoder::outer_half(int iteration, const Budgets& budgets, Block
   result.inner = false;
   result.iteration = iteration;
 
+  // The last half of a block sets no failure mark, because the lane may
+  // already hold the next block's outer syndromes when its searches end
+  bool mark = !freeze_inner;
+  bool limited = iteration <= budgets.outer_limit_iterations;
+
   // Locators of the half start
   std::vector<Decode> closed;
   std::vector<int> closed_cw;
   std::vector<Decode> searched;
   std::vector<int> searched_cw;
+  int candidates = 0;
   for (int cw = 0; cw < OUT_CW; cw++) {
     if (Bch::is_clean(outer[cw])) continue;
     Decode decode = code.locate(outer[cw]);
     if (decode.length > code.t() || decode.degree != decode.length) {
-      outer_failed[cw] = true;
+      if (mark) outer_failed[cw] = true;
       continue;
     }
     if (decode.length <= 3) {
@@ -202,16 +211,25 @@ HalfResult BlockDecoder::outer_half(int iteration, const Budgets& budgets, Block
 
     // Chien candidate rules ahead of the budget
     result.chien_locators++;
+    if (limited && decode.length >= budgets.outer_limit_degree) {
+      result.limit_refusals++;
+      continue;
+    }
     if (budgets.skip_unchanged && outer_failed[cw]) {
       result.unchanged_skips++;
       continue;
     }
-    if (budgets.split_first && !code.splits(decode.locator, decode.degree)) {
+    bool room = budgets.chien <= 0 || result.chien_searches < budgets.chien;
+    bool tested = budgets.split_first ||
+                  (room && candidates >= CHIEN_ENGINES && result.split_tests < budgets.split_tests);
+    candidates++;
+    if (tested && !budgets.split_first) result.split_tests++;
+    if (tested && !code.splits(decode.locator, decode.degree)) {
       result.split_rejects++;
-      outer_failed[cw] = true;
+      if (mark) outer_failed[cw] = true;
       continue;
     }
-    if (budgets.chien <= 0 || result.chien_searches < budgets.chien) {
+    if (room) {
       result.chien_searches++;
       searched.push_back(decode);
       searched_cw.push_back(cw);
@@ -228,7 +246,7 @@ HalfResult BlockDecoder::outer_half(int iteration, const Budgets& budgets, Block
       Decode& decode = (*lists[list])[k];
       int cw = (*indices[list])[k];
       if (!code.solve(decode, code.t())) {
-        outer_failed[cw] = true;
+        if (mark) outer_failed[cw] = true;
         continue;
       }
       std::vector<RowBit> positions;

@@ -18,8 +18,8 @@ namespace zf {
 // Settings and results
 // ============================================================================
 
-// A budget of zero or less is no budget. The two Chien candidate rules are
-// off by default, and only the error-rate tool turns them on or changes the
+// A budget of zero or less is no budget. The Chien candidate rules are off
+// by default, and only the error-rate tool turns them on or changes the
 // number of iterations with limited inner correction.
 struct Budgets {
   int chien = CHIEN_BUDGET;
@@ -32,13 +32,28 @@ struct Budgets {
   bool split_first = false;
   int limited_iterations = LIMIT_ITERS;
 
-  static Budgets none() { return Budgets{0, 0, 0, 0, 0, 0, false, false, LIMIT_ITERS}; }
+  // Outer locators of outer_limit_degree or more are refused up to
+  // iteration outer_limit_iterations
+  int outer_limit_iterations = 0;
+  int outer_limit_degree = MAX_T;
 
-  // No budgets, same candidate rules and iteration limit
+  // Split tests a half on the candidates after the first Chien round
+  int split_tests = 0;
+
+  static Budgets none() {
+    Budgets result;
+    result.chien = 0;
+    result.flip_in = 0;
+    result.flip_out = 0;
+    result.cap_in = 0;
+    result.group_in = 0;
+    result.group_out = 0;
+    return result;
+  }
+
+  // No budgets and no candidate rules, same inner iteration limit
   Budgets unbudgeted() const {
     Budgets result = none();
-    result.skip_unchanged = skip_unchanged;
-    result.split_first = split_first;
     result.limited_iterations = limited_iterations;
     return result;
   }
@@ -83,6 +98,12 @@ struct HalfResult {
   int chien_locators = 0;
   int unchanged_skips = 0;
   int split_rejects = 0;
+  int split_tests = 0;
+  int limit_refusals = 0;
+
+  // Accepted decodes that flipped a bit that was zero. On an error pattern
+  // these are the miscorrections.
+  int zero_flip_decodes = 0;
 };
 
 enum StopReason {

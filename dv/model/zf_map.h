@@ -40,6 +40,7 @@ constexpr int MAX_ITER      = 6;
 constexpr int LIMIT_ITERS   = 2;
 constexpr int LIMIT_ERRORS  = 3;
 constexpr int CHIEN_BUDGET  = 16;
+constexpr int CHIEN_ENGINES = 4;
 constexpr int FLIP_BUDGET_IN  = 20;
 constexpr int INNER_CAP       = 160;
 constexpr int FLIP_BUDGET_OUT = 13;

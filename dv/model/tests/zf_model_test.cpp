@@ -753,6 +753,176 @@ void test_chien_split_first() {
   }
 }
 
+// Outer degrees of a decodable pattern of count errors on parity bits
+std::vector<int> parity_pattern(std::mt19937_64& rng, int count) {
+  std::set<int> degrees;
+  while (static_cast<int>(degrees.size()) < count) degrees.insert(static_cast<int>(rng() % OUT_PAR));
+  return std::vector<int>(degrees.begin(), degrees.end());
+}
+
+void test_chien_outer_limit() {
+  // Eight and seven errors on outer parity bits, which no inner decode reaches
+  std::mt19937_64 rng(47);
+  BitmapBits block;
+  set_outer(block, 5, parity_pattern(rng, 8));
+  set_outer(block, 9, parity_pattern(rng, 7));
+
+  struct Case {
+    int iterations;
+    int degree;
+    int first_solved;  // iteration in which each codeword is solved
+    int second_solved;
+  };
+  const Case cases[] = {{0, 8, 1, 1}, {1, 8, 2, 1}, {2, 8, 3, 1}, {2, 7, 3, 3}};
+  for (const Case& c : cases) {
+    Budgets budgets;
+    budgets.skip_unchanged = true;
+    budgets.outer_limit_iterations = c.iterations;
+    budgets.outer_limit_degree = c.degree;
+    BitmapBits work = block;
+    BlockDecoder decoder;
+    work.load(decoder);
+    for (int iteration = 1; iteration <= 3; iteration++) {
+      HalfResult outer = decoder.outer_half(iteration, budgets, work, nullptr);
+      int refused = (iteration < c.first_solved ? 1 : 0) + (iteration < c.second_solved ? 1 : 0);
+      int label = 100 * c.iterations + 10 * c.degree + iteration;
+      check(outer.limit_refusals == refused, "limit refusals", label, outer.limit_refusals);
+      check(outer.chien_defer == 0 && outer.unchanged_skips == 0, "a refusal is no deferral and sets no mark", label);
+      check(Bch::is_clean(decoder.outer[5]) == (iteration >= c.first_solved), "eight errors solved", label);
+      check(Bch::is_clean(decoder.outer[9]) == (iteration >= c.second_solved), "seven errors solved", label);
+      check(!decoder.outer_failed[5] && !decoder.outer_failed[9], "refused codewords unmarked", label);
+    }
+    check(work.weight() == 0, "block corrected", c.iterations, c.degree);
+  }
+  check(Budgets().outer_limit_iterations == 0 && Budgets().split_tests == 0, "limit and split tests off by default");
+}
+
+void test_chien_split_tests() {
+  // Codewords 0 to 3 form the first round and are never tested. A locator
+  // that does not split sits in codeword 2 and in codewords 4 to 9, and
+  // codewords 10 to 19 hold four errors each.
+  std::mt19937_64 rng(53);
+  BitmapBits block;
+  std::vector<int> bad = {2, 4, 5, 6, 7, 8, 9};
+  std::vector<int> good = {0, 1, 3};
+  for (int cw = 10; cw < 20; cw++) good.push_back(cw);
+  for (int cw : bad) set_outer(block, cw, failing_outer_pattern(rng, 9, {}, true));
+  for (int cw : good) set_outer(block, cw, parity_pattern(rng, 4));
+
+  struct Case {
+    int tests;
+    int used;
+    int rejects;
+    int searches;
+    int deferrals;
+    int solved;
+  };
+  const Case cases[] = {
+      {0, 0, 0, 16, 4, 9}, {4, 4, 4, 16, 0, 13}, {8, 8, 6, 14, 0, 13}, {16, 16, 6, 14, 0, 13}, {32, 16, 6, 14, 0, 13}};
+  for (const Case& c : cases) {
+    Budgets budgets;
+    budgets.split_tests = c.tests;
+    BitmapBits work = block;
+    BlockDecoder decoder;
+    work.load(decoder);
+    HalfResult outer = decoder.outer_half(1, budgets, work, nullptr);
+    check(outer.chien_locators == 20, "Chien locators", c.tests, outer.chien_locators);
+    check(outer.split_tests == c.used, "split tests used", c.tests, outer.split_tests);
+    check(outer.split_rejects == c.rejects, "split rejects", c.tests, outer.split_rejects);
+    check(outer.chien_searches == c.searches, "Chien searches", c.tests, outer.chien_searches);
+    check(outer.chien_defer == c.deferrals, "Chien deferrals", c.tests, outer.chien_defer);
+    int solved = 0;
+    for (int cw : good) solved += Bch::is_clean(decoder.outer[cw]) ? 1 : 0;
+    check(solved == c.solved, "four-error codewords solved", c.tests, solved);
+    check(!Bch::is_clean(decoder.outer[2]), "first round searched untested", c.tests);
+  }
+
+  // Tests stop once the budget is full
+  BitmapBits full;
+  for (int cw = 0; cw < 28; cw++) set_outer(full, cw, parity_pattern(rng, 4));
+  Budgets budgets;
+  budgets.split_tests = 32;
+  BlockDecoder decoder;
+  full.load(decoder);
+  HalfResult outer = decoder.outer_half(1, budgets, full, nullptr);
+  check(outer.split_tests == CHIEN_BUDGET - CHIEN_ENGINES, "tests up to a full budget", outer.split_tests);
+  check(outer.chien_searches == CHIEN_BUDGET && outer.chien_defer == 28 - CHIEN_BUDGET, "searches and deferrals",
+        outer.chien_searches, outer.chien_defer);
+}
+
+void test_chien_unchanged_handoff() {
+  // A block's last half sets no mark, and a block loaded into a lane starts
+  // with none
+  const int cw = 13;
+  std::mt19937_64 rng(59);
+  std::vector<int> failing = failing_outer_pattern(rng, 9, {}, false);
+  std::vector<int> solvable = parity_pattern(rng, 5);
+  Budgets budgets;
+  budgets.skip_unchanged = true;
+  for (bool last : {false, true}) {
+    BitmapBits work;
+    set_outer(work, cw, failing);
+    BlockDecoder decoder;
+    work.load(decoder);
+    decoder.freeze_inner = last;
+    HalfResult outer = decoder.outer_half(1, budgets, work, nullptr);
+    check(outer.chien_searches == 1 && outer.corrections == 0, "search fails", last);
+    check(decoder.outer_failed[cw] == !last, "mark set only outside the last half", last);
+    BitmapBits next;
+    set_outer(next, cw, solvable);
+    next.load(decoder);
+    check(!decoder.outer_failed[cw], "loading clears the marks", last);
+  }
+
+  // One iteration a block, so that every outer half is a last half. The
+  // failing and the solvable codeword alternate in the blocks of each lane.
+  Link link;
+  link.frames = 36;
+  link.config.iterations = 1;
+  link.budgets = budgets;
+  auto place = [&](long block, const std::vector<int>& degrees) {
+    for (int degree : degrees) {
+      RowBit bit;
+      int icw;
+      int ideg;
+      outer_to_row(cw, degree, bit, icw, ideg);
+      link.errors.push_back({block, bit.row, bit.p});
+    }
+  };
+  for (long block = 0; block < 18; block++) place(block, block % 4 < 2 ? failing : solvable);
+  link.run();
+  link.rx.snapshot();
+
+  int solved = 0;
+  int stuck = 0;
+  for (const BlockRecord& record : link.rx.blocks()) {
+    if (!record.admitted || !record.stopped || record.stop == STOP_CLEAN_AT_ADMISSION) continue;
+    if (record.first_word + BLOCK_WORDS > static_cast<long>(link.output.size())) continue;
+    long frame = link.output_frame(record.first_word);
+    bool want_solved = (frame / 2) % 4 >= 2;
+    int bad = 0;
+    for (int i = 0; i < BLOCK_WORDS; i++) {
+      long client_index = frame * FRAME_WORDS + i;
+      if (client_index < static_cast<long>(link.expected.size()) &&
+          link.output[record.first_word + i] != link.expected[client_index]) {
+        bad++;
+      }
+    }
+    check(record.halves == 2, "one iteration", record.first_word, record.halves);
+    if (want_solved) {
+      check(record.stop == STOP_CLEAN && record.flips.size() == solvable.size(), "solvable codeword corrected",
+            record.first_word, record.flips.size());
+      solved++;
+    } else {
+      check(record.stop == STOP_ITERATIONS && record.flips.empty(), "failing codeword left", record.first_word);
+      stuck++;
+    }
+    check(bad == 0, "output bit exact", record.first_word, bad);
+  }
+  check(solved >= 5 && stuck >= 5, "blocks of both kinds", solved, stuck);
+  check(link.rx.counter(CNT_CHIEN_DEFER) == 0, "no Chien deferral", link.rx.counter(CNT_CHIEN_DEFER));
+}
+
 // ============================================================================
 // Early stop
 // ============================================================================
@@ -1483,6 +1653,9 @@ int main(int argc, char** argv) {
   run("chien_budget", test_chien_budget);
   run("chien_unchanged_skip", test_chien_unchanged_skip);
   run("chien_split_first", test_chien_split_first);
+  run("chien_outer_limit", test_chien_outer_limit);
+  run("chien_split_tests", test_chien_split_tests);
+  run("chien_unchanged_handoff", test_chien_unchanged_handoff);
   run("early_stop", test_early_stop);
   run("parity_corrections", test_parity_corrections);
   run("uncorrectable_counts", test_uncorrectable_counts);

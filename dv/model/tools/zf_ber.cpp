@@ -45,6 +45,8 @@ struct Settings {
   int iterations = MAX_ITER;
   bool unbudgeted = true;
   bool loads = true;
+  bool analyse = false;
+  long first_block = 0;
   Budgets budgets;
 };
 
@@ -107,6 +109,10 @@ struct Totals {
   long halves = 0;
   int max_halves = 0;
   long repeated_flip_blocks = 0;
+  long limit_refusals = 0;
+  long unchanged_skips = 0;
+  long split_tests = 0;
+  long split_rejects = 0;
   std::array<std::array<Histogram, LOAD_KINDS>, HALVES> loads;
 
   void add(const Totals& other) {
@@ -123,6 +129,10 @@ struct Totals {
     halves += other.halves;
     max_halves = std::max(max_halves, other.max_halves);
     repeated_flip_blocks += other.repeated_flip_blocks;
+    limit_refusals += other.limit_refusals;
+    unchanged_skips += other.unchanged_skips;
+    split_tests += other.split_tests;
+    split_rejects += other.split_rejects;
     for (int h = 0; h < HALVES; h++) {
       for (int k = 0; k < LOAD_KINDS; k++) loads[h][k].merge(other.loads[h][k]);
     }
@@ -132,6 +142,7 @@ struct Totals {
 struct PointTotals {
   long blocks = 0;
   long raw_errors = 0;
+  std::vector<long> unbudgeted_failures;
   Totals budgeted;
   Totals unbudgeted;
 };
@@ -175,8 +186,9 @@ std::vector<int> error_pattern(uint64_t seed, long block, double probability) {
   return positions;
 }
 
-// Decodes one error pattern and adds its outcome to a schedule's totals
-void decode(const std::vector<int>& errors, int iterations, const Budgets& budgets, PatternBits& bits,
+// Decodes one error pattern, adds its outcome to a schedule's totals and
+// returns its residual payload errors
+long decode(const std::vector<int>& errors, int iterations, const Budgets& budgets, PatternBits& bits,
             Totals& totals) {
   std::fill(bits.bits.begin(), bits.bits.end(), 0);
   BlockDecoder decoder;
@@ -215,6 +227,10 @@ void decode(const std::vector<int>& errors, int iterations, const Budgets& budge
     totals.cap_defer += half.cap_defer;
     totals.class_defer += half.class_defer;
     totals.group_defer += half.group_defer;
+    totals.limit_refusals += half.limit_refusals;
+    totals.unchanged_skips += half.unchanged_skips;
+    totals.split_tests += half.split_tests;
+    totals.split_rejects += half.split_rejects;
     if (h >= static_cast<size_t>(HALVES)) continue;
     std::array<Histogram, LOAD_KINDS>& load = totals.loads[h];
     load[LOAD_GROUP].add(*std::max_element(half.group_updates.begin(), half.group_updates.end()));
@@ -229,6 +245,7 @@ void decode(const std::vector<int>& errors, int iterations, const Budgets& budge
   totals.flip_defer += flip;
   totals.blocks_chien_defer += chien ? 1 : 0;
   totals.blocks_flip_defer += flip ? 1 : 0;
+  return residual;
 }
 
 // ============================================================================
@@ -245,22 +262,118 @@ PointTotals simulate(const Settings& settings, double probability, long blocks) 
     for (;;) {
       long block = next.fetch_add(1);
       if (block >= blocks) break;
+      block += settings.first_block;
       std::vector<int> errors = error_pattern(settings.seed, block, probability);
       local.blocks++;
       local.raw_errors += static_cast<long>(errors.size());
       decode(errors, settings.iterations, settings.budgets, bits, local.budgeted);
-      if (settings.unbudgeted) decode(errors, settings.iterations, settings.budgets.unbudgeted(), bits, local.unbudgeted);
+      if (settings.unbudgeted &&
+          decode(errors, settings.iterations, settings.budgets.unbudgeted(), bits, local.unbudgeted) > 0) {
+        local.unbudgeted_failures.push_back(block);
+      }
     }
     std::lock_guard<std::mutex> guard(lock);
     totals.blocks += local.blocks;
     totals.raw_errors += local.raw_errors;
     totals.budgeted.add(local.budgeted);
     totals.unbudgeted.add(local.unbudgeted);
+    totals.unbudgeted_failures.insert(totals.unbudgeted_failures.end(), local.unbudgeted_failures.begin(),
+                                      local.unbudgeted_failures.end());
   };
   std::vector<std::thread> pool;
   for (int t = 0; t < settings.threads; t++) pool.emplace_back(worker);
   for (std::thread& thread : pool) thread.join();
+  std::sort(totals.unbudgeted_failures.begin(), totals.unbudgeted_failures.end());
   return totals;
+}
+
+// ============================================================================
+// Blocks that the decoder without budgets leaves with errors
+// ============================================================================
+
+struct Outcome {
+  long residual = 0;
+  int halves = 0;
+  int inner_miscorrections = 0;
+  int outer_miscorrections = 0;
+  int limit_refusals = 0;
+};
+
+Outcome run_pattern(const std::vector<int>& errors, int iterations, const Budgets& budgets, PatternBits& bits) {
+  std::fill(bits.bits.begin(), bits.bits.end(), 0);
+  BlockDecoder decoder;
+  for (int i : errors) {
+    bits.bits[i] = 1;
+    decoder.add_bit(i / ROW_BITS, i % ROW_BITS);
+  }
+  BlockRun run = decode_block(decoder, iterations, budgets, bits, nullptr);
+  Outcome outcome;
+  outcome.halves = run.halves;
+  for (const HalfResult& half : run.results) {
+    (half.inner ? outcome.inner_miscorrections : outcome.outer_miscorrections) += half.zero_flip_decodes;
+  }
+  for (int row = 0; row < BLOCK_ROWS; row++) {
+    const uint8_t* base = &bits.bits[BlockMap::index(row, 0)];
+    for (int p = 0; p < PAYLOAD_BITS; p++) outcome.residual += base[p];
+  }
+  return outcome;
+}
+
+// Error bits left after the decode, by the error weight of their codewords
+void print_end_state(const PatternBits& bits) {
+  const BlockMap& map = block_map();
+  std::array<int, IN_CW> inner{};
+  std::array<int, OUT_CW> outer{};
+  std::vector<int> left;
+  for (int i = 0; i < BLOCK_BITS; i++) {
+    if (!bits.bits[i]) continue;
+    left.push_back(i);
+    if (map.inner_cw[i] >= 0) inner[map.inner_cw[i]]++;
+    if (map.outer_cw[i] >= 0) outer[map.outer_cw[i]]++;
+  }
+  int inner_heavy = 0;
+  int inner_light = 0;
+  int outer_heavy = 0;
+  int outer_light = 0;
+  for (int n : inner) {
+    inner_heavy += n > inner_code().t() ? 1 : 0;
+    inner_light += n > 0 && n <= inner_code().t() ? 1 : 0;
+  }
+  for (int n : outer) {
+    outer_heavy += n > outer_code().t() ? 1 : 0;
+    outer_light += n > 0 && n <= outer_code().t() ? 1 : 0;
+  }
+
+  // A bit is held by an intersection pattern when both of its codewords
+  // carry more errors than they can correct
+  int held = 0;
+  for (int i : left) {
+    bool inner_over = map.inner_cw[i] < 0 || inner[map.inner_cw[i]] > inner_code().t();
+    bool outer_over = map.outer_cw[i] < 0 || outer[map.outer_cw[i]] > outer_code().t();
+    held += inner_over && outer_over ? 1 : 0;
+  }
+  std::printf("      end: %zu error bits, %d on intersections of two overloaded codewords; inner codewords over t %d, "
+              "1 to t %d; outer codewords over t %d, 1 to t %d\n",
+              left.size(), held, inner_heavy, inner_light, outer_heavy, outer_light);
+}
+
+void analyse_failures(const Settings& settings, double probability, const std::vector<long>& failures) {
+  std::printf("  blocks left with errors without budgets\n");
+  PatternBits bits;
+  Budgets plain = settings.budgets.unbudgeted();
+  Budgets unlimited = plain;
+  unlimited.limited_iterations = 0;
+  for (long block : failures) {
+    std::vector<int> errors = error_pattern(settings.seed, block, probability);
+    Outcome six = run_pattern(errors, settings.iterations, plain, bits);
+    std::printf("    block %ld: %zu raw errors, residual %ld after %d halves, miscorrected decodes inner %d outer %d\n",
+                block, errors.size(), six.residual, six.halves, six.inner_miscorrections, six.outer_miscorrections);
+    print_end_state(bits);
+    Outcome longer = run_pattern(errors, 20, plain, bits);
+    Outcome free = run_pattern(errors, settings.iterations, unlimited, bits);
+    std::printf("      20 iterations: residual %ld after %d halves; no inner limit: residual %ld\n", longer.residual,
+                longer.halves, free.residual);
+  }
 }
 
 // Eb/N0 per line bit; the payload figure is higher by 10 log10(4080/3824)
@@ -313,6 +426,8 @@ void print_schedule(const char* name, const Totals& totals, double payload) {
   std::printf("  %-10s halves per block mean %.2f max %d, blocks with a repeated flip %ld\n", name,
               totals.halves / static_cast<double>(std::max(1L, totals.blocks)), totals.max_halves,
               totals.repeated_flip_blocks);
+  std::printf("  %-10s limit refusals %ld, unchanged skips %ld, split tests %ld, split rejects %ld\n", name,
+              totals.limit_refusals, totals.unchanged_skips, totals.split_tests, totals.split_rejects);
 }
 
 // Returns false when the run is long enough to judge and misses the target
@@ -325,10 +440,15 @@ bool report(const Settings& settings, double probability, const PointTotals& tot
               ebn0 - 10.0 * std::log10(CODE_RATE), totals.blocks, payload);
   std::printf("  iterations %d, budgets: Chien %d, flip inner %d outer %d, inner cap %d, group inner %d outer %d\n",
               settings.iterations, b.chien, b.flip_in, b.flip_out, b.cap_in, b.group_in, b.group_out);
-  std::printf("  Chien candidate rules: unchanged skip %s, split test first %s; limited inner iterations %d\n",
-              b.skip_unchanged ? "on" : "off", b.split_first ? "on" : "off", b.limited_iterations);
+  std::printf("  Chien candidate rules: outer limit %d:%d, unchanged skip %s, split test first %s, split tests %d; "
+              "limited inner iterations %d\n",
+              b.outer_limit_iterations, b.outer_limit_degree, b.skip_unchanged ? "on" : "off",
+              b.split_first ? "on" : "off", b.split_tests, b.limited_iterations);
+  std::printf("  seed %llu, blocks %ld to %ld\n", static_cast<unsigned long long>(settings.seed), settings.first_block,
+              settings.first_block + totals.blocks - 1);
   print_schedule("budgeted", totals.budgeted, payload);
   if (settings.unbudgeted) print_schedule("unbudgeted", totals.unbudgeted, payload);
+  if (settings.analyse) analyse_failures(settings, probability, totals.unbudgeted_failures);
   if (settings.loads) {
     print_loads("budgeted", totals.budgeted);
     if (settings.unbudgeted) print_loads("unbudgeted", totals.unbudgeted);
@@ -349,7 +469,8 @@ void usage() {
                "usage: zf_ber [--p P | --ebn0 DB | --sweep FROM:TO:STEP] [--blocks N] [--report-p P] [--report-blocks N]\n"
                "              [--threads N] [--seed N] [--iterations N] [--chien N] [--flip-in N] [--flip-out N]\n"
                "              [--cap-in N] [--group-in N] [--group-out N] [--group N] [--skip-unchanged] [--split-first]\n"
-               "              [--limited-iterations N] [--budgeted-only] [--no-loads]\n"
+               "              [--outer-limit ITERATIONS:DEGREE] [--split-tests N] [--limited-iterations N]\n"
+               "              [--first-block N] [--budgeted-only] [--no-loads] [--analyse]\n"
                "Eb/N0 is per line bit, a budget of 0 is none\n");
 }
 
@@ -382,6 +503,10 @@ int main(int argc, char** argv) {
       settings.loads = false;
       continue;
     }
+    if (option == "--analyse") {
+      settings.analyse = true;
+      continue;
+    }
 
     // Options with a value
     if (i + 1 >= argc) {
@@ -405,6 +530,18 @@ int main(int argc, char** argv) {
     else if (option == "--group-out") settings.budgets.group_out = std::stoi(value);
     else if (option == "--group") settings.budgets.group_in = settings.budgets.group_out = std::stoi(value);
     else if (option == "--limited-iterations") settings.budgets.limited_iterations = std::max(0, std::stoi(value));
+    else if (option == "--split-tests") settings.budgets.split_tests = std::max(0, std::stoi(value));
+    else if (option == "--first-block") settings.first_block = std::max(0L, std::stol(value));
+    else if (option == "--outer-limit") {
+      int iterations;
+      int degree;
+      if (std::sscanf(value.c_str(), "%d:%d", &iterations, &degree) != 2 || degree < 4 || degree > MAX_T) {
+        usage();
+        return 2;
+      }
+      settings.budgets.outer_limit_iterations = std::max(0, iterations);
+      settings.budgets.outer_limit_degree = degree;
+    }
     else if (option == "--sweep") {
       double from;
       double to;
