@@ -113,6 +113,8 @@ struct Totals {
   long unchanged_skips = 0;
   long split_tests = 0;
   long split_rejects = 0;
+  long inner_miscorrections = 0;
+  long outer_miscorrections = 0;
   std::array<std::array<Histogram, LOAD_KINDS>, HALVES> loads;
 
   void add(const Totals& other) {
@@ -133,6 +135,8 @@ struct Totals {
     unchanged_skips += other.unchanged_skips;
     split_tests += other.split_tests;
     split_rejects += other.split_rejects;
+    inner_miscorrections += other.inner_miscorrections;
+    outer_miscorrections += other.outer_miscorrections;
     for (int h = 0; h < HALVES; h++) {
       for (int k = 0; k < LOAD_KINDS; k++) loads[h][k].merge(other.loads[h][k]);
     }
@@ -231,6 +235,7 @@ long decode(const std::vector<int>& errors, int iterations, const Budgets& budge
     totals.unchanged_skips += half.unchanged_skips;
     totals.split_tests += half.split_tests;
     totals.split_rejects += half.split_rejects;
+    (half.inner ? totals.inner_miscorrections : totals.outer_miscorrections) += half.zero_flip_decodes;
     if (h >= static_cast<size_t>(HALVES)) continue;
     std::array<Histogram, LOAD_KINDS>& load = totals.loads[h];
     load[LOAD_GROUP].add(*std::max_element(half.group_updates.begin(), half.group_updates.end()));
@@ -428,6 +433,9 @@ void print_schedule(const char* name, const Totals& totals, double payload) {
               totals.repeated_flip_blocks);
   std::printf("  %-10s limit refusals %ld, unchanged skips %ld, split tests %ld, split rejects %ld\n", name,
               totals.limit_refusals, totals.unchanged_skips, totals.split_tests, totals.split_rejects);
+  std::printf("  %-10s miscorrected decodes per block inner %.2f outer %.4f\n", name,
+              totals.inner_miscorrections / static_cast<double>(std::max(1L, totals.blocks)),
+              totals.outer_miscorrections / static_cast<double>(std::max(1L, totals.blocks)));
 }
 
 // Returns false when the run is long enough to judge and misses the target
