@@ -301,7 +301,6 @@ struct Outcome {
   int halves = 0;
   int inner_miscorrections = 0;
   int outer_miscorrections = 0;
-  int limit_refusals = 0;
 };
 
 Outcome run_pattern(const std::vector<int>& errors, int iterations, const Budgets& budgets, PatternBits& bits) {
@@ -366,18 +365,29 @@ void analyse_failures(const Settings& settings, double probability, const std::v
   std::printf("  blocks left with errors without budgets\n");
   PatternBits bits;
   Budgets plain = settings.budgets.unbudgeted();
-  Budgets unlimited = plain;
-  unlimited.limited_iterations = 0;
   for (long block : failures) {
     std::vector<int> errors = error_pattern(settings.seed, block, probability);
     Outcome six = run_pattern(errors, settings.iterations, plain, bits);
     std::printf("    block %ld: %zu raw errors, residual %ld after %d halves, miscorrected decodes inner %d outer %d\n",
                 block, errors.size(), six.residual, six.halves, six.inner_miscorrections, six.outer_miscorrections);
     print_end_state(bits);
-    Outcome longer = run_pattern(errors, 20, plain, bits);
-    Outcome free = run_pattern(errors, settings.iterations, unlimited, bits);
-    std::printf("      20 iterations: residual %ld after %d halves; no inner limit: residual %ld\n", longer.residual,
-                longer.halves, free.residual);
+
+    // Error bits left after each half
+    std::fill(bits.bits.begin(), bits.bits.end(), 0);
+    BlockDecoder decoder;
+    for (int i : errors) {
+      bits.bits[i] = 1;
+      decoder.add_bit(i / ROW_BITS, i % ROW_BITS);
+    }
+    std::printf("      error bits after each half:");
+    for (int h = 0; h < 2 * settings.iterations && !decoder.all_clean(); h++) {
+      decoder.freeze_inner = h == 2 * settings.iterations - 1;
+      decoder.half(h, plain, bits, nullptr);
+      long left = 0;
+      for (uint8_t bit : bits.bits) left += bit;
+      std::printf(" %ld", left);
+    }
+    std::printf("\n");
   }
 }
 
