@@ -401,7 +401,11 @@ counters, which leave parity bits out (section 11).
 The operating point is a raw bit error rate of p = 3.83 x 10^-3, with
 independent errors on every line bit. The residual-error target (fewer than
 10 payload bit errors in 4 x 10^9 payload bits with the budgeted schedule)
-and the budget values of section 7.3 refer to it.
+and the budget values of section 7.3 refer to it. The unbudgeted count that
+is reported beside the target comes from the same decode with six
+iterations and the limit of three inner errors in iterations 1 and 2, but
+with no Chien, flip, cap or group budget and no Chien candidate rule. Both
+counts are given as the mean over seeds of 4 x 10^9 payload bits each.
 
 The value comes from "A Six-Iteration Concatenated BCH Code and Its
 High-Speed Decoder for 100 Gb/s Optical Communications" (section II), which
