@@ -176,14 +176,36 @@ load of one update group and the largest flip load of one macro class, as
 maximum, 99.9th and 99th percentile over the halves that ran, and splits the
 flip deferrals into cap, class and group deferrals.
 
-``MODEL_BER_ARGS`` changes the budgets (``--chien``, ``--flip-in``,
-``--flip-out``, ``--cap-in``, ``--group-in``, ``--group-out``, ``--group`` for
-both group budgets, where 0 removes a budget). ``--skip-unchanged`` and
-``--split-first`` turn on the Chien candidate rules of section 7.5, which the
-receive chain and the DPI-C functions never use. ``--iterations`` (up to 64)
-and ``--limited-iterations`` (the iterations in which the inner code accepts
-at most three errors) change the decode for surveys. ``--budgeted-only``
-drops the decode without budgets and ``--no-loads`` the load tables.
+The group budgets are read from ``GROUP_BUDGET_IN`` and ``GROUP_BUDGET_OUT``
+of the package unless ``MODEL_GROUP_IN`` and ``MODEL_GROUP_OUT`` are given.
+The Chien candidate rules of section 7.5 are turned on by the make variables
+in the next table, which the receive chain and the DPI-C functions never use.
+
+.. table:: Chien candidate rules of the error-rate run
+
+   ========================  =======================  ==================================================
+   Make variable             Option                   Rule
+   ========================  =======================  ==================================================
+   ``MODEL_OUTER_LIMIT``     ``--outer-limit I:D``    Outer locators of degree ``D`` to 8 are refused in
+                                                      iterations 1 to ``I``
+   ``MODEL_SKIP_UNCHANGED``  ``--skip-unchanged``     A failed outer codeword is no candidate until an
+                                                      increment reaches it (value 1 turns it on)
+   ``MODEL_SPLIT_TESTS``     ``--split-tests N``      Split test on up to ``N`` candidates a half after
+                                                      the first Chien round
+   (none)                    ``--split-first``        Split test on every candidate, unlimited
+   ========================  =======================  ==================================================
+
+``MODEL_BER_ARGS`` is passed last and changes the budgets (``--chien``,
+``--flip-in``, ``--flip-out``, ``--cap-in``, ``--group-in``, ``--group-out``,
+``--group`` for both group budgets, where 0 removes a budget).
+``--iterations`` (up to 64) and ``--limited-iterations`` (the iterations in
+which the inner code accepts at most three errors) change the decode for
+surveys. ``--budgeted-only`` drops the decode without budgets, ``--no-loads``
+the load tables and ``--first-block`` shifts the block numbers, so that a
+single block of a seed can be decoded again. ``--analyse`` decodes every
+block that the decoder without budgets leaves with errors once more and
+reports what holds it (section 7.7). The decode without budgets uses none of
+the candidate rules, so it is the same reference for every rule.
 
 For the DPI-C build, the testbench compiles ``MODEL_DPI_SRCS`` together with
 its SystemVerilog sources and includes ``zf_model_dpi.svh``.
@@ -235,6 +257,13 @@ The model tests are listed in the next table.
                                 it, only with the rule on
    chien_split_first            Ten locators that do not split are rejected ahead of the
                                 budget with the rule on, and take ten of the 16 jobs without
+   chien_outer_limit            Codewords of eight and seven errors are refused, unmarked and
+                                undeferred, up to the limit's iteration and solved after it
+   chien_split_tests            The first round is never tested, at most ``N`` tests a half,
+                                none once the budget is full
+   chien_unchanged_handoff      A block's last half sets no mark, a load clears the marks, and
+                                a solvable codeword in the lane's next block is corrected in its
+                                first outer half through the receive chain
    settings_per_block           Decode enable and iterations taken from each block's last word
    loss_of_frame                OOF, LOF and its clearing after ``LOF_TIME`` frames, same
                                 alignment found again
@@ -251,63 +280,49 @@ The model tests are listed in the next table.
 7.1 Residual errors
 -------------------
 
-The next table gives the residual payload bit errors in 16,345 blocks
-(4.0 x 10^9 payload bits) with six iterations, from ``make ber`` with the
-budgets of the design: the Chien budget of 16, flip budgets of 20 (inner) and
-13 (outer), the inner cap of 160 and group budgets of 16 (outer groups in an
-inner half) and 12 (inner groups in an outer half). The second row of each
-error rate gives the same run with group budgets of 64
-(``make ber MODEL_BER_ARGS="--group 64"``), which defers nothing at the
-operating point. The run times are for ``MODEL_THREADS=4`` on a shared
-machine.
-
-.. table:: Residual payload bit errors
-
-   ===========  ===========  ==============  ============  ===========
-   Raw p        Group        Budgeted        Blocks hit    Unbudgeted
-   ===========  ===========  ==============  ============  ===========
-   3.83e-3      16 and 12    2,975,321       16,279        8
-   3.83e-3      64           840,206         4,933         8
-   4.96e-3      16 and 12    14,545,678      16,345        13,850,989
-   4.96e-3      64           14,550,460      16,345        13,850,989
-   ===========  ===========  ==============  ============  ===========
-
-The third column counts the blocks left with errors by the budgeted schedule.
-The budgeted schedule misses the target of fewer than 10 errors at the
-operating point. The unbudgeted decoder meets it in this run, with 8 errors in
-one block, but not in general, as the next table shows for other seeds
-(``make ber MODEL_P_HIGH= MODEL_SEED=N MODEL_BER_ARGS=--split-first``, whose
-unbudgeted count does not depend on the budgets). The last column uses the
-split test of section 7.5.
+Each seed of an error-rate run decodes 16,345 blocks (4.0 x 10^9 payload
+bits), so the mean count over the seeds run is the rate per 4 x 10^9 bits.
+The reference is the decoder without budgets: six iterations, the limit of
+three inner errors in iterations 1 and 2, no Chien, flip, cap or group budget
+and no candidate rule. The next table gives it for five seeds at 3.83e-3,
+beside the budgeted schedule with group budgets of 64 and the other budgets
+of the design (Chien budget 16, flip budgets 20 and 13, inner cap 160), from
+``make ber MODEL_P_HIGH= MODEL_SEED=N MODEL_THREADS=3 MODEL_GROUP_IN=64
+MODEL_GROUP_OUT=64 MODEL_BER_ARGS="--no-loads --analyse"``.
 
 .. table:: Residual payload bit errors at 3.83e-3 by seed
 
-   ======  ==========================  ==========================
-   Seed    Unbudgeted (blocks)         Budgeted, split test
-   ======  ==========================  ==========================
-   1       8 (1)                       8
-   2       19 (1)                      57
-   3       75 (1)                      113
-   4       462 (1)                     471
-   5       350 (2)                     373
-   ======  ==========================  ==========================
+   ==========  =========================  ==========================
+   Seed        Without budgets (blocks)   Budgets 64/64 (blocks)
+   ==========  =========================  ==========================
+   1           8 (1)                      1,151,874 (6,882)
+   2           19 (1)                     1,138,510 (6,805)
+   3           75 (1)                     1,131,273 (6,884)
+   4           462 (1)                    1,155,567 (6,890)
+   5           350 (2)                    1,138,223 (6,915)
+   Mean        183 (1.2)                  1,143,089 (6,875)
+   ==========  =========================  ==========================
 
-In 81,725 blocks (2.0 x 10^10 payload bits) the unbudgeted decoder leaves 914
-errors in 6 blocks, about 180 per 4 x 10^9 bits. These blocks are not
-stalled. They need more than six iterations: with 20 iterations and no budget,
-seed 4 leaves no error (``make ber MODEL_P_HIGH= MODEL_SEED=4
-MODEL_BER_ARGS="--iterations 20 --chien 0 --flip-in 0 --flip-out 0 --cap-in 0
---group 0 --budgeted-only"``), and its slowest block ends after 21 halves.
-The limit of three inner errors in iterations 1 and 2 is not what holds them
-back: without it the unbudgeted counts of seeds 4 and 5 are 396 and 275
-(``make ber MODEL_P_HIGH= MODEL_SEED=N MODEL_BER_ARGS="--limited-iterations
-0"``).
-No decode was deferred for a flip, cap or group budget at 3.83e-3 with
-seed 1. At 4.96e-3 neither schedule converges, and an outer codeword holds
-about 19 errors on average.
+The decoder without budgets leaves 914 errors in six blocks of 81,725, a
+rate of 183 per 4 x 10^9 bits with seeds from 8 to 462, so it misses the
+target of fewer than 10 by itself. Section 7.7 gives what holds those six
+blocks. With budgets of 64 the inner cap of 160 defers about 60 inner
+decodes a block (988,310 a seed), because the cap was sized for group
+budgets of 16 and 12, which allow at most 128 crossing corrections in an
+inner half. Without the cap, seed 1 leaves 840,206, the figure that section
+7.2 gives for the cap of 512. With group budgets of 16 and 12 the budgeted
+count is 2,975,321 for seed 1 and 2,965,104 for seed 2 (section 7.5). At
+4.96e-3 neither schedule converges (seed 1 with group budgets of 16 and 12
+leaves 14,545,678 errors budgeted and 13,850,989 without budgets, not run
+again), and an outer codeword holds about 19 errors on average.
 
 7.2 Chien budget
 ----------------
+
+Sections 7.2 to 7.4 and the budgets of 64 in section 7.6 were measured with
+an inner cap of 512, before the cap was lowered to 160, and were not run
+again. The current cap defers about 60 inner decodes a block with group
+budgets of 64 (section 7.1).
 
 The Chien budget sets the budgeted count, as the next table shows
 (``make ber MODEL_BER_ARGS="--chien N"``, where 0 removes the budget).
@@ -398,40 +413,166 @@ nothing in any of the three schedules.
 7.5 Chien candidate rules
 -------------------------
 
-Two rules that keep hopeless codewords from taking Chien jobs are available
-to the error-rate run only:
+With the Chien budget of 16, lowest index first, most outer jobs of the
+early iterations go to codewords of nine or more errors, whose locators of
+degree 8 fail only after a full search. The error-rate run has four rules
+that keep such codewords from taking jobs. Each is a count rule taken in
+decode order, applied to the candidates of an outer half (locator length 4
+to 8 with matching degree) in index order, in the order of this list, ahead
+of the budget:
 
-- ``--skip-unchanged``: an outer codeword whose decode failed is not a Chien
-  candidate until an increment reaches it. A failed decode sets a flag per
-  outer codeword, and an inner correction on the codeword clears it.
-- ``--split-first``: a locator that does not divide ``x^4096 - x`` is rejected
-  before it takes a job.
+- Outer limit ``I:D``. In iterations 1 to ``I``, a locator of length ``D``
+  or more is refused. It takes no job, is not accepted, is not counted as a
+  Chien deferral and sets no mark.
+- Skip-unchanged. Each lane holds one mark per outer codeword. A Chien
+  search or split test that fails sets the codeword's mark, except in the
+  last half of a block, and an inner correction that adds to the codeword's
+  syndromes clears it. Loading a block's outer syndromes into a lane clears
+  all of that lane's marks. A marked candidate takes no job and is not
+  counted as a deferral.
+- Split tests ``N``. The first ``CHIEN_ENGINES`` = 4 candidates of a half
+  form the first round and are never tested. Each later candidate is tested
+  (whether its locator divides ``x^4096 - x``) while the budget has room
+  and fewer than ``N`` tests were made in the half. A candidate that fails
+  takes no job and is not deferred. Once the budget is full, the remaining
+  candidates are deferred without a test.
+- Split test first (``--split-first``). Every candidate is tested, with no
+  limit, ahead of the budget.
 
-Both rules remove only decodes that would fail, so they change no
-unbudgeted count. The next table gives the budgeted counts with each rule
-(``make ber MODEL_BER_ARGS=...``).
+Marks that a closed-form or key-equation failure would set change nothing,
+because such a codeword cannot become a candidate before an increment clears
+its mark. The skip and the split test remove only decodes that would fail,
+so they change no count without budgets. The outer limit also refuses
+locators that would be accepted, and those codewords are taken in a later
+iteration.
 
-.. table:: Residual payload bit errors with the Chien candidate rules
+The rules were first screened on blocks 0 to 1,999 of seed 1 (4.9 x 10^8
+payload bits), in which the decoder without budgets leaves no error. The
+next table gives the residual payload bit errors and, in parentheses, the
+blocks left with errors, from ``make ber MODEL_BLOCKS=2000 MODEL_P_HIGH=
+MODEL_THREADS=3 MODEL_GROUP_IN=G MODEL_GROUP_OUT=G MODEL_BER_ARGS="--no-loads
+--budgeted-only"`` with the rule's make variables. The last two rows add
+``--split-first`` or ``--chien 0`` to ``MODEL_BER_ARGS``, and the column
+without a cap adds ``--cap-in 0``. For 16/12, ``MODEL_GROUP_IN`` is 16 and
+``MODEL_GROUP_OUT`` 12.
 
-   ===================================  ==========  ===============  ============
-   MODEL_BER_ARGS                       3.83e-3     Chien deferrals  4.96e-3
-   ===================================  ==========  ===============  ============
-   (none)                               840,206     2,918,099        14,550,460
-   ``--skip-unchanged``                 316,045     2,507,887        14,126,103
-   ``--split-first``                    8           260,534          13,851,126
-   ``--skip-unchanged --split-first``   8           260,534          13,851,126
-   ===================================  ==========  ===============  ============
+.. table:: Screen of the rules at 3.83e-3, 2,000 blocks of seed 1
 
-The split test brings the budgeted count to that of the unbudgeted decoder,
-8 errors in this run and 1,022 against 914 over the five seeds of section
-7.1, and the skip adds nothing to it. It gets no closer to the target than
-the decoder without budgets. In iterations 1 and 2 it rejects up to 63
-locators of an outer half. With the split test the largest loads grow
-to 70 per outer group in an inner half and 13 flips per class in an outer
-half, so the current budgets defer 10 decodes in 16,345 blocks, with no
-change in the count. The skip alone recovers a factor of 2.7. Neither rule is
-part of the specification, and the receive chain and the DPI-C functions do
-not use them.
+   ==================================  =================  =================  =================
+   Rule                                64/64, cap 160     64/64, no cap      16/12
+   ==================================  =================  =================  =================
+   (none)                              137,326 (830)      101,376 (602)      360,995 (1,990)
+   Outer limit 1:8                     95,157 (623)
+   Outer limit 2:8                     66,772 (471)
+   Outer limit 1:7                     124,769 (791)
+   Outer limit 2:7                     118,212 (769)
+   Skip-unchanged                      82,277 (667)
+   Skip, outer limit 1:8               61,367 (526)
+   Skip, outer limit 2:8               46,981 (426)       26,638 (240)       259,624 (1,974)
+   Skip, outer limit 1:7               81,232 (684)
+   Skip, outer limit 2:7               84,400 (701)
+   Split tests 16                      7,664 (97)
+   Split tests 24                      1,748 (35)
+   Split tests 32                      360 (9)            33 (1)             134,352 (1,887)
+   Skip, split tests 32                187 (4)
+   Outer limit 2:8, split tests 32     713 (15)
+   Skip, limit 2:8, split tests 16     3,685 (70)
+   Skip, limit 2:8, split tests 24     1,150 (24)
+   Skip, limit 2:8, split tests 32     617 (12)           62 (5)
+   Split test first                    10 (1)
+   No Chien budget                                                           97,621 (1,808)
+   ==================================  =================  =================  =================
+
+A limit on degree 7 as well as 8 does worse than one on degree 8 alone,
+because it holds back codewords of seven errors that would be accepted. The
+outer limit also does worse beside the split test than without it, for the
+same reason. The skip and the outer limit together take about two thirds of
+the count away, and the split test removes nearly all of it with group
+budgets of 64. With 16/12 every rule leaves errors in nearly every block,
+and so does the schedule without a Chien budget, because the group budgets
+defer 130 to 220 decodes a block.
+
+The rules that came nearest, and the cheapest pair, were then run over whole
+seeds of 16,345 blocks at 3.83e-3, from ``make ber MODEL_P_HIGH= MODEL_SEED=N
+MODEL_THREADS=3 MODEL_GROUP_IN=G MODEL_GROUP_OUT=G MODEL_BER_ARGS="--no-loads
+--budgeted-only"`` with the rule's make variables, seeds 1 upwards. The next
+table gives the mean count per seed, which is the rate per 4 x 10^9 payload
+bits, with its range where more than one seed was run. Blocks hit and
+deferrals are means per seed as well. The first two rows come from the runs
+of section 7.1.
+
+.. table:: Chien candidate rules at 3.83e-3, 16,345 blocks a seed
+
+   ==============  ======================  =====  ====================================  =======  ==========  ==========
+   Budgets         Rule                    Seeds  Residual (range)                      Blocks   Chien       Flip
+                                                                                        hit      deferrals   deferrals
+   ==============  ======================  =====  ====================================  =======  ==========  ==========
+   None            (reference)             5      183 (8 to 462)                        1.2      0           0
+   64/64, cap 160  (none)                  5      1,143,089 (1,131,273 to 1,155,567)    6,875    3,198,277   988,310
+   64/64, cap 160  Outer limit 1:8         1      816,326                               5,285    2,197,825   1,001,088
+   64/64, cap 160  Outer limit 2:8         1      563,586                               3,925    1,310,368   1,052,161
+   64/64, cap 160  Skip, outer limit 2:8   5      393,812 (386,785 to 402,521)          3,506    1,263,407   1,053,446
+   64/64, cap 160  Split tests 16          1      68,281                                879      1,906,282   1,059,625
+   64/64, cap 160  Split tests 24          1      14,642                                277      1,467,650   1,107,784
+   64/64, cap 160  Split tests 32          1      2,772                                 73       1,115,686   1,152,610
+   64/64, cap 160  Skip, split tests 32    3      1,223 (899 to 1,734)                  43       1,002,665   1,183,025
+   64/64, no cap   (none)                  1      840,206                               4,933    2,918,099   0
+   64/64, no cap   Skip, outer limit 2:8   1      220,056                               1,959    973,241     0
+   64/64, no cap   Split tests 32          2      1,029 (891 to 1,167)                  25       1,031,529   4
+   64/64, no cap   Skip, split tests 32    5      517 (142 to 964)                      11       861,145     9
+   16/12           (none)                  2      2,970,212 (2,965,104 to 2,975,321)    16,273   3,680,890   2,135,423
+   16/12           Skip, outer limit 2:8   1      2,142,813                             16,112   1,806,552   2,407,442
+   16/12           Split tests 32          1      1,104,664                             15,424   1,317,511   2,974,056
+   16/12           Skip, split tests 32    1      1,013,699                             15,319   1,122,957   3,049,721
+   ==============  ======================  =====  ====================================  =======  ==========  ==========
+
+The cost of each rule in logic and latency is estimated by structure in the
+next table, at 190 cells for a general GF(2^12) product and three cells for
+a held flop (specification 14.1). The latency is counted against the outer
+half of zf_outer, whose last decode comes at most 127 cycles after the
+commit, against 128 for its increments to land in the slot.
+
+.. table:: Cost of the candidate rules
+
+   ==============  ==============================================  ==============  ==========================================
+   Rule            Structure                                       Cells           Latency
+   ==============  ==============================================  ==============  ==========================================
+   Outer limit     Length and iteration compares at each of the    about 60        None, taken at the solver output
+                   two solver outputs, iteration per lane
+   Skip-unchanged  64 marks per lane (128 flops), set from a       about 800       None. A mark is set by the end of an
+                   failed job's index, cleared by the group port                   outer half and read a slot later, when
+                   writes and at load, one 64-to-1 read per                        the lane's solver runs again
+                   solver output
+   Split tests     Pipeline of 18 stages: ``x^8``, ``x^10``,       about 105,000   ``N`` + 18 cycles after round 0 starts
+                   ``x^12`` and ``x^14`` modulo the locator        for one test    when every test fails, against 31 for
+                   (about 112 products), then 12 squarings that    a cycle         round 1 to start on time. At one test a
+                   reduce four terms each (384 products), about                    cycle this is 3, 11 and 19 cycles late
+                   9,000 pipeline flops                                            for 16, 24 and 32 tests, so 16 and 24
+                                                                                   tests need two pipelines and 32 need
+                                                                                   three
+   ==============  ==============================================  ==============  ==========================================
+
+No rule brings the budgeted count within the spread of the reference, which
+leaves 8 to 462 errors a seed. The nearest schedule (skip-unchanged with 32
+split tests, group budgets of 64 and no inner cap) leaves 142 to 964 a seed,
+517 per 4 x 10^9 bits against 183, and each seed is 134 to 502 above its
+own reference. It would also need two to three split test pipelines (about
+210,000 to 320,000 cells) to hold its latency, and an inner cap raised to
+about 512. The cheap rules stay three to four orders of magnitude away: the
+skip and the outer limit 2:8 together leave 393,812 with group budgets
+of 64 and 2,142,813 with 16/12. No rule is therefore taken into the
+specification or the receive chain. Because the reference itself leaves 183
+per 4 x 10^9 bits (section 7.7), no Chien candidate rule can meet the
+target within six iterations and the limit of three inner errors in
+iterations 1 and 2.
+
+The skip with the outer limit 2:8 remains the cheap step if one is wanted.
+It costs about 900 cells and no latency, and divides the budgeted count by
+2.9 with group budgets of 64 and by 1.4 with 16/12. With group budgets of 64
+the inner cap of 160 must be derived again, because it defers about 60
+decodes a block and multiplies the count by 3 to 6 beside the split test
+(seed 1: 2,772 against 891 with 32 tests, 899 against 142 with the skip
+added).
 
 7.6 Group budgets of 16 and 12
 ------------------------------
@@ -451,7 +592,7 @@ errors and the blocks left with errors.
    Schedule            Group budgets 64/64           Group budgets 16/12
    ==================  ============================  ================================
    Chien budget 16     0 / 840,206 / 4,933           2,130,539 / 2,975,321 / 16,279
-   Split test          8 / 8 / 1                     3,268,064 / 843,961 / 14,762
+   Split test first    8 / 8 / 1                     3,268,064 / 843,961 / 14,762
    No Chien budget     25 / 8 / 1                    3,525,066 / 791,709 / 14,648
    ==================  ============================  ================================
 
@@ -459,14 +600,15 @@ With 16/12 the decoder leaves errors in at least nine blocks in ten under
 every schedule, and nearly every block runs all twelve halves (a mean of 12.00
 halves, against 11.55 with 64/64 under the Chien budget). The largest group
 load of every half equals its budget, while without budgets the loads go up to
-68 per outer group and 80 per inner group. The split test and the removal of the
+68 per outer group and 80 per inner group. The split test first and the removal of the
 Chien budget, which bring the count to that of the unbudgeted decoder with
 budgets of 64, still leave about 800,000 errors with 16/12. The unbudgeted
 count (8 errors in one block) does not depend on the group budgets. A run
 takes between 2.5 and 4 minutes on two threads.
 
-The tables of sections 7.2 to 7.5 were measured with group budgets of 64.
-``--group 64`` reproduces them whatever values ``zf_map.h`` holds.
+The tables of sections 7.2 to 7.4 were measured with group budgets of 64,
+which ``MODEL_GROUP_IN=64 MODEL_GROUP_OUT=64`` or ``--group 64`` give
+whatever values the package holds.
 
 More update groups cut the cost at the same budgets. Copies of the model with
 16 groups a code (outer group ``cw mod 16``, inner group ``cw div 16``) were
@@ -477,3 +619,69 @@ eight groups and 209,063 without group budgets in the same blocks. Sixteen
 outer groups with eight inner groups left 404,988, and eight outer groups with
 sixteen inner groups 593,106. Sixteen groups a code need sixteen power units a
 bank, about 27,000 more cells in zf_xupd, and the design keeps eight.
+
+7.7 Blocks left with errors without budgets
+-------------------------------------------
+
+The six blocks that the decoder without budgets leaves with errors in the
+five seeds of section 7.1 were decoded again with ``--analyse``, which
+counts the accepted decodes that flipped a bit that was not in error
+(miscorrections), the error bits left after each half, and, at the end,
+the codewords of each code that hold more errors than the code corrects.
+The next table gives the result. A bit on an intersection is one whose inner
+and outer codeword both hold more than ``t`` errors.
+
+.. table:: Blocks left with errors without budgets at 3.83e-3
+
+   ====  ======  ======  ========  =============  ==========  ==========  ==========  ==========
+   Seed  Block   Raw     Residual  Miscorrected   Error bits  On over-    Inner over  Outer over
+                 errors            inner decodes  at the end  loaded      t / 1 to t  t
+                                                              crossings
+   ====  ======  ======  ========  =============  ==========  ==========  ==========  ==========
+   1     7499    1,112   8         17             21          1           0 / 14      1
+   2     6074    1,102   19        10             28          1           0 / 18      2
+   3     3197    1,139   75        22             89          7           1 / 36      8
+   4     7652    1,144   462       20             505         473         76 / 8      42
+   5     5117    1,121   341       40             389         324         50 / 19     33
+   5     13376   1,103   9         27             15          0           0 / 10      1
+   ====  ======  ======  ========  =============  ==========  ==========  ==========  ==========
+
+The error bits left after each of the twelve halves are given in the next
+table, for the same blocks in the same order.
+
+.. table:: Error bits after each half
+
+   ====  ======  =============================================================
+   Seed  Block   Halves 1 to 12
+   ====  ======  =============================================================
+   1     7499    860 838 829 821 670 580 490 391 336 214 123 21
+   2     6074    861 816 793 785 630 584 553 470 388 282 176 28
+   3     3197    915 887 881 881 701 633 591 513 440 347 248 89
+   4     7652    902 851 833 825 710 664 640 617 602 562 531 505
+   5     5117    887 837 813 805 691 654 638 585 551 489 475 389
+   5     13376   864 802 763 747 613 555 517 444 369 241 136 15
+   ====  ======  =============================================================
+
+No outer decode miscorrected in these blocks (0.003 a block on average), and
+every block holds 1,100 or more raw errors against a mean of 1,000. Two
+causes hold them:
+
+- Slow convergence after inner miscorrections. The inner code miscorrects
+  10 to 40 decodes in each of these blocks, against 2.2 a block on average
+  (2,000 blocks of seed 1 without budgets). Every miscorrection adds up to
+  four wrong bits to the outer codewords, which hold about 15 errors each
+  at the start, so each outer half of iterations 1 and 2 removes at most 62
+  bits, and the block is still shrinking by 90 to 160 bits a half when it
+  runs out of iterations. Four blocks (seeds 1, 2, 3 and the second of
+  seed 5) end with their errors in 10 to 36 inner codewords of at most four
+  errors and one to eight outer codewords over ``t``, so that one more inner
+  half would correct them. Six iterations are fixed by the requirements, so
+  this is a property of the code and schedule, not of a budget.
+- Intersection patterns. In the blocks of seeds 4 and 5, 473 of 505 and 324
+  of 389 error bits lie where an inner codeword of five or more errors
+  crosses an outer codeword of nine or more, and each of the last three
+  halves removes only 14 to 86 bits.
+
+No budget or candidate rule is involved, since none applies in this decode.
+A rule that spends fewer Chien jobs can at best bring the budgeted count to
+this reference.
