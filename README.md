@@ -82,15 +82,22 @@ Storage is 67 single-port macros of 256 by 64 bits, 1,097,728 bits, against
 the limit of 1.1 Mbit.
 
 The operating point is a raw bit error rate of 3.83 x 10^-3 (specification
-7.6). The residual payload bit errors of the model in 16,345 blocks
-(4.0 x 10^9 payload bits) with six iterations are given in the next table
-(`make ber`, which runs both rates). The target is fewer than 10 at the
-operating point.
+7.6). The next table gives the residual payload bit errors of the model with
+six iterations per 4 x 10^9 payload bits, as the mean over seeds of 16,345
+blocks, beside the count without budgets over the same seeds (`make ber`
+with `MODEL_SEED`, per-seed figures and commands in doc/model.rst, section
+7). The target is fewer than 10 with the budgeted schedule.
 
-| Raw bit error rate | Budgeted schedule | Unbudgeted |
-|---|---|---|
-| 3.83 x 10^-3 (operating point) | 2,975,321 | 8 |
-| 4.96 x 10^-3 (Eb/N0 5.5 dB per payload bit) | 14,545,678 | 13,850,989 |
+| Budgeted schedule | Seeds | Budgeted | Unbudgeted | Target |
+|---|---|---|---|---|
+| Design budgets (group budgets 16/12) | 2 | 2,970,212 | 14 | fewer than 10 |
+| Group budgets 64/64 | 5 | 1,143,089 | 183 | fewer than 10 |
+| 64/64, skip-unchanged and outer limit 2:8 | 5 | 393,812 | 183 | fewer than 10 |
+| 64/64 without inner cap, skip-unchanged and 32 split tests | 5 | 517 | 183 | fewer than 10 |
+
+At 4.96 x 10^-3 (Eb/N0 5.5 dB per payload bit) neither schedule converges:
+seed 1 leaves 14,545,678 errors with the design budgets and 13,850,989
+without budgets.
 
 The receive delay is 2,652 words (26 rows) plus 13 cycles, and the transmit
 delay 816 words plus 4 cycles (`make test`, scenario `tx_loopback_clean`).
@@ -133,15 +140,21 @@ or, in one case, waived as equivalent.
   its group FIFO writes, and the full-size design -305 ps (`make synth`).
   Layout has not been run (`make pnr` is not set up), nor the equivalence
   check and the gate-level top-level test.
-- The residual error target is missed. At the operating point the model
-  leaves 2,975,321 payload bit errors in 4.0 x 10^9 with the budgeted schedule
-  and 8 without budgets, against fewer than 10 (`make ber`). With group
-  budgets of 64 the budgeted count is 840,206. The Chien budget of 16 spends
-  its jobs on locators that do not split, and a split test ahead of the budget
-  would recover the unbudgeted count at about 150,000 cells. The group budgets
-  of 16 and 12 are the largest that the lane bound allows at one correction a
-  cycle per group port. The unbudgeted decoder leaves 8 to 462 errors over
-  five seeds (doc/model.rst, section 7).
+- The residual error target is missed (`make ber`, doc/model.rst, section
+  7). At the operating point the model leaves 2,970,212 payload bit errors
+  per 4 x 10^9 bits with the design budgets and 1,143,089 with group budgets
+  of 64, against fewer than 10. The decoder without budgets leaves 183 over
+  five seeds (8 to 462 a seed), so no Chien candidate rule can meet the
+  target. Its blocks are held by slow convergence after inner
+  miscorrections and by intersection patterns, within six iterations. No
+  candidate rule comes within the spread of that count. The skip-unchanged
+  rule with the outer limit 2:8 costs about 900 cells and leaves
+  393,812. The nearest rule (skip-unchanged with 32 split tests, 517)
+  needs group budgets of 64, no inner cap and about 210,000 to 320,000 cells
+  of split test pipelines, so none is adopted. With group budgets of 64 the
+  inner cap of 160 defers about 60 decodes a block. The group budgets
+  of 16 and 12 are the largest that the lane bound allows at one correction
+  a cycle per group port.
 - The two worst cases of a lane's halves do not fit the lane's 272 cycles
   together: the inner half after a worst-case outer half would end at slot
   cycle 145 (specification 8.3). zf_sched evaluates a half only at the end
