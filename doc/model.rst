@@ -311,7 +311,7 @@ decodes a block (988,310 a seed), because the cap was sized for group
 budgets of 16 and 12, which allow at most 128 crossing corrections in an
 inner half. Without the cap, seed 1 leaves 840,206, the figure that section
 7.2 gives for the cap of 512. With group budgets of 16 and 12 the budgeted
-count is 2,975,321 for seed 1 and 2,965,104 for seed 2 (section 7.5). At
+count is 2,974,680 per seed over seeds 1 to 3 (section 7.5). At
 4.96e-3 neither schedule converges (seed 1 with group budgets of 16 and 12
 leaves 14,545,678 errors budgeted and 13,850,989 without budgets, not run
 again), and an outer codeword holds about 19 errors on average.
@@ -509,21 +509,21 @@ of section 7.1.
    ==============  ======================  =====  ====================================  =======  ==========  ==========
    None            (reference)             5      183 (8 to 462)                        1.2      0           0
    64/64, cap 160  (none)                  5      1,143,089 (1,131,273 to 1,155,567)    6,875    3,198,277   988,310
-   64/64, cap 160  Outer limit 1:8         1      816,326                               5,285    2,197,825   1,001,088
-   64/64, cap 160  Outer limit 2:8         1      563,586                               3,925    1,310,368   1,052,161
+   64/64, cap 160  Outer limit 1:8         2      809,124 (801,921 to 816,326)          5,259    2,194,944   1,002,861
+   64/64, cap 160  Outer limit 2:8         5      557,457 (546,597 to 568,176)          3,898    1,308,681   1,053,444
    64/64, cap 160  Skip, outer limit 2:8   5      393,812 (386,785 to 402,521)          3,506    1,263,407   1,053,446
-   64/64, cap 160  Split tests 16          1      68,281                                879      1,906,282   1,059,625
-   64/64, cap 160  Split tests 24          1      14,642                                277      1,467,650   1,107,784
-   64/64, cap 160  Split tests 32          1      2,772                                 73       1,115,686   1,152,610
-   64/64, cap 160  Skip, split tests 32    3      1,223 (899 to 1,734)                  43       1,002,665   1,183,025
-   64/64, no cap   (none)                  1      840,206                               4,933    2,918,099   0
-   64/64, no cap   Skip, outer limit 2:8   1      220,056                               1,959    973,241     0
-   64/64, no cap   Split tests 32          2      1,029 (891 to 1,167)                  25       1,031,529   4
+   64/64, cap 160  Split tests 16          2      66,828 (65,376 to 68,281)             864      1,904,730   1,060,875
+   64/64, cap 160  Split tests 24          2      14,686 (14,642 to 14,731)             261      1,467,332   1,108,864
+   64/64, cap 160  Split tests 32          5      4,347 (2,772 to 5,882)                89       1,115,857   1,153,047
+   64/64, cap 160  Skip, split tests 32    5      1,615 (899 to 2,500)                  45       1,002,173   1,183,601
+   64/64, no cap   (none)                  5      836,255 (828,614 to 845,449)          4,875    2,916,927   0
+   64/64, no cap   Skip, outer limit 2:8   5      215,870 (209,380 to 224,644)          1,944    969,746     0
+   64/64, no cap   Split tests 32          5      1,746 (891 to 2,883)                  30       1,032,505   4
    64/64, no cap   Skip, split tests 32    5      517 (142 to 964)                      11       861,145     9
-   16/12           (none)                  2      2,970,212 (2,965,104 to 2,975,321)    16,273   3,680,890   2,135,423
-   16/12           Skip, outer limit 2:8   1      2,142,813                             16,112   1,806,552   2,407,442
+   16/12           (none)                  3      2,974,680 (2,965,104 to 2,983,614)    16,276   3,682,439   2,135,019
+   16/12           Skip, outer limit 2:8   3      2,137,817 (2,127,759 to 2,142,879)    16,099   1,805,973   2,412,923
    16/12           Split tests 32          1      1,104,664                             15,424   1,317,511   2,974,056
-   16/12           Skip, split tests 32    1      1,013,699                             15,319   1,122,957   3,049,721
+   16/12           Skip, split tests 32    3      1,015,491 (1,010,930 to 1,021,844)    15,281   1,123,941   3,053,980
    ==============  ======================  =====  ====================================  =======  ==========  ==========
 
 The cost of each rule in logic and latency is estimated by structure in the
@@ -560,7 +560,7 @@ own reference. It would also need two to three split test pipelines (about
 210,000 to 320,000 cells) to hold its latency, and an inner cap raised to
 about 512. The cheap rules stay three to four orders of magnitude away: the
 skip and the outer limit 2:8 together leave 393,812 with group budgets
-of 64 and 2,142,813 with 16/12. No rule is therefore taken into the
+of 64 and 2,137,817 with 16/12. No rule is therefore taken into the
 specification or the receive chain. Because the reference itself leaves 183
 per 4 x 10^9 bits (section 7.7), no Chien candidate rule can meet the
 target within six iterations and the limit of three inner errors in
@@ -570,9 +570,9 @@ The skip with the outer limit 2:8 remains the cheap step if one is wanted.
 It costs about 900 cells and no latency, and divides the budgeted count by
 2.9 with group budgets of 64 and by 1.4 with 16/12. With group budgets of 64
 the inner cap of 160 must be derived again, because it defers about 60
-decodes a block and multiplies the count by 3 to 6 beside the split test
-(seed 1: 2,772 against 891 with 32 tests, 899 against 142 with the skip
-added).
+decodes a block and multiplies the count by 2.5 to 3 beside the split test
+(five seeds: 4,347 against 1,746 with 32 tests, 1,615 against 517 with the
+skip added).
 
 7.6 Group budgets of 16 and 12
 ------------------------------

@@ -90,7 +90,7 @@ with `MODEL_SEED`, per-seed figures and commands in doc/model.rst, section
 
 | Budgeted schedule | Seeds | Budgeted | Unbudgeted | Target |
 |---|---|---|---|---|
-| Design budgets (group budgets 16/12) | 2 | 2,970,212 | 14 | fewer than 10 |
+| Design budgets (group budgets 16/12) | 3 | 2,974,680 | 34 | fewer than 10 |
 | Group budgets 64/64 | 5 | 1,143,089 | 183 | fewer than 10 |
 | 64/64, skip-unchanged and outer limit 2:8 | 5 | 393,812 | 183 | fewer than 10 |
 | 64/64 without inner cap, skip-unchanged and 32 split tests | 5 | 517 | 183 | fewer than 10 |
@@ -141,7 +141,7 @@ or, in one case, waived as equivalent.
   Layout has not been run (`make pnr` is not set up), nor the equivalence
   check and the gate-level top-level test.
 - The residual error target is missed (`make ber`, doc/model.rst, section
-  7). At the operating point the model leaves 2,970,212 payload bit errors
+  7). At the operating point the model leaves 2,974,680 payload bit errors
   per 4 x 10^9 bits with the design budgets and 1,143,089 with group budgets
   of 64, against fewer than 10. The decoder without budgets leaves 183 over
   five seeds (8 to 462 a seed), so no Chien candidate rule can meet the
