@@ -359,14 +359,24 @@ def table_header(seed, revision):
 # ============================================================================
 
 
-def candidates(revision, taken):
+def changed_files(since, revision):
+    listing = subprocess.run(
+        ["git", "diff", "--name-only", since, revision, "--", "rtl/"],
+        capture_output=True,
+        text=True,
+        check=True,
+    ).stdout
+    return set(listing.split())
+
+
+def candidates(revision, taken, only=None):
     files = git_files(revision)
     lists = unit_lists(revision, files)
     pool = {kind: [] for kind in CLASSES}
     for path in sorted(files):
         if not re.fullmatch(r"rtl/zf_\w+\.sv", path) or path.endswith("_pkg.sv"):
             continue
-        if path in EXCLUDED_FILES:
+        if path in EXCLUDED_FILES or (only is not None and path not in only):
             continue
         unit, test = file_unit(path, lists)
         text = git_text(revision, path)
@@ -420,6 +430,9 @@ def main():
     parser.add_argument(
         "--add", type=int, default=0, help="append this many rows per class to an existing table"
     )
+    parser.add_argument(
+        "--since", help="draw only from RTL files that changed after this git revision"
+    )
     args = parser.parse_args()
 
     revision = subprocess.run(
@@ -440,10 +453,19 @@ def main():
         per_class = PER_CLASS
         header = table_header(args.seed, revision)
 
-    chosen = draw(candidates(revision, taken), args.seed, per_class, unit_counts)
+    only = None
+    scope = ""
+    if args.since:
+        since = subprocess.run(
+            ["git", "rev-parse", args.since], capture_output=True, text=True, check=True
+        ).stdout.strip()
+        only = changed_files(since, revision)
+        scope = f", files changed since {since}"
+
+    chosen = draw(candidates(revision, taken, only), args.seed, per_class, unit_counts)
 
     if args.add:
-        header.append(f"# Draw: seed {args.seed}, revision {revision}")
+        header.append(f"# Draw: seed {args.seed}, revision {revision}{scope}")
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
     for row in chosen:
         row["id"] = f"m{next_id:02d}"
