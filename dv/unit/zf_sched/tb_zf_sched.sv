@@ -1349,6 +1349,39 @@ module tb_zf_sched;
              owed_relocks, cycle);
   endtask
 
+  // A block that ends on an odd slot end while the grid runs, three slots off
+  // the cadence of the block before it. It is due in lane 1 and must not
+  // restart the grid. The third block then waits for lane 0.
+  int odd_entries;
+
+  // The model's grid has taken the new parity by the rising edge
+  always @(posedge clk) begin
+    if (rst_n && stepping && blk_valid && blk_admit && slot_odd) odd_entries++;
+  end
+
+  task automatic scenario_odd_slot();
+    block_c list[$];
+    block_c b;
+    gap_pct     = 0;
+    odd_entries = 0;
+    for (int k = 0; k < 3; k++) begin
+      b = new_block(MAX_ITER, 1'b1);
+      add_stuck_core(b, (9 * k + 4) % OUT_CW, (17 * k + 6) % IN_CW);
+      add_random_errors(b, 12);
+      list.push_back(b);
+    end
+    plan_end.push_back(60);
+    plan_id.push_back(list[0].id);
+    plan_end.push_back(60 + BLOCK_WORDS + 3 * SLOT_WORDS);
+    plan_id.push_back(list[1].id);
+    plan_end.push_back(60 + 2 * BLOCK_WORDS + 3 * SLOT_WORDS);
+    plan_id.push_back(list[2].id);
+    run_until_idle(2);
+    if (odd_entries != 2)
+      $fatal(1, "odd slot: %0d blocks entered an odd slot, expected 2", odd_entries);
+    $display("odd slot: done at cycle %0d", cycle);
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1408,6 +1441,8 @@ module tb_zf_sched;
     scenario_r8(18);
     apply_reset();
     scenario_r8(0);
+    apply_reset();
+    scenario_odd_slot();
     $display("PASS tb_zf_sched");
     $finish;
   end
