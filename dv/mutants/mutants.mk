@@ -6,7 +6,7 @@
 MUTANT_DIR     := $(BUILD)/mutants
 MUTANT_TABLE   := dv/mutants/mutants.tsv
 MUTANT_JOINED  := dv/mutants/joined.txt
-MUTANT_JOBS    ?= 3
+MUTANT_JOBS    ?= 2
 MUTANT_TIMEOUT ?= 300
 
 # Every mutant runs a unit testbench or a top-level scenario on a copy of the

@@ -199,7 +199,7 @@ def main():
     parser.add_argument("--joined", help="run only rows of the units listed in this file")
     parser.add_argument("--ids", nargs="*", help="run only these rows")
     parser.add_argument("--out", default="build/mutants")
-    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=300, help="wall-clock limit per step")
     parser.add_argument("--unit-command", required=True, help="unit test command ({files}, {top})")
     parser.add_argument("--lint-command", required=True, help="build check command ({unit})")
