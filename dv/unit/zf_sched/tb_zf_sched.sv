@@ -835,16 +835,6 @@ module tb_zf_sched;
       end
       stop = pend_cut[lane] || block_clean(b) ||
         (!lane_inner[lane] && lane_iter_ref[lane] == b.iterations);
-      if (cycle < 10000)
-        $display(
-          "DBG stop lane %0d blk %0d cycle %0d stop %0d inner %0d iter %0d",
-          lane,
-          lane_blk[lane],
-          cycle,
-          stop,
-          lane_inner[lane],
-          lane_iter_ref[lane]
-        );
       if (stop) begin
         if (pend_cut[lane]) expect_cut++;
         else expect_decoded++;
@@ -1108,8 +1098,6 @@ module tb_zf_sched;
     end
     repeat (extra_slots * SLOT_WORDS * 2) @(negedge clk);
     check_counters("idle");
-    $display("DBG idle at %0d decoded %0d cut %0d inner %0d outer %0d", cycle, seen_decoded,
-             seen_cut, seen_uncorr_inner, seen_uncorr_outer);
   endtask
 
   task automatic apply_reset();
