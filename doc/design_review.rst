@@ -12,7 +12,8 @@ Design review record
 ========
 
 The architecture was reviewed twice before RTL design, by readers who had only
-the requirements and the plan. Each row below is a case that broke the plan,
+the requirements and the plan, and each later revision of the plan and of the
+specification was reviewed in the same way. Each row below is a case that broke the plan,
 the fix now in the specification, and the test or run that covers it. The
 tests are named as in the Makefile (``make test``) and the model tests
 (``make model-test``). A test that is listed in dv/tests/known_failures.txt
@@ -185,19 +186,24 @@ README's known issues.
        half of the retiring block reads outer syndromes until slot cycle
        152, while a waiting block's syndromes move into the same lane's
        banks at cycle 135 (specification 8.3, 8.5).
-     - Open. It needs the two worst cases in one lane, which do not fit the
-       lane bound today (T7). The move must wait for the solver read, or the
-       worst cases must fit.
-     - ``wait_solver_read``
+     - Fixed in part. The outer commit waits until the lane's last solver
+       pair is ``OUTER_COMMIT_GAP`` cycles old, and a waiting block's
+       syndromes move only once the other lane's solver read is over
+       (specification 8.3, 8.5). An admission that finds that read still
+       open is refused and counted as cut, which the model does not do.
+       ``a_admit_has_lane`` reports it, and it stays listed.
+     - ``wait_solver_read``, which passes in both simulators
    * - T3
      - High
      - An outer half that follows an inner half held past its slot has no
        stated start, and waiting would carry 17 cycles of slip into every
        iteration, so the last half of a block could end after its first
        word is read (specification 8.3, 9.2).
-     - Open, same cause as T2. The half bound assertions of zf_sched fire
-       in that case.
-     - ``wait_worst_halves``
+     - Fixed in part. A half that is open at its slot end is evaluated when
+       it lands, and the lane takes its step then (specification 8.3). The
+       lane can still fall behind the grid when both halves of several
+       iterations reach their worst case (V3, V7), which stays listed.
+     - ``wait_worst_halves``, which passes in both simulators
    * - T4
      - High
      - The flip deadline assumes that every flip of a slot is offered to
@@ -205,25 +211,38 @@ README's known issues.
        priority lets the next slot's flips to one class go first, so the
        last flips of a block can be offered after its first word is read
        (specification 9.1, 9.2).
-     - Open. The pending-flip assertion at every output read catches a
-       late flip in simulation.
-     - ``retire_class_burst``
+     - Fixed in the specification. Eight shared engines apply the flips in
+       queue order, and the deadline of specification 9.3 is derived from
+       the half and round budgets and the queue depth, with no assumption
+       about offer order. The hold at acceptance that this derivation needs
+       is not built, and zf_xupd still keeps flip stores ahead of its ports,
+       so the deadline of the RTL rests on the pending-flip assertion in
+       simulation. Listed.
+     - ``retire_class_burst``, which passes in both simulators
    * - T5
      - Medium
      - Whether an admitted block enters the free lane or waits depends on
        when the previous block's last half ends, which timing inside a
        half leaves free. With a relock in the next slot, the block is
        either cut after its first half or dropped (specification 8.2).
-     - Open. Lane freedom must be decided from slot-level events only.
-     - ``relock_lane_entry``
+     - Open. The lane is free at an admission if its half was evaluated by
+       the admission cycle (specification 8.2). The model frees it by the
+       outcome of the half, so the two differ when that half ends clean
+       after the admission. ``a_admit_lane_settled`` reports the case.
+       Listed.
+     - ``relock_lane_entry`` and ``early_stop_relock``, which pass in both
+       simulators
    * - T6
      - Medium
      - The drain of one lane's outer half can meet the first updates of the
        other lane's next outer half at one inner group port, and no
        priority is stated (specification 8.6).
-     - Open. The ports must be stated per lane, or the priority and its
-       cost in the drain rows.
-     - ``outer_drain_meet``
+     - Fixed. An outer half commits only after the outer decoder has
+       delivered the other lane's outer half, and its first decode comes
+       ``OUTER_FIRST_DEC`` = 20 cycles after the commit, later than the 18
+       cycles of the other lane's drain, so two outer drains never meet at a
+       port (specification 8.6).
+     - ``outer_drain_meet``, which passes in both simulators
    * - T7
      - Low
      - The stated condition for the two worst cases to fit one lane was
@@ -243,10 +262,10 @@ README's known issues.
    * - T9
      - Low
      - The counters of a waiting block that a relock drops were not stated.
-     - Open. A dropped block counts only in ``BLK_CUT`` in the model and
-       the RTL, and the specification does not yet say so.
-     - ``relock_drop_wait``, with every counter against the model. It
-       fails, because the RTL does not count the dropped block as cut.
+     - Fixed. A dropped waiting block is counted as cut, with zero
+       uncorrectable counts and in no other counter (specification 8.4).
+     - ``relock_drop_wait``, with every counter against the model, which
+       passes in both simulators
 
 6. Third revision review
 ========================
@@ -272,40 +291,66 @@ zf_bufctl may change.
        inner group 0, which the next inner half of the lane reads first. At
        one write a cycle per group the read of group 0 starts late, and the
        lane chain overruns the slot.
-     - The budget is 12 crossings per inner group in an outer half, written
-       at one codeword a cycle, and the drain is a row of the worst case of
-       the outer half. The next inner half reads the inner syndromes only
-       after every update of the outer half has landed (specification 8.3,
-       8.6).
-     - ``chien_inner_group0``
+     - Open. The budget is 12 crossings per inner group in an outer half,
+       written at one codeword a cycle, and the drain of 18 cycles is a row
+       of the worst case of the outer half (specification 8.3, 8.6). A late
+       outer half is evaluated when it lands and delays the lane's next
+       half, but per-group readiness and wider ports are not built, so both
+       worst cases together need 297 cycles of the lane's 272. Listed.
+     - ``chien_inner_group0``, which passes in both simulators
    * - R17
      - High
      - Both lanes' halves of one slot reach their flip budgets on one macro,
        with the last decodes of a block's last half on it, so the flips of
        that half queue behind the other lane's and land late.
-     - One flip store and one read-modify-write engine per macro class,
-       flip budgets of 20 and 13 per class and half, and a deadline that
-       counts the other lane's flips and the earlier halves' ahead of the
-       last half's (specification 9.1, 9.2).
-     - ``flip_budget_macro``
+     - Eight shared read-modify-write engines that serve both lanes in
+       queue order, round budgets of 8 flips per class for 32 inner
+       codewords or four Chien decodes beside the half budgets of 20 and 13,
+       and a deadline of B+195 against the read at B+206 that counts the
+       other lane's flips and the earlier halves' (specification 7.3, 9.1,
+       9.3).
+     - ``flip_budget_macro``, which passes in both simulators
    * - R18
      - High
      - Four-error inner decodes on every engine while the flip queues are
        full leave more flips in flight than the flip storage holds, so a
        flip is lost or a store overflows.
-     - The inner flip store holds 2 x ``INNER_CAP`` = 320 flips, a class
-       ring holds 18, and a flip that is not taken is held by its requester
-       until it is (specification 7.3, 9.1, 9.2).
-     - ``flip_queue_hold``
+     - Open in the RTL. The specification holds off the producers at
+       acceptance, with the pipelines behind it on stage enables (9.2).
+       zf_outer has its decode hold, but zf_inner and the inner issue do
+       not, so zf_xupd keeps its flip stores of 320 inner and 128 outer
+       positions, and a flip that is not taken is held by its requester
+       until it is. Listed.
+     - ``flip_queue_hold``, which passes in both simulators
+   * - R19
+     - Medium
+     - With skip-unchanged, a retiring block's last Chien decodes set
+       failure flags on codewords that already belong to the next block in
+       that lane, so the RTL denies a Chien job that the model gives.
+     - Not adopted, so nothing is built. The model's rule sets no flag in a
+       block's last half and clears a lane's flags when a block's outer
+       syndromes are loaded (model description 7.5).
+     - Model test ``chien_unchanged_handoff``, at block level and through
+       the receive chain
+   * - R20
+     - Medium
+     - A split test of about 18 stages ahead of the first Chien round does
+       not fit the inner slot.
+     - Not adopted. The model runs it only on the candidates after the
+       first round, at most N a half. With one test a cycle, round 1 would
+       start N + 18 cycles after round 0 against 31 available, and two to
+       three test pipelines of about 105,000 cells each would be needed
+       (model description 7.5).
+     - ``make ber`` with ``MODEL_SPLIT_TESTS`` = 16, 24 and 32 over five
+       seeds, and model test ``chien_split_tests``
 
 7. Review of the third revision's specification
 ===============================================
 
 The specification of the third revision was reviewed by working cases at
 full rate through it and the requirements only. The findings are listed in
-the next table. The fix column is left open until the rebuild of
-zf_sched, zf_xupd and zf_bufctl is merged. Scenarios that fail on the
-present design are listed in dv/tests/known_failures.txt.
+the next table. Open findings stand in the README's known issues, and
+scenarios that fail are listed in dv/tests/known_failures.txt.
 
 .. list-table:: Review of the third revision's specification
    :header-rows: 1
@@ -320,7 +365,9 @@ present design are listed in dv/tests/known_failures.txt.
      - High
      - The chosen budgets leave far more residual errors than target 2
        allows at the operating point, and the miss is not listed.
-     - Open
+     - Open. No Chien candidate rule brings the budgeted count within the
+       spread of the count without budgets, which itself misses the target
+       (183 per 4 x 10^9 bits over five seeds, model description 7). Listed.
      - ``make ber`` (both rates, 16,345 blocks, budgeted and unbudgeted)
    * - V2
      - High
@@ -328,16 +375,23 @@ present design are listed in dv/tests/known_failures.txt.
        after a worst outer half and ends with 16 crossings on one outer
        group is still reading outer syndromes for the solver when the
        waiting block is admitted to its lane.
-     - Open
-     - ``wait_group0_read``, which fails (a_commit_lane_complete). The proof
+     - Fixed in part. The commit of outer half 6 waits for the commit gap,
+       so the late solver read no longer meets it. A waiting block whose
+       other lane's solver read is still open at admission is refused and
+       counted as cut (specification 8.5, ``a_admit_has_lane``), and the
+       staging of the arriving block's outer syndromes is not built. Listed.
+     - ``wait_group0_read``, which passes in both simulators. The proof
        that the last solver read ends before the move is not written.
    * - V3
      - High
      - A waiting block whose iterations 5 and 6 both reach the worst case
        commits its last half late, so its last flips can land after the
        first word of the block is read.
-     - Open
-     - ``wait_last_iterations``, which fails (a_commit_lane_complete), with
+     - Open. A late half is evaluated when it lands, but both worst cases
+       of one iteration need 297 cycles of the lane's 272, so a lane can
+       fall behind the grid, and with the lag of several worst iterations a
+       last half's flips could meet the first output read. Listed.
+     - ``wait_last_iterations``, which passes in both simulators, with
        ``a_no_pending_at_read`` of zf_bufctl on in every test. The
        cycle-exact model run of the engines is not written.
    * - V4
@@ -345,8 +399,11 @@ present design are listed in dv/tests/known_failures.txt.
      - Bursts of four-correction decodes that fill one outer group each
        stall the inner half at the four-entry group FIFOs, so the half runs
        past its bound.
-     - Open
-     - ``group_fifo_bursts``, which fails (a_commit_lane_complete), with the
+     - Open in the specification. The group FIFOs hold four entries, and
+       the hold at acceptance of specification 9.2 would stall the inner
+       half behind them. The hold is not built, and the half bounds of
+       section 8.3 do not yet count such a stall. Listed with the hold.
+     - ``group_fifo_bursts``, which passes in both simulators, with the
        half bound assertions of zf_sched on. The zf_sched and zf_xupd unit
        scenario is not written.
    * - V5
@@ -354,19 +411,27 @@ present design are listed in dv/tests/known_failures.txt.
      - The worst case of a half leaves out the hold after its last result
        while a flip engine's queue is full, so a half can end far past its
        bound.
-     - Open
-     - ``flip_engine_tail``, which passes. No proof that every half is
-       evaluated within its bound is written.
+     - Open in the specification. Section 9.2 states that the worst case of
+       a half must count a hold of up to 62 cycles after its last result,
+       and section 8.3 does not yet. The RTL has no hold at acceptance, so
+       no half waits for a flip queue. The round budgets defer the tail
+       that the scenario builds. Listed.
+     - ``flip_engine_tail``, whose case check fails because the round
+       budgets defer the tail it builds (known failure). No proof that every
+       half is evaluated within its bound is written.
    * - V6
      - High
      - The structure estimates add up to far more cells than the limit.
-     - Open
+     - Open. ``make synth`` gives 705,044 cells for the full-size design
+       with the units kept in place, against 450,000. Each unit over its
+       share is listed with the structure that sets it.
      - ``make synth``, per unit and at full size
    * - V7
      - Medium
      - A lane iteration at its worst case takes more than the 272 cycles of
        two slots, and the lag passes to the other lane and the next block.
-     - Open
+     - Open. The lane needs 297 cycles from commit to commit with both
+       worst cases (specification 8.3). Listed.
      - Not written. No proof of a lag bound across lanes and blocks exists,
        and the model has no timing to log a lag.
    * - V8
@@ -375,21 +440,28 @@ present design are listed in dv/tests/known_failures.txt.
        evaluated after the next block's last word, so the design makes that
        block wait while the model starts it. A relock in the next slot then
        cuts them differently.
-     - Open
+     - Open, the same rule as T5. The design frees the lane only by an
+       evaluation made by the admission cycle, and the model by the outcome
+       of the half. ``a_admit_lane_settled`` reports the case. Listed.
      - ``early_stop_relock``, which passes, so the present design takes the
        model's lane for the block in this case.
    * - V9
      - Medium
      - The storage total exceeds 1.1 Mbit, and the transmit delay is longer
        than the inner parity needs.
-     - Open
+     - No fault. The transmit store is 15 macros of 256 by 64 bits, since
+       the outer parity is computed as a row leaves it, so the 67 macros
+       hold 1,097,728 bits, under 1.1 Mbit (specification 6.2). A shorter
+       transmit delay would save one macro and is not taken.
      - ``make synth`` for the macro list. The transmit test at a shorter
        delay is not written.
    * - V10
      - Low
      - The unit structure differs from the requirements without a stated
        reason, and one example contradicts ``OUTER_DONE_LATENCY``.
-     - Open
+     - Fixed in the specification. Section 1 states the three departures
+       from the requirements' unit list with their reasons, and the drain
+       example of section 8.6 is given at the outer done bound.
      - Unit test ``zf_outer`` (16 Chien jobs of degree 8 against the
        done bound)
    * - V11
@@ -398,12 +470,16 @@ present design are listed in dv/tests/known_failures.txt.
        to the corrected-bit counters, while the Hamming distance is 0. The
        stored inner syndromes also differ from those of the held data after
        a block's last half.
-     - Open
-     - ``miscorrect_restore``, which passes. The assertion of the syndrome
+     - No fix. The double count stands in the known issues (R10), and
+       specification 8.5 states that a block's last half leaves its banks
+       unchanged, because no decode reads them again.
+     - ``miscorrect_restore``, which passes in both simulators. The assertion of the syndrome
        invariant is not written.
    * - V12
      - Low
      - The transmitter never relocks, so a step in the client's frame phase
        leaves the output misframed until reset.
-     - Open
+     - No change. A start-of-frame that disagrees with the transmitter's
+       frame counter is reported and ignored (specification 10), so a
+       client that moves its frame phase must reset the transmit path.
      - Not written
