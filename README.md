@@ -9,8 +9,8 @@ time. It is instantiated once per line port.
 ## Block diagram
 
 ```
- line rx ──► zf_rx_align ──┬──► zf_bufctl (2,652-word store, flip rings) ──► zf_rx_out ──► client rx
- (320 b)     FAS search,   │        ▲ flips                                    tags, counters
+ line rx ──► zf_rx_align ──┬──► zf_bufctl (2,652-word store, flip engines) ──► zf_rx_out ──► client rx
+ (320 b)     FAS search,   │        ▲ flips                                      tags, counters
              descrambler   │        │
                            └──► zf_rx_map ──► zf_sched ──► zf_inner (4 engines) ──┐
                                 syndromes     lane     ──► zf_outer (KES, Chien) ─┤
@@ -30,10 +30,11 @@ time. It is instantiated once per line port.
   block interleave, with the bit map given as formulas in the specification.
 - Syndrome-domain decoding of two blocks at once in alternating halves, up to
   six iterations, early stop, limited inner corrections in iterations 1 and 2,
-  a Chien budget of 16 outer searches per half, a flip budget per macro class,
-  an inner correction cap and an update budget per codeword group, all applied
-  as count rules in decode order, so timing inside a half never changes a
-  result.
+  a Chien budget of 16 outer searches per half, flip budgets per macro class
+  for each half and each round of decodes, an inner correction cap and an
+  update budget per codeword group, all applied as count rules in decode
+  order, so timing inside a half never changes a result. A half that runs past
+  its slot is evaluated when its last update lands.
 - Fixed receive delay of 2,652 words (26 rows) and transmit delay of 816 words.
 - Correction, uncorrectable, deferral and block counters read through a
   snapshot, and level interrupts.
@@ -59,24 +60,31 @@ listed in [tools/README.rst](tools/README.rst).
 ## Measured results
 
 Each figure names the make target that measured it. Cell counts are from
-synthesis at 425 MHz against the ASAP7 slow corner, macros excluded, and slack
-is the synthesis estimate with an ideal clock (`make synth`). The shares are
-those of the area plan, and the structure estimates are in section 14 of the
+synthesis at 425 MHz against the ASAP7 slow corner, macros excluded (`make
+synth`). Slack is the synthesis estimate with an ideal clock, and beside it
+the estimate that synthesis gives for the layout. The shares are those of the
+third area plan, and the structure estimates are in section 14 of the
 specification.
 
-| Unit | Cells | Share | Worst slack (ps) |
-|---|---|---|---|
-| zf_rx_align | 16,572 | 17,000 | +889 |
-| zf_rx_map | 66,646 | 40,000 | +758 |
-| zf_sched | 120,240 | 105,000 | +76 |
-| zf_inner | 46,929 | 48,000 | +11 |
-| zf_outer | 175,959 | 130,000 | +106 |
-| zf_xupd | 176,103 | 28,000 | -126 |
-| zf_bufctl | 65,872 | 20,000 | +484 |
-| zf_rx_out and zf_regs | 7,138 | 7,000 | +367 |
-| zf_tx | 67,095 | 40,000 | +555 |
-| Sum of units | 742,554 | 444,000 | |
-| zf_top, full size | 782,333 | 450,000 | -305 |
+| Unit | Cells | Share | Slack, ideal clock (ps) | Slack, layout estimate (ps) |
+|---|---|---|---|---|
+| zf_rx_align | 16,572 | 17,000 | +889 | +569 |
+| zf_rx_map | 66,009 | 45,000 | +296 | +241 |
+| zf_sched | 120,240 | 94,000 | +76 | +70 |
+| zf_inner | 46,929 | 47,000 | +11 | +27 |
+| zf_outer | 172,409 | 135,000 | +74 | +108 |
+| zf_xupd | 160,912 | 40,000 | -357 | +79 |
+| zf_bufctl | 28,817 | 20,000 | +213 | +167 |
+| zf_rx_out and zf_regs | 7,138 | 7,000 | +367 | +426 |
+| zf_tx | 58,237 | 40,000 | +617 | +335 |
+| Sum of units | 677,263 | 445,000 | | |
+| Top level and wrappers | 27,781 | 4,000 | | |
+| zf_top, full size | 705,044 | 450,000 | -480 | +88 |
+
+The full-size design is synthesized with every unit kept in place. Its count
+less the sum of the units synthesized alone is given as the top level and
+wrappers. zf_top itself holds 14 cells, and most of the difference is
+zf_outer, which maps to 194,492 cells in place (specification 14.2).
 
 Storage is 67 single-port macros of 256 by 64 bits, 1,097,728 bits, against
 the limit of 1.1 Mbit.
@@ -97,7 +105,8 @@ with `MODEL_SEED`, per-seed figures and commands in doc/model.rst, section
 
 At 4.96 x 10^-3 (Eb/N0 5.5 dB per payload bit) neither schedule converges:
 seed 1 leaves 14,545,678 errors with the design budgets and 13,850,989
-without budgets.
+without budgets. The round budgets of the flip rule defer no decode at the
+operating point (seed 1 of `make ber`, budgeted count unchanged).
 
 The receive delay is 2,652 words (26 rows) plus 13 cycles, and the transmit
 delay 816 words plus 4 cycles (`make test`, scenario `tx_loopback_clean`). The
@@ -107,7 +116,7 @@ so the receive delay of 26 rows meets that target.
 ## Verification status
 
 `make ci` runs lint, synthesis lint, the model tests, the galois cross-check,
-every unit testbench and 31 top-level scenarios in both simulators, seven
+every unit testbench and 46 top-level scenarios in both simulators, seven
 proofs, the mutants of the joined units and the coverage report. Every
 top-level scenario starts from a random state of every flop and RAM model,
 with assertions on, and the reset cases assert reset in mid-decode, mid-APB
@@ -115,35 +124,51 @@ transfer and mid-transmit block with an access in the first cycle after it
 (doc/verification.rst). Tests that fail for a known cause are listed in
 `dv/tests/known_failures.txt` and reported as XFAIL.
 
-Every top-level scenario is bit exact against the model
-on every output word and counter, in both simulators, including the
-full-rate scenarios of the update groups, the flip classes, back-to-back
-blocks and Chien jobs of degree 8. `make coverage` reports 98.1% of lines and
-97.5% of branches of the RTL over the passing Verilator runs, every unit at
-90% or more, and every cover group bin hit. `make formal` proves the group
-ports of zf_xupd unbounded at reduced budgets, the scheduler window
-unbounded at reduced sizes and to 140 cycles at full size, and the
-evaluation of an outer half that runs past its slot to 290 cycles
-(doc/formal.rst).
-The mutant table holds 38 rows, of which the 34 of joined units are killed
-or, in one case, waived as equivalent.
+Every top-level scenario but `flip_engine_tail` passes in both simulators,
+bit exact against the model on every output word and counter. That includes
+the directed full-rate scenarios of the review findings (doc/design_review.rst):
+a waiting block during an open solver read, worst-case halves of a waiting
+block, relocks at lane entry and of a waiting block, outer drains meeting at
+a group port, Chien corrections on inner group 0, flip budgets on one macro
+and full flip queues. `flip_engine_tail` is bit exact too, but its check that
+the pattern reached its case fails, because the round budgets defer the flip
+tail that it builds. Over the passing Verilator runs, `make coverage` reports
+98.4% of lines and 97.7% of branches of the RTL, every unit at 90% or more,
+and 88 of 88 cover bins. `make formal` proves the group ports of zf_xupd
+unbounded at reduced budgets, the drain of the whole zf_xupd to 20 cycles at
+4 macro classes, the scheduler window unbounded at reduced sizes and to 140
+cycles at full size, and the evaluation of a half that runs past its slot
+(doc/formal.rst). The mutant table holds 48 rows, all of joined units. 47 are
+killed, and m47 is proved equivalent by the equivalence checker (`make
+build/proof/mutant.m47.res`).
 
 ## Known issues
 
-- The cell count is far over the limit: 782,333 cells for the full-size
-  design and 742,554 for the units against 450,000 (`make synth`). Only
-  zf_rx_align and zf_inner are within their shares. The syndrome state of
-  zf_sched and zf_rx_map, the Chien engines and the key-equation solver of
-  zf_outer and the flip storage of zf_xupd and zf_bufctl set the floor
-  (specification 14). zf_xupd grew in its rebuild: its flip stores, count
-  rules and group FIFO writes take 176,103 cells against a share of 28,000.
-  Every unit over its share has now been through two reductions. zf_xupd had
-  its lowest count, 167,616 cells, before the rebuild that removed its
-  count-rule faults.
-- zf_xupd shows -126 ps with an ideal clock (+2 ps by the layout estimate) in
-  its group FIFO writes, and the full-size design -305 ps (`make synth`).
-  Layout has not been run (`make pnr` is not set up), nor the equivalence
-  check and the gate-level top-level test.
+- The cell count is over the limit: 705,044 cells for the full-size design
+  and 677,263 for the units against 450,000 (`make synth`). Only zf_rx_align
+  and zf_inner are within their shares, and this was the last planned area
+  attempt. The structures that set each miss are these (specification 14):
+  - zf_sched (120,240 against 94,000): the lane banks of 32,768 syndrome bits
+    at about three cells a bit. The rework to two cells a bit was not done.
+  - zf_rx_map (66,009 against 45,000): the inner syndrome ring, whose bits
+    each need a step select, an increment select and an exclusive-or.
+  - zf_outer (172,409 against 135,000): four Chien engines of 128 positions
+    and the two-path key-equation solver, which the half bound needs at
+    their rates.
+  - zf_xupd (160,912 against 40,000): the flip stores of 320 inner and 128
+    outer positions, which stay until the hold at acceptance is built, the
+    count rules of four decodes a cycle and the group FIFOs.
+  - zf_bufctl (28,817 against 20,000): the stream path and the write path of
+    each of the 52 single-port macros without a write mask.
+  - zf_tx (58,237 against 40,000): the inner encoder states, whose bits
+    change on every payload word.
+  - The top level and wrappers (27,781 against 4,000): zf_outer maps to
+    about 22,000 more cells in the full-size run than alone, for a reason not
+    found.
+- zf_xupd shows -357 ps with an ideal clock (+79 ps by the layout estimate)
+  in its count chain of four decodes, and the full-size design -480 ps
+  (`make synth`). Layout has not been run (`make pnr` is not set up), nor the
+  equivalence check of a netlist and the gate-level top-level test.
 - The residual error target is missed (`make ber`, doc/model.rst, section
   7). At the operating point the model leaves 2,974,680 payload bit errors
   per 4 x 10^9 bits with the design budgets and 1,143,089 with group budgets
@@ -151,12 +176,12 @@ or, in one case, waived as equivalent.
   five seeds (8 to 462 a seed), so no Chien candidate rule can meet the
   target. Its blocks are held by slow convergence after inner
   miscorrections and by intersection patterns, within six iterations. No
-  candidate rule comes within the spread of that count. The skip-unchanged
-  rule with the outer limit 2:8 costs about 900 cells and leaves
-  393,812. The nearest rule (skip-unchanged with 32 split tests, 517)
-  needs group budgets of 64, no inner cap and about 210,000 to 320,000 cells
-  of split test pipelines, so none is adopted. With group budgets of 64 the
-  inner cap of 160 defers about 60 decodes a block. The group budgets
+  candidate rule comes within the spread of that count, so none is adopted
+  in the RTL. The skip-unchanged rule with the outer limit 2:8 costs about
+  900 cells and leaves 393,812. The nearest rule (skip-unchanged with 32
+  split tests, 517) needs group budgets of 64, no inner cap and about
+  210,000 to 320,000 cells of split test pipelines. With group budgets of
+  64 the inner cap of 160 defers about 60 decodes a block. The group budgets
   of 16 and 12 are the largest that the lane bound allows at one correction
   a cycle per group port.
 - The two worst cases of a lane's halves do not fit the lane's 272 cycles
@@ -165,22 +190,25 @@ or, in one case, waived as equivalent.
   it lands and takes the lane's next step then, so no half is left
   unevaluated, but in that case the lane falls 25 cycles behind the grid per
   iteration, and after about five such iterations in a row the assertion
-  `a_late_in_slot` fires. The drains do not yet overlap the next half's reads
-  (per-group readiness), and a port writes one codeword a cycle.
+  `a_late_in_slot` fires. With the lag of several worst iterations, the last
+  flips of a block could meet the read of its first word (review finding
+  V3). The drains do not overlap the next half's reads (per-group
+  readiness), and a port writes one codeword a cycle.
+- The hold at acceptance of specification 9.2 is not built: zf_outer has its
+  decode hold, which is tied low, but zf_inner and the inner issue of
+  zf_sched have none. zf_xupd therefore keeps flip stores ahead of its flip
+  ports, the flip deadline of specification 9.3 does not cover them, and the
+  deadline of the RTL rests on the pending-flip assertion at every output
+  read, which has not fired in any scenario. The half bounds of
+  specification 8.3 do not yet count a hold (review findings V4 and V5).
 - A block admitted while the due lane runs a non-final outer half that has
   not been evaluated finds that lane busy, where the model frees it if the
-  half ends clean (review finding T5, assertion `a_admit_lane_settled`). A
-  waiting block whose other lane's solver read is still open is refused and
-  counted as cut (T2). No directed test of either is written yet.
-- The flip deadline assumes that zf_xupd offers every flip of a slot within
-  32 cycles after the slot and in slot order per macro class (specification
-  9.2). zf_xupd serves outer flips first and its flip banks by bank number, so
-  neither is guaranteed, and a case was worked through on paper in which a
-  flip is offered 56 cycles after its slot (review finding T4). The
-  pending-flip assertion at every output read has not fired in any scenario.
-- The bounded drain proof of the whole zf_xupd (`xupd_drain`) does not finish
-  within its time limit, so the balance of clears, increments and flips is
-  checked in simulation only.
+  half ends clean (review findings T5 and V8, assertion
+  `a_admit_lane_settled`). A waiting block whose other lane's solver read is
+  still open at its admission is refused and counted as cut, where the model
+  decodes it (T2 and V2, assertion `a_admit_has_lane`). Neither assertion
+  has fired in any scenario.
+- The scenario `flip_engine_tail` fails its case check (see above).
 - The corrected-bit counters count payload bits only, and count a bit that is
   flipped twice (a miscorrection restored by a later decode) two times. An
   exact count needs a second bit plane of about 0.8 Mbit that the storage
