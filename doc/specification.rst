@@ -1036,12 +1036,12 @@ product costs about 190 cells. The estimates are given in the next table.
    * - Sum
      - 
      - 
-     - 571,900
+     - 567,020
 
 14.2 Floor against the limit
 ----------------------------
 
-The sum of the estimates misses the limit by about 121,900 cells. The
+The sum of the estimates misses the limit by about 117,000 cells. The
 structures that set the floor are the syndrome state (the lane banks of
 zf_sched and the accumulators of zf_rx_map, about 141,000 together at three
 to four cells a bit), the Chien engines and the two-path key-equation solver
@@ -1049,9 +1049,13 @@ of zf_outer (about 131,000), which the lane bound requires at this rate, and
 the power units of zf_xupd (about 27,000). Flip storage is about 1,200 cells
 in the engine queues of zf_bufctl, whose estimate of 30,500 then misses its
 share of 20,000 through the stream path and the write path of each macro,
-which every single-port macro without a write mask needs. The synthesized figures of each
-unit and of the full-size design are given in the README with the make target
-that measured them.
+which every single-port macro without a write mask needs. The zf_xupd rows
+estimate the flip path of section 9 without flip stores. The RTL still keeps
+flip stores of 320 inner and 128 outer positions (section 9.2) and takes the
+count rules on four decodes a cycle, and it synthesizes to 160,912 cells
+against the estimate of 47,900. That difference has not yet been broken down
+by structure. The synthesized figures of each unit and of the full-size design
+are given in the README with the make target that measured them.
 
 The full-size design is synthesized with every unit kept in place, so that
 its count splits into the units and the top level. The share of the top
@@ -1064,28 +1068,28 @@ alone and in place (``make synth``, macros excluded).
    ===============  ==========  ==========  ==========
    Unit             Alone       In place    Difference
    ===============  ==========  ==========  ==========
-   zf_rx_align      16,572      17,329      +757
-   zf_rx_map        66,646      67,877      +1,231
-   zf_sched         120,386     120,283     -103
-   zf_inner         46,929      47,682      +753
-   zf_outer         175,959     197,941     +21,982
-   zf_xupd          176,103     179,697     +3,594
-   zf_bufctl        65,872      65,962      +90
-   zf_rx_out        6,582       6,735       +153
-   zf_regs          556         561         +5
-   zf_tx            67,080      66,027      -1,053
-   zf_top itself                13          +13
-   Total            742,685     770,107     +27,422
+   zf_rx_align      16,572      17,249      +677
+   zf_rx_map        66,009      67,037      +1,028
+   zf_sched         120,240     120,153     -87
+   zf_inner         46,929      47,659      +730
+   zf_outer         172,409     194,492     +22,083
+   zf_xupd          160,912     161,115     +203
+   zf_bufctl        28,817      28,778      -39
+   zf_rx_out        6,582       6,682       +100
+   zf_regs          556         596         +40
+   zf_tx            58,237      61,269      +3,032
+   zf_top itself                14          +14
+   Total            677,263     705,044     +27,781
    ===============  ==========  ==========  ==========
 
 None of the difference is structure that the unit runs leave out. zf_top
-itself holds 13 cells (the uncorrectable event and the gate of the Chien
+itself holds 14 cells (the uncorrectable event and the gate of the Chien
 deferral count) and no register, and no pipeline register sits between the
 units. The wrappers are instantiated inside the units and are counted there in
 both runs, so the 1,884 clock gates of ``zf_clock_gate`` and the 67 macros
 behind ``zf_ram_sp`` are the same in both. Buffers for fan-out are left to the
 layout in both runs. The difference is the same logic mapped to other cells,
-and 80% of it lies in zf_outer. In place, its XOR trees take 19,109 fewer
+and about 80% of it lies in zf_outer. In place, its XOR trees take 19,109 fewer
 full-adder cells and 32,847 more two-input XOR and XNOR cells than alone. Runs
 of zf_outer made by hand outside make showed that its mapping does not follow
 the port delays of the unit constraints (input delays of up to 70% of the
@@ -1095,9 +1099,9 @@ when the other units are black boxes, and changes to the larger one as soon as
 zf_sched is synthesized beside it. The cause has not been found.
 
 Synthesized flat (``make synth`` before the units were kept in place), the
-same sources gave 782,266 cells, 12,159 more than with the units in place and
+sources before the present rework gave 782,266 cells, 12,159 more than with the units in place and
 39,581 above the sum of the units. The extra cells were mainly inverters
 (16,772 above the units, against 3,178 in place). The flat run was therefore
 replaced by the run in place, which is also the hierarchy that the layout
-settings keep. The remaining 27,422 cells against the share of 4,000 are a
+settings keep. The remaining 27,781 cells against the share of 4,000 are a
 miss.
