@@ -522,6 +522,10 @@ totals with the expected schedule. The cases are listed in the next table.
                                          for outer codewords 48 to 63
    Design review R8, full rate           Same, against the slot of 136 cycles, with
                                          halves that run past their slot end
+   Block off the six-slot cadence        A block that ends three slots after the last
+                                         one while the grid runs enters lane 1 without
+                                         a grid restart, and the next block waits for
+                                         lane 0
    ====================================  ==================================================
 
 The testbench takes each lane's step in the cycle in which the lane takes it,
