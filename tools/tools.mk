@@ -64,5 +64,5 @@ eq_mutant_run = $(PYTHON) tools/eq_mutant.py --id $(1) --table $(2) --out $(3) \
                 --sdc syn/zf.sdc --threads $(or $(SYNTH_THREADS),2)
 
 # Proof of a mutant row that no test can kill: make build/proof/mutant.m47.res
-$(BUILD)/proof/mutant.%.res:
+$(BUILD)/proof/mutant.%.res: dv/mutants/mutants.tsv tools/eq_mutant.py $(wildcard rtl/*.sv) syn/zf.sdc
 	$(call record,$@,EQUIVALENT,$(call eq_mutant_run,$*,dv/mutants/mutants.tsv,$(BUILD)/proof/mutant.$*))
