@@ -351,15 +351,19 @@ FORMAL_RESULTS := $(if $(FORMAL_NAMES),$(foreach name,$(FORMAL_NAMES),$(RESULT_D
                     $(RESULT_DIR)/formal.res)
 
 .PHONY: ci ci-results
+# Proofs of the mutant rows that no test can kill, named in their waivers
+MUTANT_PROOFS := $(patsubst %,$(BUILD)/proof/mutant.%.res,\
+                   $(shell awk -F'\t' '$$10 ~ /build\/proof\/mutant/ { print $$1 }' dv/mutants/mutants.tsv))
+
 ci: check-tools
-	@rm -rf $(RESULT_DIR)
+	@rm -rf $(RESULT_DIR) $(MUTANT_PROOFS)
 	@$(MAKE) --no-print-directory -k ci-results || true
 	@sh dv/tests/summary.sh $(RESULT_DIR) dv/tests/known_failures.txt \
 	  $(RESULT_DIR)/lint.res $(RESULT_DIR)/elab.res $(RESULT_DIR)/mutants.res $(FORMAL_RESULTS) \
-	  $(RESULTS) $(RESULT_DIR)/coverage.res
+	  $(MUTANT_PROOFS) $(RESULTS) $(RESULT_DIR)/coverage.res
 
 # The proofs come first, because each takes minutes on one core.
-ci-results: $(FORMAL_RESULTS) $(TB_VLT) $(RESULT_DIR)/lint.res $(RESULT_DIR)/elab.res \
+ci-results: $(FORMAL_RESULTS) $(MUTANT_PROOFS) $(TB_VLT) $(RESULT_DIR)/lint.res $(RESULT_DIR)/elab.res \
   $(RESULT_DIR)/mutants.res $(RESULTS) $(RESULT_DIR)/coverage.res
 
 $(RESULT_DIR)/lint.res: $(call list_sources,$(RTL_LIST)) dv/lint/zf_waivers.vlt dv/lint/slang.f
