@@ -8,7 +8,7 @@ GATESYN ?= gatesyn
 EQCHECK ?= eqcheck
 LAYPNR  ?= laypnr
 
-TOOL_COMMANDS := $(POPPY) $(GATESYN)
+TOOL_COMMANDS := $(POPPY) $(GATESYN) $(EQCHECK)
 
 ASAP7_DIR  = $(FLOW_HOME)/platforms/asap7
 MACRO_HDL  = $(ASAP7_DIR)/verilog/fakeram_256x64.v
