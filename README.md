@@ -117,7 +117,8 @@ so the receive delay of 26 rows meets that target.
 
 `make ci` runs lint, synthesis lint, the model tests, the galois cross-check,
 every unit testbench and 46 top-level scenarios in both simulators, seven
-proofs, the mutants of the joined units and the coverage report. Every
+proofs, the mutants of the joined units, the equivalence proof of mutant m47
+and the coverage report. Every
 top-level scenario starts from a random state of every flop and RAM model,
 with assertions on, and the reset cases assert reset in mid-decode, mid-APB
 transfer and mid-transmit block with an access in the first cycle after it
