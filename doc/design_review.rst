@@ -111,14 +111,17 @@ gives each finding, its fix and its cover.
        iterations 1 and 2 at the operating point go to codewords with more
        than eight errors, so the budgeted schedule leaves 840,206 payload
        bit errors in 4.0 x 10^9 against fewer than 10.
-     - Budget and order unchanged. Skipping a failed codeword until an
-       increment reaches it leaves 316,045 errors. A split test ahead of the
-       budget leaves 8, but costs about 150,000 cells at the solver's rate.
-       Neither is adopted, and the target is listed as missed (model
-       description 7).
-     - ``make ber`` with and without ``--skip-unchanged`` and
-       ``--split-first``, model tests ``chien_unchanged_skip``,
-       ``chien_split_first``
+     - Budget and order unchanged. Over five seeds of 4 x 10^9 bits with
+       group budgets of 64, the budgeted count is 1,143,089 per 4 x 10^9
+       bits, 393,812 with skip-unchanged and the outer limit 2:8, and 517
+       with skip-unchanged and 32 split tests a half without the inner cap,
+       against 183 without budgets, which itself misses the target. No rule
+       comes within the spread of the count without budgets, so none is
+       adopted, and the target is listed as missed (model description 7).
+     - ``make ber`` with ``MODEL_OUTER_LIMIT``, ``MODEL_SKIP_UNCHANGED`` and
+       ``MODEL_SPLIT_TESTS`` over five seeds, model tests
+       ``chien_unchanged_skip``, ``chien_split_first``,
+       ``chien_outer_limit``, ``chien_split_tests``
    * - R13
      - High
      - One power unit per group port drains one correction a cycle, so the
