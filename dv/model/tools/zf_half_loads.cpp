@@ -6,12 +6,10 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstdlib>
-#include <fstream>
 #include <map>
-#include <sstream>
-#include <string>
 
 #include "zf_block.h"
+#include "zf_channel_bits.h"
 
 using namespace zf;
 
@@ -44,32 +42,10 @@ int main(int argc, char** argv) {
 
   // Error bits by block
   std::map<long, BlockDecoder> blocks;
-  std::ifstream input(argv[1]);
-  if (!input) {
-    std::fprintf(stderr, "cannot open %s\n", argv[1]);
-    return 1;
-  }
-  std::string line;
-  while (std::getline(input, line)) {
-    std::istringstream fields(line);
-    long word = 0;
-    std::string mask;
-    if (!(fields >> word >> mask) || mask.size() != WORD_BITS / 4) {
-      std::fprintf(stderr, "malformed line: %s\n", line.c_str());
-      return 1;
-    }
-    long block = word / BLOCK_WORDS;
-    int in_block = static_cast<int>(word % BLOCK_WORDS);
-    int row = in_block / ROW_WORDS;
-    for (int digit = 0; digit < WORD_BITS / 4; digit++) {
-      int value = std::stoi(mask.substr(digit, 1), nullptr, 16);
-      for (int b = 0; b < 4; b++) {
-        if ((value >> (3 - b) & 1) == 0) continue;
-        int p = (in_block % ROW_WORDS) * WORD_BITS + 4 * digit + b;
-        blocks[block].add_bit(row, p);
-      }
-    }
-  }
+  bool read = read_channel_bits(argv[1], [&](long block, int row, int p) {
+    blocks[block].add_bit(row, p);
+  });
+  if (!read) return 1;
 
   // Halves
   ErrorBits bits;
