@@ -308,8 +308,8 @@ sched_outer_contract 847 s, which sets their limit of 1,800 s.
    xupd_drain             abc bmc3     Flip stores of 4 and 2 rows,    Bounded, 20       Pass        128 s
                                        budgets 4 and 3, 4 macro        cycles
                                        classes, maps cut
-   xupd_updates           abc bmc3     Full                            Bounded, 10       Time-out    600 s
-                                                                       cycles            in build
+   xupd_updates           abc bmc3     Full                            Bounded, 10       Pass        212 s
+                                                                       cycles
    =====================  ===========  ==============================  ================  ==========  ========
 
 The reduced sizes of sched_window keep one inner group and one solver pair
@@ -342,10 +342,8 @@ step of the boundary at step 274. p_owed_bound bounds that step by 14 cycles,
 so a half that was never evaluated fails by step 289, within the depth of
 290. p_half_bound checks the evaluation itself.
 
-xupd_updates no longer elaborates, because the rebuilt zf_xupd instantiates
-``zf_xupd_group``, which its file list and harness do not contain. It is
-listed in ``dv/tests/known_failures.txt``. The following describes its last
-run before the rebuild.
+xupd_updates takes the whole unit with free inputs and checks the
+properties of section 3.2 to a depth of 10 cycles.
 
 The group port proofs take one port of each kind with all crossings of a
 result at its input, free in every cycle, and assume only what the group
@@ -366,9 +364,7 @@ a few cycles, and checks the balance properties of section 3.2 at every
 settled cycle of the depth of 20. With the maps cut and 4 macro classes, which
 keep the class rooms of the count rules small, it passes in about two
 minutes. Results in the first two cycles, flip ports ready from the eighth and
-52 classes had checked 11 of 24 cycles in 40 minutes. xupd_updates, the whole
-unit with free inputs, did not finish building its model within the 600
-seconds of ``make formal`` and counts as failed.
+52 classes had checked 11 of 24 cycles in 40 minutes.
 
 5. Simulation
 =============
