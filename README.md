@@ -137,7 +137,7 @@ tail that it builds. Over the passing Verilator runs, `make coverage` reports
 98.4% of lines and 97.7% of branches of the RTL, every unit at 90% or more,
 and 88 of 88 cover bins. `make formal` proves the group ports of zf_xupd
 unbounded at reduced budgets, the drain of the whole zf_xupd to 20 cycles at
-4 macro classes, the scheduler window unbounded at reduced sizes and to 140
+4 macro classes and its updates from free inputs to 10 cycles, the scheduler window unbounded at reduced sizes and to 140
 cycles at full size, and the evaluation of a half that runs past its slot
 (doc/formal.rst). The mutant table holds 48 rows, all of joined units. 47 are
 killed, and m47 is proved equivalent by the equivalence checker (`make
