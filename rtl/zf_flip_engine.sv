@@ -185,7 +185,7 @@ module zf_flip_engine
     head_pick   = oldest(valid_r, from_head);
     head_offset = '0;
     for (int i = 0; i < DEPTH; i++) begin
-      if (head_pick[i]) head_offset = (PTR_W + 1)'((i - int'(PTR_W'(head_r)) + DEPTH) % DEPTH);
+      if (head_pick[i]) head_offset = (PTR_W + 1)'(PTR_W'(PTR_W'(i) - PTR_W'(head_r)));
     end
     head_nxt = (valid_r == '0) ? tail_r : head_r + head_offset;
 
