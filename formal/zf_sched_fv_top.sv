@@ -74,7 +74,7 @@ module zf_sched_fv_top
   logic                             kes_valid;
   logic     [                  1:0] kes_cw_valid;
   lane_t                            kes_lane;
-  logic     [     SCHED_PAIR_W-1:0] kes_pair;
+  logic     [     SCHED_KES_W-1:0] kes_pair;
   out_syn_t [                  1:0] kes_syn;
   logic                             kes_first;
   logic                             kes_last;
@@ -155,7 +155,7 @@ module zf_sched_fv_top
     .o_kes_valid      (kes_valid),
     .o_kes_cw_valid   (kes_cw_valid),
     .o_kes_lane       (kes_lane),
-    .o_kes_pair       (kes_pair),
+    .o_kes_index       (kes_pair),
     .o_kes_syn        (kes_syn),
     .o_kes_first      (kes_first),
     .o_kes_last       (kes_last),

@@ -12,10 +12,10 @@ module zf_outer
 
   // Solver feed
   input logic           i_kes_valid,
-  input logic     [1:0] i_kes_cw_valid,
+  input logic     [   KES_RATE-1:0] i_kes_cw_valid,
   input lane_t          i_kes_lane,
-  input logic     [4:0] i_kes_pair,
-  input out_syn_t [1:0] i_kes_syn,
+  input logic     [SCHED_KES_W-1:0] i_kes_index,
+  input out_syn_t [   KES_RATE-1:0] i_kes_syn,
   input logic           i_kes_first,
   input logic           i_kes_last,
 
@@ -112,7 +112,7 @@ module zf_outer
     .i_valid     (i_kes_valid),
     .i_cw_valid  (i_kes_cw_valid),
     .i_lane      (i_kes_lane),
-    .i_pair      (i_kes_pair),
+    .i_pair      (i_kes_index),
     .i_syn       (i_kes_syn),
     .i_first     (i_kes_first),
     .i_last      (i_kes_last),

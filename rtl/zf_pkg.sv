@@ -122,14 +122,15 @@ package zf_pkg;
   localparam int GROUP_BUDGET_IN  = 16;                    // crossings per outer group and inner half
   localparam int GROUP_BUDGET_OUT = 12;                    // crossings per inner group and outer half
   localparam int SCHED_GROUPS    = IN_CW / INNER_ENGINES;  // inner reads per half
-  localparam int SCHED_PAIRS     = OUT_CW / 2;             // KES reads per half
+  localparam int KES_RATE        = 2;                      // outer codewords per solver read cycle
+  localparam int SCHED_KES_READS = OUT_CW / KES_RATE;      // solver reads per half
   localparam int SCHED_DONE_WAIT = 1;                      // zf_outer done to a settled busy
   localparam int SCHED_INNER_BOUND = 136;                  // cycles, inner half start to evaluation, at most
   localparam int SCHED_OUTER_BOUND = 160;                  // cycles, outer half start to evaluation, at most
 
   // Scheduler counter and index widths, at least one bit at reduced sizes
   localparam int SCHED_GROUP_W     = (SCHED_GROUPS > 1) ? $clog2(SCHED_GROUPS) : 1;
-  localparam int SCHED_PAIR_W      = (SCHED_PAIRS > 1) ? $clog2(SCHED_PAIRS) : 1;
+  localparam int SCHED_KES_W      = (SCHED_KES_READS > 1) ? $clog2(SCHED_KES_READS) : 1;
   localparam int SCHED_IN_COUNT_W  = $clog2(IN_CW + 1);    // inner codewords not clean
   localparam int SCHED_OUT_COUNT_W = $clog2(OUT_CW + 1);   // outer codewords not clean
 
@@ -150,7 +151,6 @@ package zf_pkg;
   localparam int XUPD_INC_LATENCY   = 7;                  // zf_xupd, decode result to increment, queues empty
   localparam int MAP_LATENCY   = 3;                       // zf_rx_map, aligned word to o_word_valid
   localparam int INNER_LATENCY = 12;                      // zf_inner, codeword group to decode result
-  localparam int KES_LATENCY   = 15;                      // zf_outer, solver pair to stored result
   localparam int OUTER_COMMIT_GAP  = 16;                  // zf_outer, last solver pair to commit start, at least
   localparam int OUTER_FIRST_DEC   = 20;                  // zf_outer, commit start to first decode, at least
   localparam int OUTER_DONE_LATENCY = 127;                // zf_outer, commit start to o_done, at most

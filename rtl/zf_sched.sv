@@ -27,10 +27,10 @@ module zf_sched
 
   // Outer decoder
   output logic                        o_kes_valid,
-  output logic     [             1:0] o_kes_cw_valid,
+  output logic     [    KES_RATE-1:0] o_kes_cw_valid,
   output lane_t                       o_kes_lane,
-  output logic     [SCHED_PAIR_W-1:0] o_kes_pair,
-  output out_syn_t [             1:0] o_kes_syn,
+  output logic     [SCHED_KES_W-1:0] o_kes_index,
+  output out_syn_t [    KES_RATE-1:0] o_kes_syn,
   output logic                        o_kes_first,
   output logic                        o_kes_last,
   output logic                        o_commit_start,
@@ -77,7 +77,6 @@ module zf_sched
   localparam int ENGINE_COUNT_W = $clog2(INNER_ENGINES + 1);
   localparam int IN_INDEX_W = $clog2(IN_GROUP_CW);
   localparam int OUT_INDEX_W = $clog2(OUT_GROUP_CW);
-  localparam int RATE_MASK = GROUP_RATE - 1;
 
   // ==========================================================================
   // Control
@@ -98,7 +97,7 @@ module zf_sched
   logic     [1:0][SCHED_GROUP_W-1:0] lane_offset;
   logic     [1:0]                    lane_kes_read;
   logic     [1:0]                    lane_kes_send;
-  logic     [1:0][ SCHED_PAIR_W-1:0] lane_pair;
+  logic     [1:0][ SCHED_KES_W-1:0] lane_pair;
   logic     [1:0]                    lane_occupied;
   logic     [1:0]                    lane_inner_half;
   logic     [1:0]                    lane_final_half;
@@ -158,8 +157,9 @@ module zf_sched
   // Group ports
   // ==========================================================================
 
-  // Sub-port k of a group carries the codewords whose index within the group
-  // is k modulo GROUP_RATE, so every bank bit has a single increment source.
+  // Any sub-port of a group can carry any codeword of the group. The
+  // sub-ports of one cycle name distinct codewords, so a codeword takes its
+  // increment from the sub-port that names it and the others add nothing.
   // The last half of a block takes no increments: its banks are not read
   // again and may already hold the next block.
   logic     [1:0][     IN_CW-1:0]                 in_inc_hit;
@@ -193,21 +193,29 @@ module zf_sched
     for (int lane = 0; lane < 2; lane++) begin
       for (int c = 0; c < IN_CW; c++) begin
         int group;
-        int sub;
         group = c / IN_GROUP_CW;
-        sub = c % GROUP_RATE;
-        in_inc_syn[lane][c] = in_port_syn[lane][group][sub];
-        in_inc_hit[lane][c] = in_port_take[lane][group][sub]
-            && (i_in_inc_index[group][sub] == IN_INDEX_W'(c % IN_GROUP_CW));
+        in_inc_syn[lane][c] = '0;
+        in_inc_hit[lane][c] = 1'b0;
+        for (int k = 0; k < GROUP_RATE; k++) begin
+          if (in_port_take[lane][group][k]
+              && (i_in_inc_index[group][k] == IN_INDEX_W'(c % IN_GROUP_CW))) begin
+            in_inc_syn[lane][c] |= in_port_syn[lane][group][k];
+            in_inc_hit[lane][c] = 1'b1;
+          end
+        end
       end
       for (int c = 0; c < OUT_CW; c++) begin
         int group;
-        int sub;
         group = c % UPD_GROUPS;
-        sub = (c / UPD_GROUPS) % GROUP_RATE;
-        out_inc_syn[lane][c] = out_port_syn[lane][group][sub];
-        out_inc_hit[lane][c] = out_port_take[lane][group][sub]
-            && (i_out_inc_index[group][sub] == OUT_INDEX_W'(c / UPD_GROUPS));
+        out_inc_syn[lane][c] = '0;
+        out_inc_hit[lane][c] = 1'b0;
+        for (int k = 0; k < GROUP_RATE; k++) begin
+          if (out_port_take[lane][group][k]
+              && (i_out_inc_index[group][k] == OUT_INDEX_W'(c / UPD_GROUPS))) begin
+            out_inc_syn[lane][c] |= out_port_syn[lane][group][k];
+            out_inc_hit[lane][c] = 1'b1;
+          end
+        end
       end
     end
   end
@@ -389,7 +397,7 @@ module zf_sched
       .o_in_group        (lane_group[lane]),
       .o_kes_read        (lane_kes_read[lane]),
       .o_kes_send        (lane_kes_send[lane]),
-      .o_kes_pair        (lane_pair[lane]),
+      .o_kes_index        (lane_pair[lane]),
       .o_in_offset       (lane_offset[lane]),
       .o_occupied        (lane_occupied[lane]),
       .o_inner_half      (lane_inner_half[lane]),
@@ -429,10 +437,10 @@ module zf_sched
   assign o_kes_valid     = kes_send;
   assign o_kes_cw_valid  = kes_dirty & {2{kes_send}};
   assign o_kes_lane      = kes_lane;
-  assign o_kes_pair      = lane_pair[kes_lane];
+  assign o_kes_index      = lane_pair[kes_lane];
   assign o_kes_syn       = kes_syn;
   assign o_kes_first     = kes_send && (lane_pair[kes_lane] == '0);
-  assign o_kes_last      = kes_send && (lane_pair[kes_lane] == SCHED_PAIR_W'(SCHED_PAIRS - 1));
+  assign o_kes_last      = kes_send && (lane_pair[kes_lane] == SCHED_KES_W'(SCHED_KES_READS - 1));
 
   // ==========================================================================
   // Half control
@@ -472,16 +480,21 @@ module zf_sched
   a_out_clear_half :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (out_clear_lane & lane_inner_half) == '0);
 
-  // A sub-port carries only the codewords of its own residue.
+  // The sub-ports of a group name distinct codewords of a lane in a cycle.
   for (genvar g = 0; g < UPD_GROUPS; g++) begin : g_port_check
-    for (genvar k = 0; k < GROUP_RATE; k++) begin : g_sub
-      a_in_port_residue :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          i_in_inc_valid[g][k] |-> (32'(i_in_inc_index[g][k]) & RATE_MASK) == k);
+    for (genvar k = 1; k < GROUP_RATE; k++) begin : g_sub
+      for (genvar j = 0; j < k; j++) begin : g_before
+        a_in_port_distinct :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+            i_in_inc_valid[g][k] && i_in_inc_valid[g][j] && (i_in_inc_lane[g][k] == i_in_inc_lane[g][j])
+            |-> i_in_inc_index[g][k] != i_in_inc_index[g][j]);
 
-      a_out_port_residue :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          i_out_inc_valid[g][k] |-> (32'(i_out_inc_index[g][k]) & RATE_MASK) == k);
+        a_out_port_distinct :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+            i_out_inc_valid[g][k] && i_out_inc_valid[g][j]
+            && (i_out_inc_lane[g][k] == i_out_inc_lane[g][j])
+            |-> i_out_inc_index[g][k] != i_out_inc_index[g][j]);
+      end
     end
   end
 

@@ -39,7 +39,7 @@ module zf_sched_lane
   output logic [SCHED_GROUP_W-1:0] o_in_group,
   output logic                     o_kes_read,
   output logic                     o_kes_send,
-  output logic [ SCHED_PAIR_W-1:0] o_kes_pair,
+  output logic [ SCHED_KES_W-1:0] o_kes_index,
   output logic [SCHED_GROUP_W-1:0] o_in_offset,
 
   // Block state
@@ -71,7 +71,7 @@ module zf_sched_lane
   localparam int HALF_LIMIT = 2 * SCHED_OUTER_BOUND;
   localparam int HALF_W = $clog2(HALF_LIMIT + 1);
   localparam logic [SCHED_GROUP_W-1:0] LAST_GROUP = SCHED_GROUP_W'(SCHED_GROUPS - 1);
-  localparam logic [SCHED_PAIR_W-1:0] LAST_PAIR = SCHED_PAIR_W'(SCHED_PAIRS - 1);
+  localparam logic [SCHED_KES_W-1:0] LAST_PAIR = SCHED_KES_W'(SCHED_KES_READS - 1);
 
   typedef enum logic [3:0] {
     PH_IDLE,
@@ -103,7 +103,7 @@ module zf_sched_lane
   logic                         kes_send_r;
   logic                         stop_r;
   logic     [SCHED_GROUP_W-1:0] group_r;
-  logic     [ SCHED_PAIR_W-1:0] pair_r;
+  logic     [ SCHED_KES_W-1:0] pair_r;
   logic     [SCHED_GROUP_W-1:0] in_offset_r;
   logic     [      DRAIN_W-1:0] drain_r;
   logic     [       WAIT_W-1:0] wait_r;
@@ -263,7 +263,7 @@ module zf_sched_lane
         kes_send_r <= !(cut_r || relock_now);
       end
       if (phase_r == PH_KES_READ) begin
-        pair_r <= pair_r + SCHED_PAIR_W'(1);
+        pair_r <= pair_r + SCHED_KES_W'(1);
       end
 
       // Age of the last solver pair, for the commit gap
@@ -362,7 +362,7 @@ module zf_sched_lane
   assign o_in_offset    = in_offset_r;
   assign o_kes_read     = (phase_r == PH_KES_READ);
   assign o_kes_send     = kes_send_r;
-  assign o_kes_pair     = pair_r;
+  assign o_kes_index     = pair_r;
   assign o_occupied     = occupied_r;
   assign o_inner_half   = inner_half_r;
   assign o_final_half   = final_half;

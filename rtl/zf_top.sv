@@ -196,10 +196,10 @@ module zf_top
   in_dec_t  [INNER_ENGINES-1:0]                                  in_res_dec;
 
   logic                                                          kes_valid;
-  logic     [              1:0]                                  kes_cw_valid;
+  logic     [     KES_RATE-1:0]                                  kes_cw_valid;
   lane_t                                                         kes_lane;
-  logic     [              4:0]                                  kes_pair;
-  out_syn_t [              1:0]                                  kes_syn;
+  logic     [  SCHED_KES_W-1:0]                                  kes_index;
+  out_syn_t [     KES_RATE-1:0]                                  kes_syn;
   logic                                                          kes_first;
   logic                                                          kes_last;
   logic                                                          commit_start;
@@ -259,7 +259,7 @@ module zf_top
     .o_kes_valid      (kes_valid),
     .o_kes_cw_valid   (kes_cw_valid),
     .o_kes_lane       (kes_lane),
-    .o_kes_pair       (kes_pair),
+    .o_kes_index       (kes_index),
     .o_kes_syn        (kes_syn),
     .o_kes_first      (kes_first),
     .o_kes_last       (kes_last),
@@ -315,7 +315,7 @@ module zf_top
     .i_kes_valid    (kes_valid),
     .i_kes_cw_valid (kes_cw_valid),
     .i_kes_lane     (kes_lane),
-    .i_kes_pair     (kes_pair),
+    .i_kes_index     (kes_index),
     .i_kes_syn      (kes_syn),
     .i_kes_first    (kes_first),
     .i_kes_last     (kes_last),

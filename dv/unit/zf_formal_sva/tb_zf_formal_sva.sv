@@ -129,7 +129,7 @@ module tb_zf_formal_sva;
     .o_kes_valid      (kes_valid),
     .o_kes_cw_valid   (kes_cw_valid),
     .o_kes_lane       (kes_lane),
-    .o_kes_pair       (kes_pair),
+    .o_kes_index       (kes_pair),
     .o_kes_syn        (kes_syn),
     .o_kes_first      (kes_first),
     .o_kes_last       (kes_last),

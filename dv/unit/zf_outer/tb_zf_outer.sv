@@ -88,7 +88,7 @@ module tb_zf_outer;
     .i_kes_valid    (kes_valid),
     .i_kes_cw_valid (kes_cw_valid),
     .i_kes_lane     (kes_lane),
-    .i_kes_pair     (kes_pair),
+    .i_kes_index     (kes_pair),
     .i_kes_syn      (kes_syn),
     .i_kes_first    (kes_first),
     .i_kes_last     (kes_last),

@@ -62,7 +62,7 @@ module tb_zf_outer_model;
     .i_kes_valid    (kes_valid),
     .i_kes_cw_valid (kes_cw_valid),
     .i_kes_lane     (kes_lane),
-    .i_kes_pair     (kes_pair),
+    .i_kes_index     (kes_pair),
     .i_kes_syn      (kes_syn),
     .i_kes_first    (kes_first),
     .i_kes_last     (kes_last),
@@ -319,7 +319,7 @@ module tb_zf_outer_model;
     kes_lane     = lane;
     kes_pair     = 5'(pair);
     kes_first    = (pair == 0);
-    kes_last     = (pair == SCHED_PAIRS - 1);
+    kes_last     = (pair == SCHED_KES_READS - 1);
     kes_cw_valid = {high != '0, low != '0};
     // Clean codewords carry random syndromes that must be ignored
     kes_syn[0]   = (low != '0) ? low : {$urandom(), $urandom(), $urandom()};
@@ -352,7 +352,7 @@ module tb_zf_outer_model;
 
       // Next half of the feed lane, cut at the slot boundary or after its feed
       gaps             = (slot % 5 == 4);
-      feed_start       = gaps ? $urandom_range(20) : $urandom_range(FEED_LAST - (SCHED_PAIRS - 1));
+      feed_start       = gaps ? $urandom_range(20) : $urandom_range(FEED_LAST - (SCHED_KES_READS - 1));
       discard_at       = -1;
       if (slot < SLOTS) begin
         profile = (slot < 2 * PROFILES) ? slot / 2 : $urandom_range(PROFILES - 1);
@@ -375,9 +375,9 @@ module tb_zf_outer_model;
           discard_lane  = commit;
           discards++;
         end
-        if (slot < SLOTS && pair < SCHED_PAIRS && k >= feed_start && !(gaps && $urandom_range(
+        if (slot < SLOTS && pair < SCHED_KES_READS && k >= feed_start && !(gaps && $urandom_range(
             2
-          ) == 0 && FEED_LAST - k + 1 > SCHED_PAIRS - pair)) begin
+          ) == 0 && FEED_LAST - k + 1 > SCHED_KES_READS - pair)) begin
           drive_pair(feed, pair);
           pair++;
         end
@@ -389,7 +389,7 @@ module tb_zf_outer_model;
         tick();
       end
       if (slot < SLOTS) begin
-        if (pair != SCHED_PAIRS) $fatal(1, "testbench fed only %0d pairs in slot %0d", pair, slot);
+        if (pair != SCHED_KES_READS) $fatal(1, "testbench fed only %0d pairs in slot %0d", pair, slot);
         fed[feed] = 1'b1;
       end
     end

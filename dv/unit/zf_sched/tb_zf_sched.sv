@@ -96,7 +96,7 @@ module tb_zf_sched;
     .o_kes_valid      (kes_valid),
     .o_kes_cw_valid   (kes_cw_valid),
     .o_kes_lane       (kes_lane),
-    .o_kes_pair       (kes_pair),
+    .o_kes_index       (kes_pair),
     .o_kes_syn        (kes_syn),
     .o_kes_first      (kes_first),
     .o_kes_last       (kes_last),
@@ -724,7 +724,7 @@ module tb_zf_sched;
       if (pairs_seen[lane] == 0 && (pend[lane] ? pend_cut[lane] : slot_cut))
         $fatal(1, "cycle %0d: KES read after a relock", cycle);
       if (int'(kes_pair) != pairs_seen[lane]) $fatal(1, "cycle %0d: KES pair %0d", cycle, kes_pair);
-      if (kes_first != (pairs_seen[lane] == 0) || kes_last != (pairs_seen[lane] == SCHED_PAIRS - 1)) begin
+      if (kes_first != (pairs_seen[lane] == 0) || kes_last != (pairs_seen[lane] == SCHED_KES_READS - 1)) begin
         $fatal(1, "cycle %0d: KES first or last flag", cycle);
       end
       b = blocks[lane_blk[lane]];
@@ -804,7 +804,7 @@ module tb_zf_sched;
   function automatic bit half_landed(int lane);
     if (lane_inner[lane]) begin
       return groups_seen[lane] == SCHED_GROUPS && lane_quiet(lane) &&
-        (pairs_seen[lane] == SCHED_PAIRS || pairs_seen[lane] == 0);
+        (pairs_seen[lane] == SCHED_KES_READS || pairs_seen[lane] == 0);
     end
     return !outer_wait[lane] && outer_land[lane] != NONE;
   endfunction
@@ -818,7 +818,7 @@ module tb_zf_sched;
       if (lane_inner[lane]) begin
         if (groups_seen[lane] != SCHED_GROUPS)
           $fatal(1, "cycle %0d: lane %0d inner half short", cycle, lane);
-        if (pairs_seen[lane] != SCHED_PAIRS && !(pairs_seen[lane] == 0 && pend_cut[lane])) begin
+        if (pairs_seen[lane] != SCHED_KES_READS && !(pairs_seen[lane] == 0 && pend_cut[lane])) begin
           $fatal(1, "cycle %0d: lane %0d KES read short", cycle, lane);
         end
         max_inner_half = (inner_end[lane] > max_inner_half) ? inner_end[lane] : max_inner_half;
@@ -933,7 +933,7 @@ module tb_zf_sched;
         end else begin
           other_ok = free[other] ||
                      (lane_inner[other] && lane_iter_ref[other] == blocks[lane_blk[other]].iterations
-                      && pairs_seen[other] == SCHED_PAIRS);
+                      && pairs_seen[other] == SCHED_KES_READS);
           if (!other_ok) $fatal(1, "cycle %0d: scenario leaves block %0d no lane", cycle, new_id);
         end
       end
