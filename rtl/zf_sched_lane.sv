@@ -382,6 +382,26 @@ module zf_sched_lane
   assign o_report_outer = count_outer_r;
 
 
+`ifndef SYNTHESIS
+  // Lateness of the lane step
+  // Cycles from a boundary to the step that it owes, the most since reset,
+  // read by the top-level testbench for its stress report.
+  int unsigned step_late_cycles;
+  int unsigned step_late_max;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_late_cycles <= 0;
+      step_late_max    <= 0;
+    end else if (owed_r) begin
+      step_late_cycles <= step_late_cycles + 1;
+      if (step_late_cycles + 1 > step_late_max) step_late_max <= step_late_cycles + 1;
+    end else begin
+      step_late_cycles <= 0;
+    end
+  end
+`endif
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
