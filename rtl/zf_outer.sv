@@ -6,18 +6,21 @@
 module zf_outer
   import zf_pkg::*;
   import zf_outer_pkg::*;
-(
+#(
+  // Cleared only by the unit testbench, which raises the hold on purpose
+  parameter bit HOLD_GUARD = 1'b1
+) (
   input logic i_clk,
   input logic i_rst_n,
 
   // Solver feed
-  input logic           i_kes_valid,
+  input logic                       i_kes_valid,
   input logic     [   KES_RATE-1:0] i_kes_cw_valid,
-  input lane_t          i_kes_lane,
+  input lane_t                      i_kes_lane,
   input logic     [SCHED_KES_W-1:0] i_kes_index,
   input out_syn_t [   KES_RATE-1:0] i_kes_syn,
-  input logic           i_kes_first,
-  input logic           i_kes_last,
+  input logic                       i_kes_first,
+  input logic                       i_kes_last,
 
   // Half control
   input logic  i_commit_start,
@@ -97,14 +100,14 @@ module zf_outer
   // Key-equation solver
   // ==========================================================================
 
-  logic                             kes_valid;
-  logic     [       1:0]            kes_cw_valid;
-  lane_t                            kes_lane;
-  logic     [PAIR_W-1:0]            kes_pair;
-  logic                             kes_first;
-  logic                             kes_last;
-  locator_t [       1:0]            kes_lambda;
-  logic     [       1:0][LEN_W-1:0] kes_len;
+  logic                               kes_valid;
+  logic     [KES_RATE-1:0]            kes_cw_valid;
+  lane_t                              kes_lane;
+  logic     [  READ_W-1:0]            kes_index;
+  logic                               kes_first;
+  logic                               kes_last;
+  locator_t [KES_RATE-1:0]            kes_lambda;
+  logic     [KES_RATE-1:0][LEN_W-1:0] kes_len;
 
   zf_outer_kes u_kes (
     .i_clk       (i_clk),
@@ -112,7 +115,7 @@ module zf_outer
     .i_valid     (i_kes_valid),
     .i_cw_valid  (i_kes_cw_valid),
     .i_lane      (i_kes_lane),
-    .i_pair      (i_kes_index),
+    .i_index     (i_kes_index),
     .i_syn       (i_kes_syn),
     .i_first     (i_kes_first),
     .i_last      (i_kes_last),
@@ -121,7 +124,7 @@ module zf_outer
     .o_valid     (kes_valid),
     .o_cw_valid  (kes_cw_valid),
     .o_lane      (kes_lane),
-    .o_pair      (kes_pair),
+    .o_index     (kes_index),
     .o_first     (kes_first),
     .o_last      (kes_last),
     .o_lambda    (kes_lambda),
@@ -148,7 +151,7 @@ module zf_outer
     .i_valid        (kes_valid),
     .i_cw_valid     (kes_cw_valid),
     .i_lane         (kes_lane),
-    .i_pair         (kes_pair),
+    .i_index        (kes_index),
     .i_first        (kes_first),
     .i_last         (kes_last),
     .i_lambda       (kes_lambda),
@@ -365,6 +368,13 @@ module zf_outer
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(closed_valid && running_r && chien_take));
+
+  // The top level ties the hold low. It is kept only as a guard, so it
+  // must never be raised there.
+  if (HOLD_GUARD) begin : g_hold_guard
+    a_hold_guard_never_raised :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_dec_hold);
+  end
 
 `endif
 

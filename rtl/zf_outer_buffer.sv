@@ -12,14 +12,14 @@ module zf_outer_buffer
   input logic i_rst_n,
 
   // Solver results
-  input logic                             i_valid,
-  input logic     [       1:0]            i_cw_valid,
-  input lane_t                            i_lane,
-  input logic     [PAIR_W-1:0]            i_pair,
-  input logic                             i_first,
-  input logic                             i_last,
-  input locator_t [       1:0]            i_lambda,
-  input logic     [       1:0][LEN_W-1:0] i_len,
+  input logic                               i_valid,
+  input logic     [KES_RATE-1:0]            i_cw_valid,
+  input lane_t                              i_lane,
+  input logic     [  READ_W-1:0]            i_index,
+  input logic                               i_first,
+  input logic                               i_last,
+  input locator_t [KES_RATE-1:0]            i_lambda,
+  input logic     [KES_RATE-1:0][LEN_W-1:0] i_len,
 
   // Relock cut
   input logic  i_discard_valid,
@@ -44,11 +44,11 @@ module zf_outer_buffer
   // Classification
   // ==========================================================================
 
-  logic [1:0] is_closed;
-  logic [1:0] is_chien;
+  logic [KES_RATE-1:0] is_closed;
+  logic [KES_RATE-1:0] is_chien;
 
   always_comb begin
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < KES_RATE; c++) begin
       logic [LEN_W-1:0] degree;
       degree = '0;
       for (int i = 1; i <= OUT_T; i++) begin
@@ -81,21 +81,32 @@ module zf_outer_buffer
   logic  [OUT_CW-1:0]              scan_pick;
   logic                            scan_take;
 
-  // Job slots of the two codewords of this cycle
-  logic  [ JOB_W-1:0]              job_slot0;
-  logic  [ JOB_W-1:0]              job_slot1;
-  logic                            job_write0;
-  logic                            job_write1;
-  logic  [       1:0]              job_defer;
+  // Job slots of the codewords of this cycle. Candidates take consecutive
+  // slots in codeword order, so the budget keeps the lowest indices.
+  localparam int RATE_COUNT_W = $clog2(KES_RATE + 1);
+  localparam logic [JOB_W-1:0] RATE_MASK = JOB_W'(KES_RATE - 1);
+
+  logic [KES_RATE-1:0][JOB_W-1:0] job_slot;
+  logic [KES_RATE-1:0]            job_write;
+  logic [KES_RATE-1:0]            job_defer;
+  logic [   JOB_W-1:0]            job_next;
+  logic [ DEFER_W-1:0]            defer_add;
 
   always_comb begin
-    logic [JOB_W-1:0] count;
-    count      = i_first ? '0 : job_count_r[i_lane];
-    job_slot0  = count;
-    job_write0 = is_chien[0] && (count < JOB_W'(CHIEN_BUDGET));
-    job_slot1  = count + JOB_W'(job_write0);
-    job_write1 = is_chien[1] && (job_slot1 < JOB_W'(CHIEN_BUDGET));
-    job_defer  = {is_chien[1] && !job_write1, is_chien[0] && !job_write0};
+    logic [       JOB_W-1:0] count;
+    logic [RATE_COUNT_W-1:0] ahead;
+    count     = i_first ? '0 : job_count_r[i_lane];
+    ahead     = '0;
+    job_next  = count;
+    defer_add = '0;
+    for (int c = 0; c < KES_RATE; c++) begin
+      job_slot[c]  = count + JOB_W'(ahead);
+      job_write[c] = is_chien[c] && (job_slot[c] < JOB_W'(CHIEN_BUDGET));
+      job_defer[c] = is_chien[c] && !job_write[c];
+      ahead        = ahead + RATE_COUNT_W'(is_chien[c]);
+      if (job_write[c]) job_next = job_slot[c] + 1'b1;
+      defer_add = defer_add + DEFER_W'(job_defer[c]);
+    end
   end
 
   // The committed lane's mask is copied at commit and consumed from the
@@ -135,11 +146,11 @@ module zf_outer_buffer
         defer_nxt[i_lane]    = '0;
         complete_nxt[i_lane] = 1'b0;
       end
-      for (int c = 0; c < 2; c++) begin
-        if (is_closed[c]) pending_nxt[i_lane][2*i_pair+c] = 1'b1;
+      for (int c = 0; c < KES_RATE; c++) begin
+        if (is_closed[c]) pending_nxt[i_lane][KES_RATE*i_index+c] = 1'b1;
       end
-      job_count_nxt[i_lane] = job_slot1 + JOB_W'(job_write1);
-      defer_nxt[i_lane]     = defer_nxt[i_lane] + DEFER_W'(job_defer[0]) + DEFER_W'(job_defer[1]);
+      job_count_nxt[i_lane] = job_next;
+      defer_nxt[i_lane]     = defer_nxt[i_lane] + defer_add;
       if (i_last) complete_nxt[i_lane] = 1'b1;
     end
 
@@ -183,38 +194,42 @@ module zf_outer_buffer
   // Storage
   // ==========================================================================
 
-  closed_entry_t [1:0][      OUT_CW-1:0] closed_r;
-  chien_job_t    [1:0][CHIEN_BUDGET-1:0] jobs_r;
-  closed_entry_t [1:0]                   closed_in;
-  chien_job_t    [1:0]                   job_in;
-  chien_job_t    [1:0]                   job_port;
+  closed_entry_t [         1:0][      OUT_CW-1:0] closed_r;
+  chien_job_t    [         1:0][CHIEN_BUDGET-1:0] jobs_r;
+  closed_entry_t [KES_RATE-1:0]                   closed_in;
+  chien_job_t    [KES_RATE-1:0]                   job_in;
+  chien_job_t    [KES_RATE-1:0]                   job_port;
 
   always_comb begin
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < KES_RATE; c++) begin
       closed_in[c].len = i_len[c][1:0];
       for (int i = 0; i <= CLOSED_MAX; i++) closed_in[c].lambda[i] = i_lambda[c][i];
-      job_in[c].cw     = {i_pair, 1'(c)};
+      job_in[c].cw     = out_cw_t'(KES_RATE * i_index + c);
       job_in[c].len    = i_len[c];
       job_in[c].lambda = i_lambda[c];
     end
 
-    // The two jobs of a cycle go to consecutive slots, so one write port
-    // per slot parity serves every entry without a select of its own
-    for (int q = 0; q < 2; q++) begin
-      job_port[q] = (job_write0 && job_slot0[0] == 1'(q)) ? job_in[0] : job_in[1];
+    // The jobs of a cycle go to consecutive slots, so one write port per
+    // slot residue modulo KES_RATE serves every entry without a select of
+    // its own, and at most one codeword drives each port.
+    for (int q = 0; q < KES_RATE; q++) begin
+      job_port[q] = '0;
+      for (int c = 0; c < KES_RATE; c++) begin
+        if (job_write[c] && (job_slot[c] & RATE_MASK) == JOB_W'(q)) job_port[q] |= job_in[c];
+      end
     end
   end
 
   // Every entry is clocked through a gate of its own, opened by its write
   // select, so a held bit needs no hold multiplexer.
   for (genvar l = 0; l < 2; l++) begin : g_lane
-    for (genvar p = 0; p < PAIRS; p++) begin : g_pair
-      for (genvar c = 0; c < 2; c++) begin : g_cw
+    for (genvar p = 0; p < READS; p++) begin : g_read
+      for (genvar c = 0; c < KES_RATE; c++) begin : g_cw
         logic          closed_write;
         logic          closed_clk;
         closed_entry_t entry_r;
 
-        assign closed_write = is_closed[c] && i_lane == lane_t'(l) && i_pair == PAIR_W'(p);
+        assign closed_write = is_closed[c] && i_lane == lane_t'(l) && i_index == READ_W'(p);
 
         zf_clock_gate u_gate (
           .i_clk(i_clk),
@@ -226,26 +241,30 @@ module zf_outer_buffer
           entry_r <= closed_in[c];
         end
 
-        assign closed_r[l][2*p+c] = entry_r;
+        assign closed_r[l][KES_RATE*p+c] = entry_r;
       end
     end
     for (genvar j = 0; j < CHIEN_BUDGET; j++) begin : g_job
-      logic       job_take0;
-      logic       job_take1;
+      logic       job_take;
       logic       job_clk;
       chien_job_t job_r;
 
-      assign job_take0 = i_lane == lane_t'(l) && job_write0 && job_slot0 == JOB_W'(j);
-      assign job_take1 = i_lane == lane_t'(l) && job_write1 && job_slot1 == JOB_W'(j);
+      always_comb begin
+        job_take = 1'b0;
+        for (int c = 0; c < KES_RATE; c++) begin
+          if (job_write[c] && job_slot[c] == JOB_W'(j)) job_take = 1'b1;
+        end
+        job_take = job_take && i_lane == lane_t'(l);
+      end
 
       zf_clock_gate u_gate (
         .i_clk(i_clk),
-        .i_en (job_take0 || job_take1),
+        .i_en (job_take),
         .o_clk(job_clk)
       );
 
       always_ff @(posedge job_clk) begin
-        job_r <= job_port[j%2];
+        job_r <= job_port[j%KES_RATE];
       end
 
       assign jobs_r[l][j] = job_r;
@@ -321,6 +340,24 @@ module zf_outer_buffer
   a_job_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       job_count_r[0] <= JOB_W'(CHIEN_BUDGET) && job_count_r[1] <= JOB_W'(CHIEN_BUDGET));
+
+  // Each job port takes at most one codeword of a cycle
+  for (genvar q = 0; q < KES_RATE; q++) begin : g_port_check
+    logic [KES_RATE-1:0] port_users;
+
+    always_comb begin
+      for (int c = 0; c < KES_RATE; c++) begin
+        port_users[c] = job_write[c] && (job_slot[c] & RATE_MASK) == JOB_W'(q);
+      end
+    end
+
+    a_job_port_one_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(port_users));
+  end
+
+  if ((KES_RATE & (KES_RATE - 1)) != 0 || CHIEN_BUDGET % KES_RATE != 0) begin : g_rate_check
+    $error("zf_outer_buffer: KES_RATE %0d must be a power of two dividing CHIEN_BUDGET", KES_RATE);
+  end
 `endif
 
 endmodule

@@ -14,8 +14,8 @@ package zf_outer_pkg;
 
   localparam int LEN_W = 4;  // BM length 0..15
   localparam int CLOSED_MAX = 3;  // closed-form degrees 1..3
-  localparam int PAIRS = OUT_CW / 2;  // 32
-  localparam int PAIR_W = 5;
+  localparam int READS = SCHED_KES_READS;  // solver reads of a half
+  localparam int READ_W = SCHED_KES_W;
   localparam int JOB_W = 5;  // 0..16 jobs
   localparam int DEFER_W = 6;  // 0..48 deferrals
   localparam int CHIEN_CYCLES = OUTER_ROUND_CYCLES;  // ceil(3920 / 128)

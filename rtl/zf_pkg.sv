@@ -122,7 +122,7 @@ package zf_pkg;
   localparam int GROUP_BUDGET_IN  = 16;                    // crossings per outer group and inner half
   localparam int GROUP_BUDGET_OUT = 12;                    // crossings per inner group and outer half
   localparam int SCHED_GROUPS    = IN_CW / INNER_ENGINES;  // inner reads per half
-  localparam int KES_RATE        = 2;                      // outer codewords per solver read cycle
+  localparam int KES_RATE        = 4;                      // outer codewords per solver read cycle
   localparam int SCHED_KES_READS = OUT_CW / KES_RATE;      // solver reads per half
   localparam int SCHED_DONE_WAIT = 1;                      // zf_outer done to a settled busy
   localparam int SCHED_INNER_BOUND = 136;                  // cycles, inner half start to evaluation, at most
@@ -151,10 +151,10 @@ package zf_pkg;
   localparam int XUPD_INC_LATENCY   = 7;                  // zf_xupd, decode result to increment, queues empty
   localparam int MAP_LATENCY   = 3;                       // zf_rx_map, aligned word to o_word_valid
   localparam int INNER_LATENCY = 12;                      // zf_inner, codeword group to decode result
-  localparam int OUTER_COMMIT_GAP  = 16;                  // zf_outer, last solver pair to commit start, at least
+  localparam int OUTER_COMMIT_GAP  = 15;                  // zf_outer, last solver read to commit start, at least
   localparam int OUTER_FIRST_DEC   = 20;                  // zf_outer, commit start to first decode, at least
-  localparam int OUTER_DONE_LATENCY = 127;                // zf_outer, commit start to o_done, at most
-  localparam int OUTER_SEARCH_START = 17;                 // zf_outer, fourth Chien job's pair to first search
+  localparam int OUTER_DONE_LATENCY = 130;                // zf_outer, commit start to o_done, at most
+  localparam int OUTER_SEARCH_START = 16;                 // zf_outer, fourth Chien job's read to first search
   localparam int OUTER_ROUND_CYCLES = 31;                 // zf_outer, search cycles of a Chien round of CHIEN_ENGINES jobs
   localparam int OUTER_ROUND_DEC    = 6;                  // zf_outer, last search cycle of a round to its first decode, at most
   localparam int TX_LATENCY    = 4;                       // zf_tx, client word k+816 to line word k

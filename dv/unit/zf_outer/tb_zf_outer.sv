@@ -35,10 +35,11 @@ module tb_zf_outer;
   localparam int HOLD_START_PERCENT = 12;
   localparam int HOLD_MAX_CYCLES = 6;
   localparam int MAX_ERRORS = 10;
-  localparam int PAIRS_PER_HALF = OUT_CW / 2;
-  // The last pair comes OUTER_COMMIT_GAP cycles before the commit, the least
-  // gap allowed
-  localparam int KES_START = SLOT_WORDS - OUTER_COMMIT_GAP - PAIRS_PER_HALF + 1;
+  // The last solver read comes OUTER_COMMIT_GAP cycles before the commit,
+  // the least gap allowed
+  localparam int KES_START = SLOT_WORDS - OUTER_COMMIT_GAP - SCHED_KES_READS + 1;
+  // A cut in the middle of the feed comes with the read of this codeword
+  localparam int DISCARD_CW = 24;
   localparam int WATCHDOG = 2 * (HALVES + 4) * SLOT_WORDS;
 
   typedef enum int {
@@ -59,36 +60,39 @@ module tb_zf_outer;
   // Clock, reset and device
   // ==========================================================================
 
-  logic           clk = 1'b0;
-  logic           rst_n = 1'b0;
+  logic                       clk = 1'b0;
+  logic                       rst_n = 1'b0;
 
-  logic           kes_valid;
-  logic     [1:0] kes_cw_valid;
-  lane_t          kes_lane;
-  logic     [4:0] kes_pair;
-  out_syn_t [1:0] kes_syn;
-  logic           kes_first;
-  logic           kes_last;
-  logic           commit_start;
-  lane_t          commit_lane;
-  logic           discard_valid;
-  lane_t          discard_lane;
-  logic           dec_hold;
-  logic           dec_valid;
-  out_dec_t       dec;
-  logic           done;
-  lane_t          done_lane;
-  logic     [5:0] chien_defer;
+  logic                       kes_valid;
+  logic     [   KES_RATE-1:0] kes_cw_valid;
+  lane_t                      kes_lane;
+  logic     [SCHED_KES_W-1:0] kes_index;
+  out_syn_t [   KES_RATE-1:0] kes_syn;
+  logic                       kes_first;
+  logic                       kes_last;
+  logic                       commit_start;
+  lane_t                      commit_lane;
+  logic                       discard_valid;
+  lane_t                      discard_lane;
+  logic                       dec_hold;
+  logic                       dec_valid;
+  out_dec_t                   dec;
+  logic                       done;
+  lane_t                      done_lane;
+  logic     [            5:0] chien_defer;
 
   always #1 clk = ~clk;
 
-  zf_outer u_dut (
+  // The hold is raised on purpose here, so its guard assertion is off
+  zf_outer #(
+    .HOLD_GUARD(1'b0)
+  ) u_dut (
     .i_clk          (clk),
     .i_rst_n        (rst_n),
     .i_kes_valid    (kes_valid),
     .i_kes_cw_valid (kes_cw_valid),
     .i_kes_lane     (kes_lane),
-    .i_kes_index     (kes_pair),
+    .i_kes_index    (kes_index),
     .i_kes_syn      (kes_syn),
     .i_kes_first    (kes_first),
     .i_kes_last     (kes_last),
@@ -313,7 +317,7 @@ module tb_zf_outer;
     kes_valid     = 1'b0;
     kes_cw_valid  = '0;
     kes_lane      = 1'b0;
-    kes_pair      = '0;
+    kes_index     = '0;
     kes_syn       = '0;
     kes_first     = 1'b0;
     kes_last      = 1'b0;
@@ -329,7 +333,7 @@ module tb_zf_outer;
 
     // Slot s commits half s-1 and feeds the solver with half s. In the
     // second pass the slot grid stands still for one cycle after each held
-    // cycle, as an elastic scheduler would, so a commit or a pair can still
+    // cycle, as an elastic scheduler would, so a commit or a read can still
     // meet a held cycle.
     for (int slot = 0; slot <= HALVES; slot++) begin
       for (int slot_cycle = 0; slot_cycle < SLOT_WORDS; slot_cycle++) begin
@@ -360,21 +364,22 @@ module tb_zf_outer;
         end
 
         if (slot < HALVES) begin
-          int pair;
-          pair = slot_cycle - KES_START;
+          int read;
+          read = slot_cycle - KES_START;
           if (slot_cycle == 0) build_half(slot, schedule[slot]);
-          if (pair >= 0 && pair < PAIRS_PER_HALF
-              && !(half_mode[slot] == MODE_DISCARD_DURING && pair >= 12)) begin
-            kes_valid    <= 1'b1;
-            kes_lane     <= lane_t'(slot % 2);
-            kes_pair     <= 5'(pair);
-            kes_first    <= (pair == 0);
-            kes_last     <= (pair == PAIRS_PER_HALF - 1);
-            kes_syn[0]   <= half_syn[slot][2*pair];
-            kes_syn[1]   <= half_syn[slot][2*pair+1];
-            kes_cw_valid <= {half_syn[slot][2*pair+1] != '0, half_syn[slot][2*pair] != '0};
+          if (read >= 0 && read < SCHED_KES_READS
+              && !(half_mode[slot] == MODE_DISCARD_DURING && read >= DISCARD_CW / KES_RATE)) begin
+            kes_valid <= 1'b1;
+            kes_lane  <= lane_t'(slot % 2);
+            kes_index <= SCHED_KES_W'(read);
+            kes_first <= (read == 0);
+            kes_last  <= (read == SCHED_KES_READS - 1);
+            for (int c = 0; c < KES_RATE; c++) begin
+              kes_syn[c]      <= half_syn[slot][KES_RATE*read+c];
+              kes_cw_valid[c] <= (half_syn[slot][KES_RATE*read+c] != '0);
+            end
           end
-          if (half_mode[slot] == MODE_DISCARD_DURING && pair == 12) begin
+          if (half_mode[slot] == MODE_DISCARD_DURING && read == DISCARD_CW / KES_RATE) begin
             discard_valid <= 1'b1;
             discard_lane  <= lane_t'(slot % 2);
           end

@@ -18,7 +18,7 @@ module tb_zf_outer_model;
   // ==========================================================================
 
   localparam int SLOTS = 96;
-  localparam int FEED_LAST = SLOT_WORDS - OUTER_COMMIT_GAP - 1;  // last pair offset in a slot
+  localparam int FEED_LAST = SLOT_WORDS - OUTER_COMMIT_GAP - 1;  // last read offset in a slot
   localparam int FIELD_ORDER = 4095;
   localparam int WATCHDOG = (SLOTS + 4) * SLOT_WORDS + 200;
 
@@ -35,24 +35,24 @@ module tb_zf_outer_model;
   // Clock, reset and DUT
   // ==========================================================================
 
-  logic           clk = 1'b0;
-  logic           rst_n;
-  logic           kes_valid;
-  logic     [1:0] kes_cw_valid;
-  lane_t          kes_lane;
-  logic     [4:0] kes_pair;
-  out_syn_t [1:0] kes_syn;
-  logic           kes_first;
-  logic           kes_last;
-  logic           commit_start;
-  lane_t          commit_lane;
-  logic           discard_valid;
-  lane_t          discard_lane;
-  logic           dec_valid;
-  out_dec_t       dec;
-  logic           done;
-  lane_t          done_lane;
-  logic     [5:0] chien_defer;
+  logic                       clk = 1'b0;
+  logic                       rst_n;
+  logic                       kes_valid;
+  logic     [   KES_RATE-1:0] kes_cw_valid;
+  lane_t                      kes_lane;
+  logic     [SCHED_KES_W-1:0] kes_index;
+  out_syn_t [   KES_RATE-1:0] kes_syn;
+  logic                       kes_first;
+  logic                       kes_last;
+  logic                       commit_start;
+  lane_t                      commit_lane;
+  logic                       discard_valid;
+  lane_t                      discard_lane;
+  logic                       dec_valid;
+  out_dec_t                   dec;
+  logic                       done;
+  lane_t                      done_lane;
+  logic     [            5:0] chien_defer;
 
   always #1 clk = !clk;
 
@@ -62,7 +62,7 @@ module tb_zf_outer_model;
     .i_kes_valid    (kes_valid),
     .i_kes_cw_valid (kes_cw_valid),
     .i_kes_lane     (kes_lane),
-    .i_kes_index     (kes_pair),
+    .i_kes_index    (kes_index),
     .i_kes_syn      (kes_syn),
     .i_kes_first    (kes_first),
     .i_kes_last     (kes_last),
@@ -310,20 +310,19 @@ module tb_zf_outer_model;
     idle_inputs();
   endtask
 
-  task automatic drive_pair(lane_t lane, int pair);
-    bit [95:0] low;
-    bit [95:0] high;
-    low          = half_syn[lane][2*pair];
-    high         = half_syn[lane][2*pair+1];
-    kes_valid    = 1'b1;
-    kes_lane     = lane;
-    kes_pair     = 5'(pair);
-    kes_first    = (pair == 0);
-    kes_last     = (pair == SCHED_KES_READS - 1);
-    kes_cw_valid = {high != '0, low != '0};
-    // Clean codewords carry random syndromes that must be ignored
-    kes_syn[0]   = (low != '0) ? low : {$urandom(), $urandom(), $urandom()};
-    kes_syn[1]   = (high != '0) ? high : {$urandom(), $urandom(), $urandom()};
+  task automatic drive_read(lane_t lane, int read);
+    bit [95:0] syn;
+    kes_valid = 1'b1;
+    kes_lane  = lane;
+    kes_index = SCHED_KES_W'(read);
+    kes_first = (read == 0);
+    kes_last  = (read == SCHED_KES_READS - 1);
+    for (int c = 0; c < KES_RATE; c++) begin
+      syn             = half_syn[lane][KES_RATE*read+c];
+      kes_cw_valid[c] = (syn != '0);
+      // Clean codewords carry random syndromes that must be ignored
+      kes_syn[c]      = (syn != '0) ? syn : {$urandom(), $urandom(), $urandom()};
+    end
   endtask
 
   // Slot s commits lane s mod 2 and feeds the solver with the other lane
@@ -332,7 +331,7 @@ module tb_zf_outer_model;
     bit    cut              [2];
     bit    early            [2];
     int    feed_start;
-    int    pair;
+    int    read;
     int    discard_at;
     bit    gaps;
     bit    boundary_commit;
@@ -363,7 +362,7 @@ module tb_zf_outer_model;
         if (early[feed]) discard_at = FEED_LAST + 1 + $urandom_range(SLOT_WORDS - FEED_LAST - 2);
       end
 
-      pair = 0;
+      read = 0;
       for (int k = 0; k < SLOT_WORDS; k++) begin
         if (k == 0 && boundary_commit) begin
           commit_start = 1'b1;
@@ -375,11 +374,11 @@ module tb_zf_outer_model;
           discard_lane  = commit;
           discards++;
         end
-        if (slot < SLOTS && pair < SCHED_KES_READS && k >= feed_start && !(gaps && $urandom_range(
+        if (slot < SLOTS && read < SCHED_KES_READS && k >= feed_start && !(gaps && $urandom_range(
             2
-          ) == 0 && FEED_LAST - k + 1 > SCHED_KES_READS - pair)) begin
-          drive_pair(feed, pair);
-          pair++;
+          ) == 0 && FEED_LAST - k + 1 > SCHED_KES_READS - read)) begin
+          drive_read(feed, read);
+          read++;
         end
         if (k == discard_at) begin
           discard_valid = 1'b1;
@@ -389,7 +388,8 @@ module tb_zf_outer_model;
         tick();
       end
       if (slot < SLOTS) begin
-        if (pair != SCHED_KES_READS) $fatal(1, "testbench fed only %0d pairs in slot %0d", pair, slot);
+        if (read != SCHED_KES_READS)
+          $fatal(1, "testbench fed only %0d reads in slot %0d", read, slot);
         fed[feed] = 1'b1;
       end
     end
@@ -408,7 +408,7 @@ module tb_zf_outer_model;
     min_first_cycles = SLOT_WORDS;
     rst_n            = 1'b0;
     kes_lane         = '0;
-    kes_pair         = '0;
+    kes_index        = '0;
     kes_syn          = '0;
     commit_lane      = '0;
     discard_lane     = '0;
