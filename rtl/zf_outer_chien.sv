@@ -59,6 +59,23 @@ module zf_outer_chien
   logic        start_first;
   lane_t       start_lane;
 
+  // A cut reaches the engines one cycle late, from a register, so that the
+  // cut inputs stay off the start logic that loads the term registers. An
+  // early start of a lane in the cycle of its cut is dropped in the next
+  // cycle.
+  logic        kill_r;
+  lane_t       kill_lane_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kill_r      <= 1'b0;
+      kill_lane_r <= 1'b0;
+    end else begin
+      kill_r      <= i_kill_valid;
+      kill_lane_r <= i_kill_lane;
+    end
+  end
+
   // An early search is also dropped when its lane starts a new solver read
   // without a commit, which happens after a block stops on an inner half.
   // A commit of a lane that the engines do not hold takes them over. When
@@ -67,7 +84,7 @@ module zf_outer_chien
   assign commit_new = i_start && !(owned_r && lane_r == i_lane);
   assign commit_abort = commit_new && owned_r;
   assign kill_abort = owned_r && !committed_r
-      && ((i_kill_valid && lane_r == i_kill_lane) || (i_restart_valid && lane_r == i_restart_lane));
+      && ((kill_r && lane_r == kill_lane_r) || (i_restart_valid && lane_r == i_restart_lane));
   assign abort = commit_abort || kill_abort;
 
   always_comb begin
@@ -76,7 +93,6 @@ module zf_outer_chien
     for (int l = 1; l >= 0; l--) begin
       if (fresh_r[l] && i_job_count[l] != '0
           && (i_complete[l] || i_job_count[l] >= JOB_W'(CHIEN_ENGINES))
-          && !(i_kill_valid && i_kill_lane == lane_t'(l))
           && !(i_restart_valid && i_restart_lane == lane_t'(l))) begin
         early      = !owned_r && !i_start && !owed_r;
         early_lane = lane_t'(l);

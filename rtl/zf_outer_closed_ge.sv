@@ -8,26 +8,22 @@ module zf_outer_closed_ge
   import zf_outer_pkg::*;
 #(
   parameter int FIRST_BIT = 0,
-  parameter int BITS      = 2
+  parameter int BITS      = 2,
+  // The first stage takes its pivot selects from the register in front of it
+  parameter bit PRESELECT = 1'b0
 ) (
-  input  logic                 i_clk,
-  input  ge_rows_t             i_rows,
-  input  logic     [OUT_M-1:0] i_pivoted,
-  output ge_rows_t             o_rows,
-  output logic     [OUT_M-1:0] o_pivoted
+  input  logic                   i_clk,
+  input  ge_rows_t               i_rows,
+  input  logic       [OUT_M-1:0] i_pivoted,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  ge_select_t             i_select,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output ge_rows_t               o_rows,
+  output logic       [OUT_M-1:0] o_pivoted
 );
 
   localparam int LOW = FIRST_BIT;
   localparam int HIGH = FIRST_BIT + 1;
-
-  // Lowest set bit
-  function automatic logic [OUT_M-1:0] lowest(logic [OUT_M-1:0] candidate);
-    logic [OUT_M-1:0] select;
-    for (int r = 0; r < OUT_M; r++) begin
-      select[r] = candidate[r] && !(|(candidate & ((OUT_M'(1) << r) - 1'b1)));
-    end
-    return select;
-  endfunction
 
   function automatic ge_row_t pick(logic [OUT_M-1:0] select, ge_rows_t rows);
     ge_row_t row;
@@ -37,6 +33,17 @@ module zf_outer_closed_ge
     end
     return row;
   endfunction
+
+  // The selects of the first stage are formed a cycle early, while the rows
+  // are built, because its rows fan out widely and the search for the
+  // lowest pivot row would sit behind that fan-out.
+  ge_select_t pivot_select;
+
+  if (PRESELECT) begin : g_preselect
+    assign pivot_select = i_select;
+  end else begin : g_select
+    assign pivot_select = ge_select(i_rows, i_pivoted, LOW);
+  end
 
   // ==========================================================================
   // Two pivots
@@ -49,8 +56,6 @@ module zf_outer_closed_ge
   // in the second bit, in parallel with the first, and picked afterwards,
   // so that the two eliminations do not run one behind the other.
   logic     [OUT_M-1:0] candidate_low;
-  logic     [OUT_M-1:0] candidate_clear;
-  logic     [OUT_M-1:0] candidate_flip;
   logic     [OUT_M-1:0] select_low;
   logic     [OUT_M-1:0] select_clear;
   logic     [OUT_M-1:0] select_flip;
@@ -65,13 +70,11 @@ module zf_outer_closed_ge
 
   always_comb begin
     for (int r = 0; r < OUT_M; r++) begin
-      candidate_low[r]   = !i_pivoted[r] && i_rows[r].image[LOW];
-      candidate_clear[r] = !i_pivoted[r] && i_rows[r].image[HIGH];
-      candidate_flip[r]  = !i_pivoted[r] && (i_rows[r].image[HIGH] ^ i_rows[r].image[LOW]);
+      candidate_low[r] = !i_pivoted[r] && i_rows[r].image[LOW];
     end
-    select_low   = lowest(candidate_low);
-    select_clear = lowest(candidate_clear);
-    select_flip  = lowest(candidate_flip);
+    select_low   = pivot_select.low;
+    select_clear = pivot_select.clear;
+    select_flip  = pivot_select.flip;
     pivot_low    = pick(select_low, i_rows);
     raw_clear    = pick(select_clear, i_rows);
     raw_flip     = pick(select_flip, i_rows);

@@ -91,6 +91,38 @@ package zf_outer_pkg;
 
   typedef ge_row_t [GE_ROWS-1:0] ge_rows_t;
 
+  // Pivot rows of one stage, one-hot over the basis rows: the lowest row
+  // holding the first bit, the second bit, or exactly one of the two
+  typedef struct packed {
+    logic [OUT_M-1:0] low;
+    logic [OUT_M-1:0] clear;
+    logic [OUT_M-1:0] flip;
+  } ge_select_t;
+
+  function automatic logic [OUT_M-1:0] lowest_row(logic [OUT_M-1:0] candidate);
+    logic [OUT_M-1:0] select;
+    for (int r = 0; r < OUT_M; r++) begin
+      select[r] = candidate[r] && !(|(candidate & ((OUT_M'(1) << r) - 1'b1)));
+    end
+    return select;
+  endfunction
+
+  function automatic ge_select_t ge_select(ge_rows_t rows, logic [OUT_M-1:0] pivoted, int low);
+    logic       [OUT_M-1:0] candidate_low;
+    logic       [OUT_M-1:0] candidate_clear;
+    logic       [OUT_M-1:0] candidate_flip;
+    ge_select_t             select;
+    for (int r = 0; r < OUT_M; r++) begin
+      candidate_low[r]   = !pivoted[r] && rows[r].image[low];
+      candidate_clear[r] = !pivoted[r] && rows[r].image[low+1];
+      candidate_flip[r]  = !pivoted[r] && (rows[r].image[low+1] ^ rows[r].image[low]);
+    end
+    select.low   = lowest_row(candidate_low);
+    select.clear = lowest_row(candidate_clear);
+    select.flip  = lowest_row(candidate_flip);
+    return select;
+  endfunction
+
   // ==========================================================================
   // General multiplier
   // ==========================================================================
