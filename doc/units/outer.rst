@@ -12,8 +12,9 @@ zf_outer microarchitecture
 =========
 
 zf_outer decodes the outer BCH(3920,3824) codewords of both lanes. One
-key-equation solver (KES) takes two codewords per cycle in a lane's inner
-slot and leaves its results in that lane's buffer. Locators of degree 1 to 3
+key-equation solver (KES) takes ``KES_RATE`` = 4 codewords per cycle in a
+lane's inner slot, so that a half is read in 16 cycles, and leaves its results
+in that lane's buffer. Locators of degree 1 to 3
 wait there for the lane's commit, in the following slot, and are then solved
 in closed form one per cycle. Locators of degree 4 to 8 become Chien jobs.
 Four Chien engines search them in rounds of four jobs, and a round starts as
@@ -24,12 +25,11 @@ a result store while the next round searches. The accepted decodes leave on
 each group by codeword index. ``o_done`` ends the half and carries the Chien
 deferrals of the lane.
 
-The consumer can hold the decode output with ``i_dec_hold``. The held decode
-stays on ``o_dec`` and every stage behind it stops, so the half goes on where
-it stood once the hold is released (section 10).
+The decode output can be held with ``i_dec_hold``. The top level ties it low,
+and it is kept only as a guard that must never be raised (section 10).
 
 The KES of one lane runs while the other lane's half is delivered, so each
-lane has its own buffer. A lane's buffer is cleared by the first pair of its
+lane has its own buffer. A lane's buffer is cleared by the first read of its
 next half or by a relock cut. The engines and the result store belong to one
 lane at a time, from its first round until its half ends.
 
@@ -41,7 +41,7 @@ The unit is split into the modules listed in the next table.
    Module                  Content
    ======================  ====================================================
    zf_outer                Half state, output order, done and deferral count
-   zf_outer_kes            Two solver paths of seven iteration steps each
+   zf_outer_kes            Four solver paths of seven iteration steps each
    zf_outer_kes_step       One Berlekamp-Massey iteration in two stages
    zf_outer_buffer         Classification, per-lane locator store, Chien
                            budget and the closed-form scan
@@ -72,18 +72,18 @@ table.
    ================  =====  =====  ============================================
    Port              Dir    Width  Description
    ================  =====  =====  ============================================
-   i_kes_valid       in     1      Solver pair valid
-   i_kes_cw_valid    in     2      Codeword ``2 * pair + c`` is not clean
-   i_kes_lane        in     1      Lane of the pair
-   i_kes_pair        in     5      Pair index, codewords ``2p`` and ``2p + 1``
-   i_kes_syn         in     2x96   Odd syndromes of the two codewords
-   i_kes_first       in     1      First pair of the lane's half
-   i_kes_last        in     1      Last pair of the lane's half
+   i_kes_valid       in     1      Solver read valid
+   i_kes_cw_valid    in     4      Codeword ``4q + c`` is not clean
+   i_kes_lane        in     1      Lane of the read
+   i_kes_index       in     4      Read index ``q``, codewords ``4q`` to ``4q + 3``
+   i_kes_syn         in     4x96   Odd syndromes of the four codewords
+   i_kes_first       in     1      First read of the lane's half
+   i_kes_last        in     1      Last read of the lane's half
    i_commit_start    in     1      The lane's outer half begins
    i_commit_lane     in     1      Lane of the committed half
    i_discard_valid   in     1      Relock cut of a lane
    i_discard_lane    in     1      Lane that is cut
-   i_dec_hold        in     1      The output is not taken in this cycle
+   i_dec_hold        in     1      Guard, tied low at the top level
    o_dec_valid       out    1      Accepted decode valid
    o_dec             out    107    Lane, codeword, count and degrees
    o_done            out    1      The committed half has delivered everything
@@ -91,8 +91,9 @@ table.
    o_chien_defer     out    6      Chien deferrals of the half, with ``o_done``
    ================  =====  =====  ============================================
 
-The pairs of one half must arrive in increasing order, start with
-``i_kes_first`` and end with ``i_kes_last``. Gaps between pairs are allowed.
+The widths of the solver feed follow ``KES_RATE`` and ``SCHED_KES_W``. The
+reads of one half must arrive in increasing order, start with
+``i_kes_first`` and end with ``i_kes_last``. Gaps between reads are allowed.
 The degrees in ``o_dec.pos`` are in ascending order, and the entries past
 ``o_dec.count`` are zero.
 
@@ -100,8 +101,8 @@ The degrees in ``o_dec.pos`` are in ascending order, and the entries past
 =========
 
 Cycle numbers in the next table count from the cycle in which
-``i_commit_start`` is asserted (cycle 0) or in which a pair is presented. The
-bound on ``o_done`` holds whenever the lane's last pair came at least
+``i_commit_start`` is asserted (cycle 0) or in which a read is presented. The
+bound on ``o_done`` holds whenever the lane's last read came at least
 ``OUTER_COMMIT_GAP`` cycles before its commit.
 
 .. table:: Latencies
@@ -109,13 +110,13 @@ bound on ``o_done`` holds whenever the lane's last pair came at least
    ==================================================  ======  ========================
    Event                                               Cycles  Package name
    ==================================================  ======  ========================
-   Pair presented to its result stored                 16      ``KES_LATENCY`` + 1
-   Last pair of a lane to its commit, at least         16      ``OUTER_COMMIT_GAP``
+   Read presented to its result stored                 15      ``OUTER_COMMIT_GAP``
+   Last read of a lane to its commit, at least         15      ``OUTER_COMMIT_GAP``
    Commit to the first decode, at least                20      ``OUTER_FIRST_DEC``
-   Pair of the fourth Chien job to round 0, at least   17      ``OUTER_SEARCH_START``
+   Read of the fourth Chien job to round 0, at least   16      ``OUTER_SEARCH_START``
    Search cycles of one round                          31      ``OUTER_ROUND_CYCLES``
    Last search cycle of a round to its first decode    6       ``OUTER_ROUND_DEC``
-   Commit to the last decode and ``o_done``, at most   127     ``OUTER_DONE_LATENCY``
+   Commit to the last decode and ``o_done``, at most   130     ``OUTER_DONE_LATENCY``
    ==================================================  ======  ========================
 
 Closed-form decodes leave one per cycle from cycle 20 on, and a rejected
@@ -134,58 +135,53 @@ the cycle in which its ``o_done`` is taken, delays every later decode of the
 half and its ``o_done`` by exactly one cycle.
 
 The latest ``o_done`` comes with 16 Chien jobs in codewords 48 to 63 and the
-last pair at cycle -16. Pair 25, which holds the fourth job, is then at cycle
--22 at the latest, round 0 searches from cycle -5, round 3 ends at cycle 118
-and its fourth job leaves with ``o_done`` at cycle 127. Each cycle that the
-fourth job's pair comes earlier moves this by one cycle, as long as the
-engines are free. They are, because the other lane's half ended at least nine
-cycles before the commit. At the full-rate feed of the zf_sched unit test
-(pairs at slot cycles 86 to 117), ``o_done`` comes at most 124 cycles after
-the commit.
+last read at cycle -15. Read 12, which holds the jobs of round 0, is then at
+cycle -18, round 0 searches from cycle -2, round 3 ends at cycle 121 and its
+fourth job leaves with ``o_done`` at cycle 130. Each cycle that read 12 comes
+earlier moves this by one cycle, as long as the engines are free. They are,
+because the other lane's half ended at least six cycles before the commit.
 
 4. Lane bound and solver rate
 =============================
 
-The KES runs at two codewords per cycle, one path for each codeword of a
-pair, and this is the lowest rate that meets the lane bound with the present
-Chien engines. The derivation follows.
+The KES runs at ``KES_RATE`` = 4 codewords per cycle, one path for each
+codeword of a read, so the solver read of a half takes 16 cycles. The rate is
+set by the lane bound of the specification (section 8.3), which counts the
+solver read, the commit gap and the outer half up to ``o_done`` one after the
+other.
 
 An outer half with 16 Chien jobs searches for 4 x 31 = 124 cycles, and its
 last decode and ``o_done`` leave 9 cycles after the last search cycle. With
-``S`` the first search cycle counted from the commit, ``o_done`` comes at
-``S + 132``. Its increments leave zf_xupd ``XUPD_INC_LATENCY`` = 7 cycles
-later and must land in the slot of 136 cycles, so ``o_done`` must come by
-cycle 128 and round 0 must start by cycle -4.
+``S`` the first search cycle, ``o_done`` comes at ``S + 132``. Round 0 needs
+the four lowest Chien jobs, which in the worst case are the codewords 48 to 51
+(the R8 case of the design review). At a rate of ``R`` codewords per cycle
+they come in read ``floor(51 / R)``, and round 0 starts
+``OUTER_SEARCH_START`` = 16 cycles later. Counted from the first read of the
+half, the commit comes at ``64 / R - 1 + OUTER_COMMIT_GAP`` at the earliest
+and ``o_done`` at ``floor(51 / R) + 148``. The next table lists the figures
+for the rates that divide 64, with the present solver latency.
 
-Round 0 needs the four lowest Chien jobs, which in the worst case are the
-codewords 48 to 51 (the R8 case of the design review). The solver feed of a
-lane starts once the lane's inner half has landed, at slot cycle 86 of the
-inner slot at full rate in the zf_sched unit test. At a rate of ``R``
-codewords per cycle, codeword 51 is stored ``52 / R + 15`` cycles after the
-feed starts, so round 0 starts at ``86 + 52 / R + 16 - 136`` and ``o_done``
-comes at about ``98 + 52 / R`` cycles after the commit. This meets cycle 128
-for ``R`` of 1.73 or more. The next table lists the figures.
+.. table:: Solver rate against the lane chain
 
-.. table:: Solver rate against the end of the outer half
+   ======================  ============  ==================  ==================
+   Rate (codewords/cycle)  Read cycles   Commit to o_done    First read to
+                                                             o_done
+   ======================  ============  ==================  ==================
+   1                       64            121                 199
+   2                       32            127                 173
+   4                       16            130                 160
+   8                       8             132                 154
+   ======================  ============  ==================  ==================
 
-   ======================  =========================  ============================
-   Rate (codewords/cycle)  ``o_done`` after commit    Meets cycle 128
-   ======================  =========================  ============================
-   2                       124                        yes
-   1.75                    128                        just
-   1.5                     133                        no
-   1.33                    137                        no
-   1.17                    142                        no
-   ======================  =========================  ============================
-
-A rate between 1.73 and 2 would need a folded path behind a syndrome FIFO of
-at least eight codewords, because zf_sched sends a pair every cycle. It could
-save at most about 5,000 cells, so the two unfolded paths are kept. The
-design review's figure of 1.17 codewords per cycle spends the spare cycles of
-the two-slot lane budget on the KES. The specification lands every half
-within its own slot (section 8.3), so the spare cycles of the inner slot
-cannot be passed on to the outer slot, and the rate follows from the outer
-slot alone.
+Four codewords a cycle shorten the solver read from 32 to 16 cycles, but the
+read that holds round 0's jobs moves from six reads before the last one to
+three, so ``OUTER_DONE_LATENCY`` grows from 127 to 130. The lane chain counts
+the read, the commit gap and the commit to ``o_done``, 161 cycles at rate 4
+against 174 at rate 2. The solver latency was also cut by one cycle (section
+5), which shortens ``OUTER_COMMIT_GAP`` from 16 to 15 and
+``OUTER_SEARCH_START`` from 17 to 16. Together the chain is 14 cycles shorter
+than with the two-path solver. A rate of 8 would save 6 more cycles for four
+more paths, about 107,000 cells.
 
 5. Key-equation solver
 ======================
@@ -201,12 +197,15 @@ algorithm for binary codes. Iteration ``r`` (0 to 7) uses the odd syndrome
   ``B' = x^2 B``.
 
 Even syndromes are formed where they are used, as ``S(2j) = S(j)^2`` by a
-fixed linear map. Iteration 0 needs no multiplier and is done at the input
-register. Iterations 1 to 7 take two stages each, the discrepancy and then
-the update, so that no stage holds two general multipliers in a row. The
-locator before iteration ``r`` has degree at most ``2r - 1`` and ``B`` at most
-``2r``, so coefficients past those bounds get neither a multiplier nor a
-register. A path has 141 general multipliers.
+fixed linear map. Iteration 0 needs no multiplier. Its locator
+``1 + S1 x`` is formed at the input port without a register and feeds the
+discrepancy stage of iteration 1, which then holds the single product
+``S1 S1^2`` behind the input delay. Iterations 1 to 7 take two stages each,
+the discrepancy and then the update, so that no stage holds two general
+multipliers in a row, and a path has 14 stages. The locator before iteration
+``r`` has degree at most ``2r - 1`` and ``B`` at most ``2r``, so coefficients
+past those bounds get neither a multiplier nor a register. A path has 141
+general multipliers, and the solver 564.
 
 General products in the KES, the closed-form solver and the logarithm are
 formed with two Karatsuba levels (12 = 2 x 6, 6 = 2 x 3) followed by the
@@ -235,9 +234,11 @@ Each lane has 64 closed-form slots of 50 bits, 16 job entries of 118 bits, a
 64-bit pending mask, a job count and a deferral count. Every slot and job
 entry is clocked through its own zf_clock_gate, which its write select opens,
 so the held bits need no hold multiplexer. A slot takes data only from the
-solver path of its own codeword. The two jobs of a pair go to consecutive
-entries, so the job entries are written from two shared ports, one for the
-even and one for the odd entries, and no entry has a source select. At commit,
+solver path of its own codeword. The candidates of a read take consecutive
+entries in codeword order, so the budget keeps the lowest indices, and the
+job entries are written from ``KES_RATE`` shared ports, one for each entry
+index modulo ``KES_RATE``. At most one codeword of a read drives each port, and
+no entry has a source select. At commit,
 the pending mask of the lane is copied. Each cycle the scan takes the lowest
 codeword left in the copy, clears it there, and reads its slot one cycle later
 through a one-hot select.
@@ -273,7 +274,10 @@ of a stage is chosen for both values that the first pivot can leave in the
 second bit, and picked once the first pivot is known, so the two
 eliminations of a stage run side by side. Rows that never become a pivot
 have a zero image, and their tags span the kernel. The affine row is solved
-when its image is zero at the end, and its tag is then ``U0``.
+when its image is zero at the end, and its tag is then ``U0``. The pivot rows
+of the first stage are selected in the cycle in which the rows are built and
+registered with them, because the search for the lowest row behind the wide
+fan-out of the row bits did not meet the clock in the four-path unit.
 
 Each logarithm is taken by parts. Because 4095 = 63 x 65, ``x^65`` lies in
 GF(64) and gives ``log x mod 63``, and ``x^63`` is a 65th root of unity and
@@ -307,7 +311,10 @@ The engines belong to one lane from its round 0 until its half ends. An early
 search is dropped, and its stored results are cleared, when the lane is cut,
 when the lane starts a new solver read without having been committed, or when
 the other lane is committed. In the last case the committed lane's round 0
-starts one cycle after its commit. Under zf_sched none of these happens to a
+starts one cycle after its commit. A cut reaches the engines from a register
+one cycle late, which keeps the cut inputs off the path that loads the
+engines. A search that starts early in the cycle of its lane's cut is
+therefore dropped in the next cycle. Under zf_sched none of these happens to a
 lane with jobs, because such a lane is always committed or cut at the next
 slot boundary.
 
@@ -361,12 +368,12 @@ listed for the head job is passed on in the cycle in which it is written. A
 rejected job takes a cycle without a decode.
 
 ``i_discard_valid`` clears the buffer of a lane that is not delivering,
-removes that lane's pairs that are still in the solver, and marks the lane as
+removes that lane's reads that are still in the solver, and marks the lane as
 complete, so a later commit of it delivers nothing. A discard of the lane
 whose half is being delivered, or of the lane committed in the same cycle, is
 ignored, because a relock cut ends a block only at the end of the half that
 it runs. A half can only be committed while no half is running and after its
-last pair has been stored.
+last read has been stored.
 
 ``o_chien_defer`` is 6 bits wide, because a half can defer up to 48
 codewords.
@@ -374,12 +381,18 @@ codewords.
 10. Decode hold
 ===============
 
-``i_dec_hold`` is the hold at acceptance of the correction path. In a cycle in
-which it is high, the decode output is not taken: ``o_dec_valid``, ``o_dec``,
-``o_done``, ``o_done_lane`` and ``o_chien_defer`` keep their values in the
-next cycle, and the consumer takes them in the first cycle in which the hold
-is low. A hold also stops a running half that shows no decode at that moment.
-While no half runs, a hold only keeps a shown ``o_done``.
+The correction path takes every decode as it leaves, so the top level ties
+``i_dec_hold`` low. The hold is kept only as a guard, and the assertion
+``a_hold_guard_never_raised`` fails if it is ever raised. The parameter
+``HOLD_GUARD`` (default 1) enables that assertion. Only the unit testbench
+clears it, because it raises the hold on purpose to check the mechanism
+below.
+
+In a cycle in which the hold is high, the decode output is not taken:
+``o_dec_valid``, ``o_dec``, ``o_done``, ``o_done_lane`` and ``o_chien_defer``
+keep their values in the next cycle, and they are taken in the first cycle in
+which the hold is low. A hold also stops a running half that shows no decode
+at that moment. While no half runs, a hold only keeps a shown ``o_done``.
 
 While a half runs, the hold stops the clock of the delivery stages through
 one zf_clock_gate: the first-decode counter, the closed-form scan and solver,
@@ -394,24 +407,26 @@ half is not running.
 
 A held half releases the Chien engines later. The other lane's early search
 can then start later than without the hold, and its ``o_done`` bound of
-``OUTER_DONE_LATENCY`` assumes that the engines were free nine cycles before
+``OUTER_DONE_LATENCY`` assumes that the engines were free six cycles before
 its commit (section 3).
 
 The following assertions of zf_outer check the hold.
 
 .. table:: Hold assertions
 
-   ======================  ====================================================
-   Assertion               Property
-   ======================  ====================================================
-   a_hold_keeps_output     A held decode or ``o_done`` is unchanged in the
-                           next cycle
-   a_hold_stalls_half      A held half stays running, and its first-decode
-                           counter, scan, closed-form output and Chien head
-                           are unchanged in the next cycle
-   a_half_bound            ``o_done`` comes at most ``OUTER_DONE_LATENCY``
-                           cycles after the commit, held cycles not counted
-   ======================  ====================================================
+   ==========================  ================================================
+   Assertion                   Property
+   ==========================  ================================================
+   a_hold_guard_never_raised   ``i_dec_hold`` is never high (with
+                               ``HOLD_GUARD`` set)
+   a_hold_keeps_output         A held decode or ``o_done`` is unchanged in the
+                               next cycle
+   a_hold_stalls_half          A held half stays running, and its first-decode
+                               counter, scan, closed-form output and Chien head
+                               are unchanged in the next cycle
+   a_half_bound                ``o_done`` comes at most ``OUTER_DONE_LATENCY``
+                               cycles after the commit, held cycles not counted
+   ==========================  ================================================
 
 11. Area
 ========
@@ -421,81 +436,88 @@ The following assertions of zf_outer check the hold.
 
 The share of zf_outer is 135,000 cells. About 5,000 of it are kept for the
 Chien candidate rule of the specification, which is not built yet, so the
-present function has 130,000. Before the rework each structure was estimated
-from the bits it holds and the cost of a part synthesized alone, as in the
-specification's area table. The estimates are listed in the next table.
+present function has 130,000. Each structure was estimated from the bits it
+holds and the cost of a part synthesized alone, as in the specification's
+area table, before the solver went from two paths to four. The estimates are
+listed in the next table.
 
 .. table:: Structure estimates
 
-   ============================================  ==============  ========  ========
-   Structure                                     Size            Before    Rework
-   ============================================  ==============  ========  ========
-   Four Chien engines of 128 positions           6,144 value     76,800    76,800
+   ============================================  ==============  ==========  ==========
+   Structure                                     Size            Two paths   Four paths
+   ============================================  ==============  ==========  ==========
+   Four Chien engines of 128 positions           6,144 value     76,800      76,800
                                                  bits
-   Key-equation solver, two paths                282 products    53,900    53,900
-   Locator stores of both lanes, one flop a      10,176 bits     18,700    15,200
+   Key-equation solver                           282 and 564     53,900      107,300
+                                                 products
+   Locator stores of both lanes, one flop a      10,176 bits     15,200      16,500
    bit behind entry gates, and their reads
-   Closed-form solver                            1 decode a      17,600    17,600
+   Closed-form solver                            1 decode a      17,600      17,600
                                                  cycle
-   Result store, root listing, control and       1,712 bits      8,900     8,900
+   Result store, root listing, control and       1,712 bits      8,900       8,900
    hold gates
-   Sum                                                           175,900   172,400
-   ============================================  ==============  ========  ========
+   Sum                                                           172,400     227,100
+   ============================================  ==============  ==========  ==========
 
-The Chien engines and the KES are set by the half bound. Sixteen jobs of
-3,920 positions in four rounds of 31 cycles need 512 positions a cycle, and
-round 0 of the latest jobs (codewords 48 to 51) starts in time only with two
-codewords a cycle (section 4). Together they take 130,700 cells, the whole
-share of the present function. The locator stores already hold each bit in
-one flop behind the clock gate of its entry, and the only select left beside
-the flop was the source select of the job entries. The shared write ports of
-section 6 remove it, about 3,500 cells. The decode hold costs two clock gates
-and no select on any stage.
+A solver path was taken as half of the synthesized two-path solver, 26,950
+cells. The unregistered iteration 0 saves about 130 flops a path (the
+syndromes, ``gamma``, one locator coefficient and the length), so four paths
+come to 107,300. The paths are unfolded, because a read brings four
+codewords every cycle. The four job ports of the buffer each pick one of four
+codewords, about three cells a bit for 118 bits, against one two-way select
+a port before, and the classification and slot count of two more paths add
+about 150 cells. The stores themselves do not change, since every slot and
+job entry is written from exactly one port.
+
+The Chien engines and the KES are set by the half bound and the lane chain.
+Sixteen jobs of 3,920 positions in four rounds of 31 cycles need 512
+positions a cycle, and the solver rate is set by the lane chain of the
+specification (section 4). Together they take about 184,100 cells, well over
+the whole share.
 
 11.2 Synthesis results
 ----------------------
 
 The unit was synthesized at the slow corner for 2,353 ps (syn/zf.sdc), each
-module as its own top and then the whole unit
+changed module as its own top and then the whole unit
 (``make SYNTH_THREADS=2 build/synth/<module>/synth.log``). The results are
 listed in the next table. Slack is by ideal clocks, before any repair.
-zf_outer_kes, zf_outer_chien_engine, zf_outer_closed and zf_outer_expand are
-unchanged since their figures were taken.
+zf_outer_chien_engine and zf_outer_expand are unchanged since their figures
+were taken.
 
 .. table:: Synthesis results
 
    ======================  ========  =========  ===========  ==========
    Module                  Cells     Registers  Clock gates  Slack (ps)
    ======================  ========  =========  ===========  ==========
-   zf_outer_kes              53,888      7,101            0        +456
-   zf_outer_chien            85,017      6,035           60        +203
+   zf_outer_kes             108,212     13,648            0        +444
+   zf_outer_chien            85,032      6,037           60        +113
    zf_outer_chien_engine     19,200        987           11        +132
-   zf_outer_closed           17,635      2,642            0        +222
-   zf_outer_buffer           18,838     10,517          160        +486
+   zf_outer_closed           18,746      2,863            0        +219
+   zf_outer_buffer           19,653     10,517          160        +191
    zf_outer_expand            2,571        468            0        +863
-   zf_outer                 172,409     26,418          222         +74
+   zf_outer                 228,501     33,187          222          +8
    ======================  ========  =========  ===========  ==========
 
-The unit lost 3,528 cells with the shared job ports. With the decode hold
-alone it gave 175,937 cells against 175,959 before. zf_outer_buffer
-synthesized alone grew by 167 cells, because the platform's only flip-flop has
-an inverted output. Alone, the buffer must show its job entries at the ports
-in true polarity, so every job bit gets an inverter that the old source select
-absorbed. In the unit, the job reads of the Chien engines take the inverted
-value at no cost. The worst paths by ideal clocks run from the commit and cut
-inputs through the start of an early Chien round into the term registers of
-the engines, as before the rework. By the layout estimate of the synthesis,
-the unit meets the clock with 108 ps to spare.
+The unit grew by 56,092 cells against the estimate of 54,700. The solver
+took 54,324 of it, close to the estimate, and the buffer 815. The rest is the
+first elimination stage of the closed-form solver, whose pivot selects are
+now formed a cycle early (section 7), 1,111 cells alone, and the register of
+the cut in zf_outer_chien. Both were added because the four-path unit missed
+the clock by 51 ps without them, on paths that the solver does not touch.
+The worst path by ideal clocks now runs through the second elimination stage
+of the closed-form solver. By the layout estimate of the synthesis, the unit
+meets the clock with 83 ps to spare.
 
 11.3 Miss against the share
 ---------------------------
 
-zf_outer is 37,409 cells over its share of 135,000, and 42,409 over the
+zf_outer is 93,501 cells over its share of 135,000, and 98,501 over the
 130,000 that the present function may use. This is listed as a miss. The
-structures that set it are the four Chien engines and the two KES paths,
-about 130,700 cells that the half bound requires at these rates. A slower KES
-would start round 0 too late (section 4), and fewer positions a cycle would
-end the fourth round past ``OUTER_DONE_LATENCY``.
+structures that set it are the four Chien engines and the four KES paths,
+about 184,100 cells. Two solver paths would save about 54,000 cells but add
+13 cycles to the lane chain (section 4), and fewer positions a cycle would end
+the fourth round past ``OUTER_DONE_LATENCY``.
 
 One further lever was estimated and not built. The positions of one cycle can
 be taken from cosets of the subgroup of order 63. The multipliers of a term
@@ -506,15 +528,15 @@ jobs) would search 16 jobs in 104 cycles, for about 58,000 cells against
 76,800. It changes ``OUTER_ROUND_CYCLES`` and the job order of the rounds,
 which the scheduler's timing uses, and needs the roots of each job sorted
 before they are listed and the positions past 3,919 masked in every cycle.
-Even with it the unit would stay about 18,000 cells over its share.
+Even with it the unit would stay far over its share.
 
 12. Verification
 ================
 
 The unit testbench (dv/unit/zf_outer) runs two passes of 42 halves back to
-back, lanes alternating, with the solver fed from cycle 89 of each slot, so
-that its last pair comes ``OUTER_COMMIT_GAP`` cycles before the commit at the
-next slot boundary. The expected decodes and deferrals of each half come from
+back, lanes alternating, with the solver fed ``KES_RATE`` codewords a cycle
+from cycle 106 of each slot, so that its last read comes ``OUTER_COMMIT_GAP``
+cycles before the commit at the next slot boundary. The expected decodes and deferrals of each half come from
 the reference model: its syndromes, its decoder, and its own Berlekamp-Massey
 step for the length and degree that the budget counts. The testbench compares
 every decode, the done lane and the deferral count, and checks the done cycle
@@ -536,26 +558,41 @@ The second pass runs the same schedule of half kinds with new random contents
 under random decode holds. A burst of 1 to 6 held cycles starts in 12% of the
 cycles without one, from the first commit of the pass on. The slot grid of the
 testbench stands still for one cycle after each held cycle, as an elastic
-scheduler would. It stops one cycle after the hold, so commits, solver pairs
+scheduler would. It stops one cycle after the hold, so commits, solver reads
 and cuts also fall on held cycles. A decode and ``o_done`` are taken only in a
 cycle without a hold, every taken decode is compared with the model in order,
 and the done cycle is checked against ``OUTER_DONE_LATENCY`` with the held
 cycles after the commit left out. The pass fails if no decode was ever held.
 
-The unit test ``dv/unit/zf_outer_model`` feeds 96 slots of random profiles,
-with random feed starts, gaps and cuts, and compares every decode with the
-reference model.
+The unit testbench clears ``HOLD_GUARD``, because it raises the hold. The unit
+test ``dv/unit/zf_outer_model`` ties the hold low with the guard on. It feeds
+96 slots of random profiles, with random feed starts, gaps and cuts, and
+compares every decode with the reference model.
 
-Both testbenches pass in the event-driven simulator and in Verilator, also
-from a random start state of zf_outer (the simulator's two-state random start
-on zf_outer, and Verilator's random reset values), which covers the enable
-latches of the clock gates. The worst-case and full-rate degree-8 halves end
-127 cycles after their commit, at ``OUTER_DONE_LATENCY``, with the last root
-listed in the same cycle. The halves of ``dv/unit/zf_outer_model`` end at most
-122 cycles after their commit, and no decode leaves earlier than cycle 20. In
-the hold pass of the event-driven simulator, 2,772 cycles were held, 601 of
-them with a decode on the output, and the latest ``o_done`` came 125 cycles
-after its commit, held cycles not counted.
+Both testbenches pass in the event-driven simulator and in Verilator
+(``make build/test/results/unit.zf_outer.sim.res`` and the ``.verilator.res``
+targets of both), and in the event-driven simulator also from a two-state
+random start of zf_outer, which covers the enable latches of the clock gates.
+The figures of the runs are given in the next table.
+
+.. table:: Unit test results
+
+   ==========================================  ===========  ===========
+   Figure                                      Simulator    Verilator
+   ==========================================  ===========  ===========
+   Latest ``o_done`` of tb_zf_outer, cycles    130          130
+   after the commit
+   Latest last root of the degree-8 halves     130          130
+   Earliest decode of tb_zf_outer              20           20
+   Held cycles and held decodes, hold pass     2,772, 638   2,711, 615
+   Latest ``o_done`` of the hold pass,         128          130
+   held cycles not counted
+   Latest ``o_done`` of tb_zf_outer_model      124          129
+   Earliest decode of tb_zf_outer_model        20           20
+   ==========================================  ===========  ===========
+
+The worst-case and full-rate degree-8 halves end at ``OUTER_DONE_LATENCY``,
+with the last root listed in the same cycle.
 
 The mutant ``m47`` (``>`` for ``>=`` in the record count of
 zf_outer_chien_engine) changes nothing, because both conditions select
