@@ -29,7 +29,7 @@ module zf_outer_kes
 );
 
   localparam int STEPS = OUT_T - 1;  // iterations 1..7
-  localparam int LATENCY = 2 * STEPS;  // 14
+  localparam int LATENCY = 2 * STEPS - 1;  // 13, the last iteration in one stage
 
   // ==========================================================================
   // Control pipeline
@@ -89,6 +89,7 @@ module zf_outer_kes
     gf12_t                gamma_s    [STEPS+1];
     logic     [LEN_W-1:0] len_s      [STEPS+1];
     out_syn_t             syn_s      [STEPS+1];
+    gf12_t                delta_s    [STEPS+1];
 
     // Iteration 0 needs no multiplier, the locator becomes 1 + S1 x. It is
     // left unregistered and feeds the discrepancy of iteration 1 straight
@@ -107,23 +108,28 @@ module zf_outer_kes
       gamma_s[0]     = s1_nonzero ? i_syn[c][0] : gf12_t'(1);
       len_s[0]       = s1_nonzero ? LEN_W'(1) : '0;
       syn_s[0]       = i_syn[c];
+      delta_s[0]     = '0;
     end
 
     for (genvar r = 1; r <= STEPS; r++) begin : g_step
       zf_outer_kes_step #(
-        .ITER(r)
+        .ITER     (r),
+        .LOOKAHEAD(r == STEPS - 1),
+        .DELTA_IN (r == STEPS)
       ) u_step (
         .i_clk   (i_clk),
         .i_lambda(lambda_s[r-1]),
         .i_b     (b_s[r-1]),
+        .i_syn   (syn_s[r-1]),
+        .i_delta (delta_s[r-1]),
         .i_gamma (gamma_s[r-1]),
         .i_len   (len_s[r-1]),
-        .i_syn   (syn_s[r-1]),
         .o_lambda(lambda_s[r]),
         .o_b     (b_s[r]),
         .o_gamma (gamma_s[r]),
         .o_len   (len_s[r]),
-        .o_syn   (syn_s[r])
+        .o_syn   (syn_s[r]),
+        .o_delta (delta_s[r])
       );
     end
 

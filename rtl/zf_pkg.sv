@@ -151,10 +151,10 @@ package zf_pkg;
   localparam int XUPD_INC_LATENCY   = 7;                  // zf_xupd, decode result to increment, queues empty
   localparam int MAP_LATENCY   = 3;                       // zf_rx_map, aligned word to o_word_valid
   localparam int INNER_LATENCY = 12;                      // zf_inner, codeword group to decode result
-  localparam int OUTER_COMMIT_GAP  = 15;                  // zf_outer, last solver read to commit start, at least
+  localparam int OUTER_COMMIT_GAP  = 14;                  // zf_outer, last solver read to commit start, at least
   localparam int OUTER_FIRST_DEC   = 20;                  // zf_outer, commit start to first decode, at least
   localparam int OUTER_DONE_LATENCY = 130;                // zf_outer, commit start to o_done, at most
-  localparam int OUTER_SEARCH_START = 16;                 // zf_outer, fourth Chien job's read to first search
+  localparam int OUTER_SEARCH_START = 15;                 // zf_outer, fourth Chien job's read to first search
   localparam int OUTER_ROUND_CYCLES = 31;                 // zf_outer, search cycles of a Chien round of CHIEN_ENGINES jobs
   localparam int OUTER_ROUND_DEC    = 6;                  // zf_outer, last search cycle of a round to its first decode, at most
   localparam int TX_LATENCY    = 4;                       // zf_tx, client word k+816 to line word k
