@@ -100,14 +100,13 @@ module zf_outer_closed
   // For degree 3 the kernel of Y -> Y^4 + pY^2 + qY holds the three roots.
   // For degree 2, U^2 + lambda1 U = lambda0 lambda2 is solved through the affine
   // row, whose tag gives one root.
-  out_cw_t          cw_system;
-  logic       [1:0] len_system;
-  gf12_t            lambda0_system;
-  gf12_t            lambda1_system;
-  logic             q_zero_system;
-  ge_rows_t         rows_nxt;
-  ge_rows_t         rows_system;
-  ge_select_t       select_system;
+  out_cw_t        cw_system;
+  logic     [1:0] len_system;
+  gf12_t          lambda0_system;
+  gf12_t          lambda1_system;
+  logic           q_zero_system;
+  ge_rows_t       rows_nxt;
+  ge_rows_t       rows_system;
 
   always_comb begin
     for (int k = 0; k < OUT_M; k++) begin
@@ -132,7 +131,6 @@ module zf_outer_closed
     lambda1_system <= lambda1_cubic;
     q_zero_system  <= (q_cubic == '0);
     rows_system    <= rows_nxt;
-    select_system  <= ge_select(rows_nxt, '0, 0);
   end
 
   // ==========================================================================
@@ -165,13 +163,11 @@ module zf_outer_closed
   for (genvar s = 0; s < GE_STAGES; s++) begin : g_ge
     zf_outer_closed_ge #(
       .FIRST_BIT(GE_BITS * s),
-      .BITS     (GE_BITS),
-      .PRESELECT(s == 0)
+      .BITS     (GE_BITS)
     ) u_ge (
       .i_clk    (i_clk),
       .i_rows   (ge_rows[s]),
       .i_pivoted(ge_pivoted[s]),
-      .i_select ((s == 0) ? select_system : '0),
       .o_rows   (ge_rows[s+1]),
       .o_pivoted(ge_pivoted[s+1])
     );

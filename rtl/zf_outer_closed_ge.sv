@@ -8,18 +8,13 @@ module zf_outer_closed_ge
   import zf_outer_pkg::*;
 #(
   parameter int FIRST_BIT = 0,
-  parameter int BITS      = 2,
-  // The first stage takes its pivot selects from the register in front of it
-  parameter bit PRESELECT = 1'b0
+  parameter int BITS      = 2
 ) (
-  input  logic                   i_clk,
-  input  ge_rows_t               i_rows,
-  input  logic       [OUT_M-1:0] i_pivoted,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  ge_select_t             i_select,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output ge_rows_t               o_rows,
-  output logic       [OUT_M-1:0] o_pivoted
+  input  logic                 i_clk,
+  input  ge_rows_t             i_rows,
+  input  logic     [OUT_M-1:0] i_pivoted,
+  output ge_rows_t             o_rows,
+  output logic     [OUT_M-1:0] o_pivoted
 );
 
   localparam int LOW = FIRST_BIT;
@@ -34,16 +29,9 @@ module zf_outer_closed_ge
     return row;
   endfunction
 
-  // The selects of the first stage are formed a cycle early, while the rows
-  // are built, because its rows fan out widely and the search for the
-  // lowest pivot row would sit behind that fan-out.
   ge_select_t pivot_select;
 
-  if (PRESELECT) begin : g_preselect
-    assign pivot_select = i_select;
-  end else begin : g_select
-    assign pivot_select = ge_select(i_rows, i_pivoted, LOW);
-  end
+  assign pivot_select = ge_select(i_rows, i_pivoted, LOW);
 
   // ==========================================================================
   // Two pivots
@@ -63,9 +51,10 @@ module zf_outer_closed_ge
   ge_row_t              pivot_low;
   ge_row_t              raw_clear;
   ge_row_t              raw_flip;
+  ge_row_t              high_clear;
+  ge_row_t              high_flip;
   ge_row_t              pivot_high;
   logic                 flip;
-  logic                 high_had_low;
   ge_rows_t             rows_nxt;
 
   always_comb begin
@@ -80,11 +69,14 @@ module zf_outer_closed_ge
     raw_flip     = pick(select_flip, i_rows);
 
     // The first pivot flips the second bit of every row that holds the
-    // first bit exactly when it holds the second bit itself.
+    // first bit exactly when it holds the second bit itself. Both second
+    // pivots are cleared of the first bit before the flip is known, so the
+    // flip only picks one of them.
     flip         = pivot_low.image[HIGH];
+    high_clear   = raw_clear ^ ((|(select_clear & candidate_low)) ? pivot_low : '0);
+    high_flip    = raw_flip ^ ((|(select_flip & candidate_low)) ? pivot_low : '0);
     select_high  = flip ? select_flip : select_clear;
-    high_had_low = |(select_high & candidate_low);
-    pivot_high   = (flip ? raw_flip : raw_clear) ^ (high_had_low ? pivot_low : '0);
+    pivot_high   = flip ? high_flip : high_clear;
 
     for (int r = 0; r < GE_ROWS; r++) begin
       logic has_low;
