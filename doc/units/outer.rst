@@ -110,10 +110,10 @@ bound on ``o_done`` holds whenever the lane's last read came at least
    ==================================================  ======  ========================
    Event                                               Cycles  Package name
    ==================================================  ======  ========================
-   Read presented to its result stored                 15      ``OUTER_COMMIT_GAP``
-   Last read of a lane to its commit, at least         15      ``OUTER_COMMIT_GAP``
+   Read presented to its result stored                 14      ``OUTER_COMMIT_GAP``
+   Last read of a lane to its commit, at least         14      ``OUTER_COMMIT_GAP``
    Commit to the first decode, at least                20      ``OUTER_FIRST_DEC``
-   Read of the fourth Chien job to round 0, at least   16      ``OUTER_SEARCH_START``
+   Read of the fourth Chien job to round 0, at least   15      ``OUTER_SEARCH_START``
    Search cycles of one round                          31      ``OUTER_ROUND_CYCLES``
    Last search cycle of a round to its first decode    6       ``OUTER_ROUND_DEC``
    Commit to the last decode and ``o_done``, at most   130     ``OUTER_DONE_LATENCY``
@@ -135,8 +135,8 @@ the cycle in which its ``o_done`` is taken, delays every later decode of the
 half and its ``o_done`` by exactly one cycle.
 
 The latest ``o_done`` comes with 16 Chien jobs in codewords 48 to 63 and the
-last read at cycle -15. Read 12, which holds the jobs of round 0, is then at
-cycle -18, round 0 searches from cycle -2, round 3 ends at cycle 121 and its
+last read at cycle -14. Read 12, which holds the jobs of round 0, is then at
+cycle -17, round 0 searches from cycle -2, round 3 ends at cycle 121 and its
 fourth job leaves with ``o_done`` at cycle 130. Each cycle that read 12 comes
 earlier moves this by one cycle, as long as the engines are free. They are,
 because the other lane's half ended at least six cycles before the commit.
@@ -156,9 +156,9 @@ last decode and ``o_done`` leave 9 cycles after the last search cycle. With
 the four lowest Chien jobs, which in the worst case are the codewords 48 to 51
 (the R8 case of the design review). At a rate of ``R`` codewords per cycle
 they come in read ``floor(51 / R)``, and round 0 starts
-``OUTER_SEARCH_START`` = 16 cycles later. Counted from the first read of the
+``OUTER_SEARCH_START`` = 15 cycles later. Counted from the first read of the
 half, the commit comes at ``64 / R - 1 + OUTER_COMMIT_GAP`` at the earliest
-and ``o_done`` at ``floor(51 / R) + 148``. The next table lists the figures
+and ``o_done`` at ``floor(51 / R) + 147``. The next table lists the figures
 for the rates that divide 64, with the present solver latency.
 
 .. table:: Solver rate against the lane chain
@@ -167,21 +167,23 @@ for the rates that divide 64, with the present solver latency.
    Rate (codewords/cycle)  Read cycles   Commit to o_done    First read to
                                                              o_done
    ======================  ============  ==================  ==================
-   1                       64            121                 199
-   2                       32            127                 173
-   4                       16            130                 160
-   8                       8             132                 154
+   1                       64            121                 198
+   2                       32            127                 172
+   4                       16            130                 159
+   8                       8             132                 153
    ======================  ============  ==================  ==================
 
 Four codewords a cycle shorten the solver read from 32 to 16 cycles, but the
 read that holds round 0's jobs moves from six reads before the last one to
 three, so ``OUTER_DONE_LATENCY`` grows from 127 to 130. The lane chain counts
-the read, the commit gap and the commit to ``o_done``, 161 cycles at rate 4
-against 174 at rate 2. The solver latency was also cut by one cycle (section
-5), which shortens ``OUTER_COMMIT_GAP`` from 16 to 15 and
-``OUTER_SEARCH_START`` from 17 to 16. Together the chain is 14 cycles shorter
-than with the two-path solver. A rate of 8 would save 6 more cycles for four
-more paths, about 107,000 cells.
+the read, the commit gap and the commit to ``o_done``, 160 cycles at rate 4
+against 173 at rate 2. The solver latency was also cut by two cycles (section
+5), which shortens ``OUTER_COMMIT_GAP`` from 16 to 14 and
+``OUTER_SEARCH_START`` from 17 to 15. Together the chain is 15 cycles shorter
+than with the two-path solver and the old latency. Only
+``OUTER_SEARCH_START`` counts in the chain, because a shorter commit gap
+moves the commit and ``o_done`` of the worst case by the same cycles. A rate
+of 8 would save 6 more cycles for four more paths, about 112,000 cells.
 
 5. Key-equation solver
 ======================
@@ -200,12 +202,20 @@ Even syndromes are formed where they are used, as ``S(2j) = S(j)^2`` by a
 fixed linear map. Iteration 0 needs no multiplier. Its locator
 ``1 + S1 x`` is formed at the input port without a register and feeds the
 discrepancy stage of iteration 1, which then holds the single product
-``S1 S1^2`` behind the input delay. Iterations 1 to 7 take two stages each,
+``S1 S1^2`` behind the input delay. Iterations 1 to 6 take two stages each,
 the discrepancy and then the update, so that no stage holds two general
-multipliers in a row, and a path has 14 stages. The locator before iteration
-``r`` has degree at most ``2r - 1`` and ``B`` at most ``2r``, so coefficients
-past those bounds get neither a multiplier nor a register. A path has 141
-general multipliers, and the solver 564.
+multipliers in a row. The locator before iteration ``r`` has degree at most
+``2r - 1`` and ``B`` at most ``2r``, so coefficients past those bounds get
+neither a multiplier nor a register.
+
+Iteration 7 takes one stage. Its discrepancy is formed during iteration 6,
+from ``delta7 = gamma6 A + delta6 C`` with ``A = sum lambda_i S(15-i)`` and
+``C = sum B_(i-1) S(15-i)`` over the locator and ``B`` that enter iteration
+6. ``A`` and ``C`` are summed beside ``delta6``, and the two products beside
+the update of iteration 6, so the value is exactly the discrepancy that
+iteration 7 would form and no stage holds two multipliers in a row. A path
+then has 13 stages and 151 general multipliers, ten more than with two
+stages in iteration 7, and the solver 604.
 
 General products in the KES, the closed-form solver and the logarithm are
 formed with two Karatsuba levels (12 = 2 x 6, 6 = 2 x 3) followed by the
@@ -274,10 +284,10 @@ of a stage is chosen for both values that the first pivot can leave in the
 second bit, and picked once the first pivot is known, so the two
 eliminations of a stage run side by side. Rows that never become a pivot
 have a zero image, and their tags span the kernel. The affine row is solved
-when its image is zero at the end, and its tag is then ``U0``. The pivot rows
-of the first stage are selected in the cycle in which the rows are built and
-registered with them, because the search for the lowest row behind the wide
-fan-out of the row bits did not meet the clock in the four-path unit.
+when its image is zero at the end, and its tag is then ``U0``. Both
+candidates for the second pivot are cleared of the first bit before the
+first pivot is known, which takes the flip off the path through the
+elimination.
 
 Each logarithm is taken by parts. Because 4095 = 63 x 65, ``x^65`` lies in
 GF(64) and gives ``log x mod 63``, and ``x^63`` is a 65th root of unity and
@@ -448,7 +458,7 @@ listed in the next table.
    ============================================  ==============  ==========  ==========
    Four Chien engines of 128 positions           6,144 value     76,800      76,800
                                                  bits
-   Key-equation solver                           282 and 564     53,900      107,300
+   Key-equation solver                           282 and 604     53,900      113,600
                                                  products
    Locator stores of both lanes, one flop a      10,176 bits     15,200      16,500
    bit behind entry gates, and their reads
@@ -456,23 +466,25 @@ listed in the next table.
                                                  cycle
    Result store, root listing, control and       1,712 bits      8,900       8,900
    hold gates
-   Sum                                                           172,400     227,100
+   Sum                                                           172,400     233,400
    ============================================  ==============  ==========  ==========
 
 A solver path was taken as half of the synthesized two-path solver, 26,950
 cells. The unregistered iteration 0 saves about 130 flops a path (the
-syndromes, ``gamma``, one locator coefficient and the length), so four paths
-come to 107,300. The paths are unfolded, because a read brings four
-codewords every cycle. The four job ports of the buffer each pick one of four
-codewords, about three cells a bit for 118 bits, against one two-way select
-a port before, and the classification and slot count of two more paths add
+syndromes, ``gamma``, one locator coefficient and the length). The single
+stage of iteration 7 adds ten products a path, about 1,900 cells, and drops
+the registers of one discrepancy stage, about 330 flops. Four paths then
+come to 113,600. The paths are unfolded, because a read brings four codewords
+every cycle. The four job ports of the buffer each pick one of four
+codewords, about three cells a bit for 118 bits, against one two-way select a
+port before, and the classification and slot count of two more paths add
 about 150 cells. The stores themselves do not change, since every slot and
 job entry is written from exactly one port.
 
 The Chien engines and the KES are set by the half bound and the lane chain.
 Sixteen jobs of 3,920 positions in four rounds of 31 cycles need 512
 positions a cycle, and the solver rate is set by the lane chain of the
-specification (section 4). Together they take about 184,100 cells, well over
+specification (section 4). Together they take about 190,400 cells, well over
 the whole share.
 
 11.2 Synthesis results
@@ -483,39 +495,43 @@ changed module as its own top and then the whole unit
 (``make SYNTH_THREADS=2 build/synth/<module>/synth.log``). The results are
 listed in the next table. Slack is by ideal clocks, before any repair.
 zf_outer_chien_engine and zf_outer_expand are unchanged since their figures
-were taken.
+were taken, and zf_outer_chien and zf_outer_buffer since the figures of the
+four-path solver with two stages in iteration 7.
 
 .. table:: Synthesis results
 
    ======================  ========  =========  ===========  ==========
    Module                  Cells     Registers  Clock gates  Slack (ps)
    ======================  ========  =========  ===========  ==========
-   zf_outer_kes             108,212     13,648            0        +444
+   zf_outer_kes             112,241     12,132            0        +340
    zf_outer_chien            85,032      6,037           60        +113
    zf_outer_chien_engine     19,200        987           11        +132
-   zf_outer_closed           18,746      2,863            0        +219
+   zf_outer_closed           17,842      2,642            0        +221
    zf_outer_buffer           19,653     10,517          160        +191
    zf_outer_expand            2,571        468            0        +863
-   zf_outer                 228,501     33,187          222          +8
+   zf_outer                 231,471     31,451          222         +57
    ======================  ========  =========  ===========  ==========
 
-The unit grew by 56,092 cells against the estimate of 54,700. The solver
-took 54,324 of it, close to the estimate, and the buffer 815. The rest is the
-first elimination stage of the closed-form solver, whose pivot selects are
-now formed a cycle early (section 7), 1,111 cells alone, and the register of
-the cut in zf_outer_chien. Both were added because the four-path unit missed
-the clock by 51 ps without them, on paths that the solver does not touch.
-The worst path by ideal clocks now runs through the second elimination stage
-of the closed-form solver. By the layout estimate of the synthesis, the unit
-meets the clock with 83 ps to spare.
+The unit grew by 59,062 cells against the estimate of 61,000. The solver
+took 58,353 of it and the buffer 815. A first build of the four-path unit
+missed the clock by 51 ps in the first elimination stage of the closed-form
+solver and, once that was mended, by 29 ps from the cut inputs through the
+early Chien start into the term registers, on paths that the solver change
+does not touch. The
+elimination stages now clear both candidates for the second pivot before the
+flip is known (section 7), for 207 cells, and a cut reaches the engines from
+a register (section 8.1). The worst paths by ideal clocks run from the commit
+input through the start of an early Chien round into the term registers. By
+the layout estimate of the synthesis, the unit meets the clock with 71 ps to
+spare.
 
 11.3 Miss against the share
 ---------------------------
 
-zf_outer is 93,501 cells over its share of 135,000, and 98,501 over the
+zf_outer is 96,471 cells over its share of 135,000, and 101,471 over the
 130,000 that the present function may use. This is listed as a miss. The
 structures that set it are the four Chien engines and the four KES paths,
-about 184,100 cells. Two solver paths would save about 54,000 cells but add
+about 190,400 cells. Two solver paths would save about 56,000 cells but add
 13 cycles to the lane chain (section 4), and fewer positions a cycle would end
 the fourth round past ``OUTER_DONE_LATENCY``.
 
@@ -535,12 +551,13 @@ Even with it the unit would stay far over its share.
 
 The unit testbench (dv/unit/zf_outer) runs two passes of 42 halves back to
 back, lanes alternating, with the solver fed ``KES_RATE`` codewords a cycle
-from cycle 106 of each slot, so that its last read comes ``OUTER_COMMIT_GAP``
-cycles before the commit at the next slot boundary. The expected decodes and deferrals of each half come from
-the reference model: its syndromes, its decoder, and its own Berlekamp-Massey
-step for the length and degree that the budget counts. The testbench compares
-every decode, the done lane and the deferral count, and checks the done cycle
-against ``OUTER_DONE_LATENCY``. The halves are of these kinds:
+from cycle 107 of each slot, so that its last read comes ``OUTER_COMMIT_GAP``
+cycles before the commit at the next slot boundary. The expected decodes and
+deferrals of each half come from the reference model: its syndromes, its
+decoder, and its own Berlekamp-Massey step for the length and degree that the
+budget counts. The testbench compares every decode, the done lane and the
+deferral count, and checks the done cycle against ``OUTER_DONE_LATENCY``. The
+halves are of these kinds:
 
 - random, 0 to 10 errors per codeword,
 - Chien budget exhausted, 17 to 47 candidates with 4 to 8 errors,
@@ -584,10 +601,10 @@ The figures of the runs are given in the next table.
    after the commit
    Latest last root of the degree-8 halves     130          130
    Earliest decode of tb_zf_outer              20           20
-   Held cycles and held decodes, hold pass     2,772, 638   2,711, 615
+   Held cycles and held decodes, hold pass     2,772, 644   2,711, 629
    Latest ``o_done`` of the hold pass,         128          130
    held cycles not counted
-   Latest ``o_done`` of tb_zf_outer_model      124          129
+   Latest ``o_done`` of tb_zf_outer_model      123          116
    Earliest decode of tb_zf_outer_model        20           20
    ==========================================  ===========  ===========
 
