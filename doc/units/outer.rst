@@ -14,16 +14,15 @@ zf_outer microarchitecture
 zf_outer decodes the outer BCH(3920,3824) codewords of both lanes. One
 key-equation solver (KES) takes ``KES_RATE`` = 4 codewords per cycle in a
 lane's inner slot, so that a half is read in 16 cycles, and leaves its results
-in that lane's buffer. Locators of degree 1 to 3
-wait there for the lane's commit, in the following slot, and are then solved
-in closed form one per cycle. Locators of degree 4 to 8 become Chien jobs.
-Four Chien engines search them in rounds of four jobs, and a round starts as
-soon as its jobs are stored and the engines are free, before the commit if
-possible. The roots of each finished round are listed in ascending order into
-a result store while the next round searches. The accepted decodes leave on
-``o_dec`` one per cycle, closed-form decodes first and Chien decodes after,
-each group by codeword index. ``o_done`` ends the half and carries the Chien
-deferrals of the lane.
+in that lane's buffer. Locators of degree 1 to 3 wait there for the lane's
+commit, in the following slot, and are then solved in closed form one per
+cycle. Locators of degree 4 to 8 become Chien jobs. Four Chien engines search
+them in rounds of four jobs, and a round starts as soon as its jobs are stored
+and the engines are free, before the commit if possible. The roots of each
+finished round are listed in ascending order into a result store while the
+next round searches. The accepted decodes leave on ``o_dec`` one per cycle,
+closed-form decodes first and Chien decodes after, each group by codeword
+index. ``o_done`` ends the half and carries the Chien deferrals of the lane.
 
 The decode output can be held with ``i_dec_hold``. The top level ties it low,
 and it is kept only as a guard that must never be raised (section 10).
@@ -321,12 +320,12 @@ The engines belong to one lane from its round 0 until its half ends. An early
 search is dropped, and its stored results are cleared, when the lane is cut,
 when the lane starts a new solver read without having been committed, or when
 the other lane is committed. In the last case the committed lane's round 0
-starts one cycle after its commit. A cut reaches the engines from a register
-one cycle late, which keeps the cut inputs off the path that loads the
-engines. A search that starts early in the cycle of its lane's cut is
-therefore dropped in the next cycle. Under zf_sched none of these happens to a
+starts one cycle after its commit. Under zf_sched none of these happens to a
 lane with jobs, because such a lane is always committed or cut at the next
-slot boundary.
+slot boundary. A cut reaches the engines from a register one cycle late,
+which keeps the cut inputs off the path that loads the engines. A search that
+starts early in the cycle of its lane's cut is therefore dropped in the next
+cycle.
 
 8.2 Position network
 --------------------
