@@ -118,7 +118,7 @@ package zf_pkg;
   localparam int UPD_GROUPS      = 8;
   localparam int OUT_GROUP_CW    = OUT_CW / UPD_GROUPS;    // 8
   localparam int IN_GROUP_CW     = IN_CW / UPD_GROUPS;     // 32
-  localparam int GROUP_RATE      = 1;                      // codeword writes per group port and cycle
+  localparam int GROUP_RATE      = 2;                      // codeword writes per group port and cycle
   localparam int GROUP_BUDGET_IN  = 16;                    // crossings per outer group and inner half
   localparam int GROUP_BUDGET_OUT = 12;                    // crossings per inner group and outer half
   localparam int SCHED_GROUPS    = IN_CW / INNER_ENGINES;  // inner reads per half
@@ -148,7 +148,7 @@ package zf_pkg;
   localparam int BUFCTL_LATENCY = 4;                      // zf_bufctl, write word to read word
   localparam int XUPD_CLEAR_LATENCY = 4;                  // zf_xupd, decode result to clear, queues empty
   localparam int XUPD_FLIP_LATENCY  = 6;                  // zf_xupd, decode result to flip, queues empty
-  localparam int XUPD_INC_LATENCY   = 7;                  // zf_xupd, decode result to increment, queues empty
+  localparam int XUPD_INC_LATENCY   = 6;                  // zf_xupd, decode result to increment, queues empty
   localparam int MAP_LATENCY   = 3;                       // zf_rx_map, aligned word to o_word_valid
   localparam int INNER_LATENCY = 12;                      // zf_inner, codeword group to decode result
   localparam int OUTER_COMMIT_GAP  = 16;                  // zf_outer, last solver pair to commit start, at least

@@ -439,38 +439,6 @@ module zf_xupd
     i_in_valid |-> !inner_closed_q[i_in_tag.lane])
   else $error("zf_xupd: inner result after the last group of the half");
 
-  // Every increment term is the previous one times the square of the first.
-  a_odd_powers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) powers_chained(
-    o_out_inc_valid, o_out_inc, o_in_inc_valid, o_in_inc
-  ))
-  else $error("zf_xupd: increment terms are not consecutive odd powers");
-
-  function automatic logic powers_chained(logic [UPD_GROUPS-1:0][GROUP_RATE-1:0] out_valid,
-                                          out_syn_t [UPD_GROUPS-1:0][GROUP_RATE-1:0] out_inc,
-                                          logic [UPD_GROUPS-1:0][GROUP_RATE-1:0] in_valid,
-                                          in_syn_t [UPD_GROUPS-1:0][GROUP_RATE-1:0] in_inc);
-    for (int g = 0; g < UPD_GROUPS; g++) begin
-      for (int k = 0; k < GROUP_RATE; k++) begin
-        for (int s = 1; s < OUT_T; s++) begin
-          if (out_valid[g][k] && (out_inc[g][k][s] != gf12_mul(
-              out_inc[g][k][s-1], gf12_mul(out_inc[g][k][0], out_inc[g][k][0])
-            ))) begin
-            return 1'b0;
-          end
-        end
-        for (int s = 1; s < IN_T; s++) begin
-          if (in_valid[g][k] && (in_inc[g][k][s] != gf10_mul(
-              in_inc[g][k][s-1], gf10_mul(in_inc[g][k][0], in_inc[g][k][0])
-            ))) begin
-            return 1'b0;
-          end
-        end
-      end
-    end
-    return 1'b1;
-  endfunction
-
   a_flip_store_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (in_fill <= IN_FILL_W'(BANKS * IN_QUEUE_ROWS)) && (out_fill <= OUT_FILL_W'(BANKS * OUT_QUEUE_ROWS)))

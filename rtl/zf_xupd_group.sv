@@ -1,6 +1,6 @@
 // ============================================================================
 // zf_xupd_group.sv
-// Crossing FIFO and power unit of one group port
+// Crossing FIFO and power units of one group port
 // ============================================================================
 
 module zf_xupd_group
@@ -29,8 +29,17 @@ module zf_xupd_group
   output logic        [           1:0]              o_busy
 );
 
+  localparam int RATE = GROUP_RATE;
   localparam int LEVEL_W = $clog2(DEPTH + 1);
   localparam int RANK_W = $clog2(ITEMS + 1);
+  localparam int STEPS = $clog2(ITEMS);
+  localparam int TAKE_W = $clog2(RATE + 1);
+
+  typedef struct packed {
+    lane_t              lane;
+    logic [INDEX_W-1:0] index;
+    logic [DEG_W-1:0]   degree;
+  } entry_t;
 
   // ==========================================================================
   // Crossings of this group
@@ -38,50 +47,74 @@ module zf_xupd_group
 
   // Inner codewords 32g to 32g+31 take the index from the low bits, outer
   // codewords with cw mod 8 = g from the bits above the group.
-  logic [ ITEMS-1:0]             match;
+  logic   [ITEMS-1:0] match;
+  entry_t [ITEMS-1:0] item;
+
+  always_comb begin
+    for (int x = 0; x < ITEMS; x++) begin
+      item[x].lane   = i_cross_item[x].lane;
+      item[x].degree = DEG_W'(i_cross_item[x].degree);
+      if (OUTER_BANK) begin
+        match[x]      = i_cross_valid[x] && (i_cross_item[x].target[2:0] == 3'(GROUP));
+        item[x].index = INDEX_W'(i_cross_item[x].target[5:3]);
+      end else begin
+        match[x]      = i_cross_valid[x] && (i_cross_item[x].target[7:5] == 3'(GROUP));
+        item[x].index = INDEX_W'(i_cross_item[x].target[4:0]);
+      end
+    end
+  end
+
+  // Rank among the crossings of the cycle. The count is a prefix sum in log
+  // steps, because a running sum over all slots was the slowest path of the
+  // port. Each step runs from the top slot down, so it reads the sums of the
+  // step before.
   logic [ ITEMS-1:0][RANK_W-1:0] rank;
   logic [RANK_W-1:0]             arrivals;
 
   always_comb begin
-    arrivals = '0;
+    logic [ITEMS-1:0][RANK_W-1:0] prefix;
     for (int x = 0; x < ITEMS; x++) begin
-      if (OUTER_BANK) begin
-        match[x] = i_cross_valid[x] && (i_cross_item[x].target[2:0] == 3'(GROUP));
-      end else begin
-        match[x] = i_cross_valid[x] && (i_cross_item[x].target[7:5] == 3'(GROUP));
-      end
-      rank[x]  = arrivals;
-      arrivals = arrivals + RANK_W'(match[x]);
+      prefix[x] = RANK_W'(match[x]);
     end
+    for (int s = 0; s < STEPS; s++) begin
+      for (int x = ITEMS - 1; x >= (1 << s); x--) begin
+        prefix[x] = prefix[x] + prefix[x-(1<<s)];
+      end
+    end
+    rank[0] = '0;
+    for (int x = 1; x < ITEMS; x++) begin
+      rank[x] = prefix[x-1];
+    end
+    arrivals = prefix[ITEMS-1];
   end
 
   // ==========================================================================
   // FIFO
   // ==========================================================================
 
-  // A ring of DEPTH entries. The head leaves in every cycle in which it is
-  // valid, and the crossings of the cycle are written behind the tail in
+  // A ring of DEPTH entries. Up to RATE entries leave from the head in every
+  // cycle, and the crossings of the cycle are written behind the tail in
   // slot order, each entry by at most one of them. The group budget bounds
   // the crossings of a half, and a half drains before the next half of its
-  // kind begins, so the ring holds the budget.
+  // kind begins, so the ring holds the budget. The head pointer is one-hot,
+  // so every read is an AND-OR over the entries and never indexes past the
+  // end of a ring that is not a power of two.
 
   localparam int PTR_W = $clog2(DEPTH);
   localparam int SUM_W = PTR_W + 1;
 
-  logic  [  PTR_W-1:0]              read_r;
-  logic  [  PTR_W-1:0]              write_r;
-  logic  [LEVEL_W-1:0]              level_r;
-  logic  [  DEPTH-1:0]              valid_r;
-  logic  [  LEVEL_W:0]              level_nxt;
-  logic                             pop;
-  logic  [  ITEMS-1:0][  PTR_W-1:0] slot;
-  logic  [  DEPTH-1:0]              written;
-  lane_t [  DEPTH-1:0]              lane_r;
-  logic  [  DEPTH-1:0][INDEX_W-1:0] index_r;
-  logic  [  DEPTH-1:0][  DEG_W-1:0] degree_r;
-  lane_t [  DEPTH-1:0]              lane_nxt;
-  logic  [  DEPTH-1:0][INDEX_W-1:0] index_nxt;
-  logic  [  DEPTH-1:0][  DEG_W-1:0] degree_nxt;
+  logic   [  DEPTH-1:0]            read_r;
+  logic   [  PTR_W-1:0]            write_r;
+  logic   [LEVEL_W-1:0]            level_r;
+  logic   [  DEPTH-1:0]            valid_r;
+  entry_t [  DEPTH-1:0]            entry_r;
+  logic   [  LEVEL_W:0]            level_nxt;
+  logic   [ TAKE_W-1:0]            take;
+  logic   [  DEPTH-1:0]            read_nxt;
+  logic   [  DEPTH-1:0]            popped;
+  logic   [  ITEMS-1:0][PTR_W-1:0] slot;
+  logic   [  DEPTH-1:0]            written;
+  entry_t [  DEPTH-1:0]            entry_nxt;
 
   function automatic logic [PTR_W-1:0] ring_add(logic [PTR_W-1:0] base, logic [RANK_W-1:0] step);
     logic [SUM_W+RANK_W-1:0] sum;
@@ -90,28 +123,48 @@ module zf_xupd_group
     return PTR_W'(sum);
   endfunction
 
-  assign pop       = (level_r != '0);
-  assign level_nxt = (LEVEL_W + 1)'(level_r) - (LEVEL_W + 1)'(pop) + (LEVEL_W + 1)'(arrivals);
+  function automatic logic [DEPTH-1:0] rotate(logic [DEPTH-1:0] pointer, int step);
+    logic [DEPTH-1:0] result;
+    for (int e = 0; e < DEPTH; e++) result[(e+step)%DEPTH] = pointer[e];
+    return result;
+  endfunction
 
+  function automatic entry_t ring_read(entry_t [DEPTH-1:0] entries, logic [DEPTH-1:0] pointer);
+    entry_t result;
+    result = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      if (pointer[e]) result = result | entries[e];
+    end
+    return result;
+  endfunction
+
+  assign take      = (level_r >= LEVEL_W'(RATE)) ? TAKE_W'(RATE) : TAKE_W'(level_r);
+  assign level_nxt = (LEVEL_W + 1)'(level_r) - (LEVEL_W + 1)'(take) + (LEVEL_W + 1)'(arrivals);
+
+  // Pops
+  always_comb begin
+    read_nxt = read_r;
+    popped   = '0;
+    for (int t = 0; t < RATE; t++) begin
+      if (TAKE_W'(t) < take) begin
+        popped   = popped | rotate(read_r, t);
+        read_nxt = rotate(read_r, t + 1);
+      end
+    end
+  end
+
+  // Writes
   always_comb begin
     for (int x = 0; x < ITEMS; x++) begin
       slot[x] = ring_add(write_r, rank[x]);
     end
-    written    = '0;
-    lane_nxt   = '0;
-    index_nxt  = '0;
-    degree_nxt = '0;
+    written   = '0;
+    entry_nxt = '0;
     for (int e = 0; e < DEPTH; e++) begin
       for (int x = 0; x < ITEMS; x++) begin
         if (match[x] && (slot[x] == PTR_W'(e))) begin
-          written[e]    = 1'b1;
-          lane_nxt[e]   = lane_nxt[e] | i_cross_item[x].lane;
-          degree_nxt[e] = degree_nxt[e] | DEG_W'(i_cross_item[x].degree);
-          if (OUTER_BANK) begin
-            index_nxt[e] = index_nxt[e] | INDEX_W'(i_cross_item[x].target[5:3]);
-          end else begin
-            index_nxt[e] = index_nxt[e] | INDEX_W'(i_cross_item[x].target[4:0]);
-          end
+          written[e]   = 1'b1;
+          entry_nxt[e] = entry_nxt[e] | item[x];
         end
       end
     end
@@ -119,139 +172,197 @@ module zf_xupd_group
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_r  <= '0;
+      read_r  <= DEPTH'(1);
       write_r <= '0;
       level_r <= '0;
       valid_r <= '0;
     end else begin
-      read_r  <= pop ? ring_add(read_r, RANK_W'(1)) : read_r;
+      read_r  <= read_nxt;
       write_r <= ring_add(write_r, arrivals);
       level_r <= LEVEL_W'(level_nxt);
-      for (int e = 0; e < DEPTH; e++) begin
-        if (written[e]) begin
-          valid_r[e] <= 1'b1;
-        end else if (pop && (read_r == PTR_W'(e))) begin
-          valid_r[e] <= 1'b0;
+      valid_r <= (valid_r & ~popped) | written;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < DEPTH; e++) begin
+      if (written[e]) entry_r[e] <= entry_nxt[e];
+    end
+  end
+
+  // ==========================================================================
+  // Head copies
+  // ==========================================================================
+
+  // The lane and codeword of the RATE oldest entries are also kept in
+  // registers of their own, and their degrees go straight into the tables of
+  // the power units, whose registers stand in for the degree copies. After
+  // the pops of a cycle, copy k takes the entry k places behind the new
+  // head: a stored one while the ring holds it, otherwise the crossing of
+  // the cycle whose rank follows the stored ones. Which rank that is depends
+  // on the level alone.
+  typedef struct packed {
+    lane_t              lane;
+    logic [INDEX_W-1:0] index;
+  } head_t;
+
+  logic   [LEVEL_W-1:0]             behind;
+  logic   [   RATE-1:0]             stored_behind;
+  logic   [  ITEMS-1:0][TAKE_W-1:0] ahead;
+  entry_t [   RATE-1:0]             pick;
+  entry_t [   RATE-1:0]             head_nxt;
+  head_t  [   RATE-1:0]             head_r;
+
+  function automatic logic [TAKE_W-1:0] add_capped(logic [TAKE_W-1:0] a, logic [TAKE_W-1:0] b);
+    logic [TAKE_W:0] sum;
+    sum = (TAKE_W + 1)'(a) + (TAKE_W + 1)'(b);
+    return (sum > (TAKE_W + 1)'(RATE)) ? TAKE_W'(RATE) : TAKE_W'(sum);
+  endfunction
+
+  // Crossings ahead of each slot, counted up to RATE. The power tables
+  // follow the pick in the same cycle, so the pick uses this short count
+  // rather than the full rank.
+  always_comb begin
+    logic [ITEMS-1:0][TAKE_W-1:0] count;
+    for (int x = 0; x < ITEMS; x++) begin
+      count[x] = TAKE_W'(match[x]);
+    end
+    for (int s = 0; s < STEPS; s++) begin
+      for (int x = ITEMS - 1; x >= (1 << s); x--) begin
+        count[x] = add_capped(count[x], count[x-(1<<s)]);
+      end
+    end
+    ahead[0] = '0;
+    for (int x = 1; x < ITEMS; x++) begin
+      ahead[x] = count[x-1];
+    end
+  end
+
+  assign behind = level_r - LEVEL_W'(take);
+
+  always_comb begin
+    for (int r = 0; r < RATE; r++) begin
+      pick[r] = '0;
+      for (int x = 0; x < ITEMS; x++) begin
+        if (match[x] && (ahead[x] == TAKE_W'(r))) pick[r] = pick[r] | item[x];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < RATE; k++) begin
+      stored_behind[k] = (behind > LEVEL_W'(k));
+      head_nxt[k]      = '0;
+      if (stored_behind[k]) begin
+        head_nxt[k] = ring_read(entry_r, rotate(read_r, RATE + k));
+      end else begin
+        for (int r = 0; r <= k; r++) begin
+          if (behind == LEVEL_W'(k - r)) head_nxt[k] = pick[r];
         end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int e = 0; e < DEPTH; e++) begin
-      if (written[e]) begin
-        lane_r[e]   <= lane_nxt[e];
-        index_r[e]  <= index_nxt[e];
-        degree_r[e] <= degree_nxt[e];
+    for (int k = 0; k < RATE; k++) begin
+      head_r[k].lane  <= head_nxt[k].lane;
+      head_r[k].index <= head_nxt[k].index;
+    end
+  end
+
+  // ==========================================================================
+  // Power units and port registers
+  // ==========================================================================
+
+  logic  [RATE-1:0][   RATE-1:0] head_join;
+  logic  [RATE-1:0][  SYN_W-1:0] power;
+  logic  [RATE-1:0][  SYN_W-1:0] inc_sum;
+  logic  [RATE-1:0]              inc_valid_r;
+  lane_t [RATE-1:0]              inc_lane_r;
+  logic  [RATE-1:0][INDEX_W-1:0] inc_index_r;
+  logic  [RATE-1:0][  SYN_W-1:0] inc_r;
+
+  // Copies of one codeword and lane leave in one write. A later copy joins
+  // the first earlier copy of its codeword, which carries the sum of both
+  // powers, and its own sub-port stays idle. The bank takes one increment
+  // per codeword and cycle, so two sub-ports must never name the same one.
+  always_comb begin
+    head_join = '0;
+    for (int k = 1; k < RATE; k++) begin
+      logic found;
+      found = 1'b0;
+      for (int j = 0; j < k; j++) begin
+        if (!found && (level_r > LEVEL_W'(k)) && (head_r[j].lane == head_r[k].lane) &&
+            (head_r[j].index == head_r[k].index)) begin
+          head_join[k][j] = 1'b1;
+          found           = 1'b1;
+        end
       end
     end
   end
 
-  // Head copy. The head is also kept in a register of its own, so the power
-  // unit starts from a flop rather than from the ring read. It takes the
-  // stored entry behind the head, or, when none is left, the first crossing
-  // of the cycle, found by a priority pick rather than through the slots.
-  logic  [  PTR_W-1:0] next_read;
-  logic                stored_behind;
-  lane_t               first_lane;
-  logic  [INDEX_W-1:0] first_index;
-  logic  [  DEG_W-1:0] first_degree;
-  lane_t               head_lane_r;
-  logic  [INDEX_W-1:0] head_index_r;
-  logic  [  DEG_W-1:0] head_degree_r;
-
-  assign next_read     = pop ? ring_add(read_r, RANK_W'(1)) : read_r;
-  assign stored_behind = (level_r > LEVEL_W'(1));
+  for (genvar k = 0; k < RATE; k++) begin : g_rate
+    if (OUTER_BANK) begin : g_power12
+      zf_xupd_power12 u_power (
+        .i_clk   (i_clk),
+        .i_degree(out_deg_t'(head_nxt[k].degree)),
+        .o_inc   (power[k])
+      );
+    end else begin : g_power10
+      zf_xupd_power10 u_power (
+        .i_clk   (i_clk),
+        .i_degree(in_deg_t'(head_nxt[k].degree)),
+        .o_inc   (power[k])
+      );
+    end
+  end
 
   always_comb begin
-    logic seen;
-    seen         = 1'b0;
-    first_lane   = '0;
-    first_index  = '0;
-    first_degree = '0;
-    for (int x = 0; x < ITEMS; x++) begin
-      if (match[x] && !seen) begin
-        first_lane   = i_cross_item[x].lane;
-        first_degree = DEG_W'(i_cross_item[x].degree);
-        if (OUTER_BANK) first_index = INDEX_W'(i_cross_item[x].target[5:3]);
-        else first_index = INDEX_W'(i_cross_item[x].target[4:0]);
+    for (int j = 0; j < RATE; j++) begin
+      inc_sum[j] = power[j];
+      for (int k = j + 1; k < RATE; k++) begin
+        if (head_join[k][j]) inc_sum[j] = inc_sum[j] ^ power[k];
       end
-      seen = seen || match[x];
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (stored_behind) begin
-      head_lane_r   <= lane_r[next_read];
-      head_index_r  <= index_r[next_read];
-      head_degree_r <= degree_r[next_read];
-    end else begin
-      head_lane_r   <= first_lane;
-      head_index_r  <= first_index;
-      head_degree_r <= first_degree;
-    end
-  end
-
-  // ==========================================================================
-  // Power unit and port register
-  // ==========================================================================
-
-  logic                power_valid_r;
-  lane_t               power_lane_r;
-  logic  [INDEX_W-1:0] power_index_r;
-  logic  [  SYN_W-1:0] power;
-  logic                inc_valid_r;
-  lane_t               inc_lane_r;
-  logic  [INDEX_W-1:0] inc_index_r;
-  logic  [  SYN_W-1:0] inc_r;
-
-  if (OUTER_BANK) begin : g_power12
-    zf_xupd_power12 u_power (
-      .i_clk   (i_clk),
-      .i_degree(out_deg_t'(head_degree_r)),
-      .o_inc   (power)
-    );
-  end else begin : g_power10
-    zf_xupd_power10 u_power (
-      .i_clk   (i_clk),
-      .i_degree(in_deg_t'(head_degree_r)),
-      .o_inc   (power)
-    );
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      power_valid_r <= 1'b0;
-      inc_valid_r   <= 1'b0;
+      inc_valid_r <= '0;
     end else begin
-      power_valid_r <= pop;
-      inc_valid_r   <= power_valid_r;
+      for (int k = 0; k < RATE; k++) begin
+        inc_valid_r[k] <= (level_r > LEVEL_W'(k)) && (head_join[k] == '0);
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    power_lane_r  <= head_lane_r;
-    power_index_r <= head_index_r;
-    inc_lane_r    <= power_lane_r;
-    inc_index_r   <= power_index_r;
-    inc_r         <= power;
+    for (int k = 0; k < RATE; k++) begin
+      inc_lane_r[k]  <= head_r[k].lane;
+      inc_index_r[k] <= head_r[k].index;
+    end
+    inc_r <= inc_sum;
   end
 
-  assign o_inc_valid[0] = inc_valid_r;
-  assign o_inc_lane[0]  = inc_lane_r;
-  assign o_inc_index[0] = inc_index_r;
-  assign o_inc[0]       = inc_r;
+  assign o_inc_valid = inc_valid_r;
+  assign o_inc_lane  = inc_lane_r;
+  assign o_inc_index = inc_index_r;
+  assign o_inc       = inc_r;
 
   // ==========================================================================
   // Lane activity
   // ==========================================================================
 
+  // A head copy stays in the ring until it leaves, so the entries and the
+  // port registers cover every crossing owed.
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      o_busy[lane] = (power_valid_r && (power_lane_r == lane_t'(lane))) ||
-          (inc_valid_r && (inc_lane_r == lane_t'(lane)));
+      o_busy[lane] = 1'b0;
+      for (int k = 0; k < RATE; k++) begin
+        if (inc_valid_r[k] && (inc_lane_r[k] == lane_t'(lane))) o_busy[lane] = 1'b1;
+      end
       for (int e = 0; e < DEPTH; e++) begin
-        if (valid_r[e] && (lane_r[e] == lane_t'(lane))) o_busy[lane] = 1'b1;
+        if (valid_r[e] && (entry_r[e].lane == lane_t'(lane))) o_busy[lane] = 1'b1;
       end
     end
   end
@@ -262,23 +373,81 @@ module zf_xupd_group
 
 `ifndef SYNTHESIS
   initial begin
-    assert (GROUP_RATE == 1)
-    else $fatal(1, "zf_xupd_group: the group port takes one crossing a cycle");
+    assert ((RATE >= 1) && (RATE <= DEPTH) && (RATE <= ITEMS))
+    else $fatal(1, "zf_xupd_group: GROUP_RATE %0d does not fit the ring", RATE);
   end
 
   a_valid_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(valid_r) == level_r)
   else $error("zf_xupd_group: entry valid bits disagree with the level");
 
-  a_head_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (level_r != '0) |->
-    ((head_lane_r == lane_r[read_r]) && (head_index_r == index_r[read_r]) &&
-     (head_degree_r == degree_r[read_r])))
-  else $error("zf_xupd_group: head copy differs from the head entry");
+  a_read_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(read_r))
+  else $error("zf_xupd_group: head pointer is not one-hot");
 
   a_fifo_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) level_nxt <= (LEVEL_W + 1)'(DEPTH))
   else $error("zf_xupd_group: group %0d holds more crossings than its budget", GROUP);
+
+  for (genvar k = 0; k < RATE; k++) begin : g_rate_check
+    entry_t head_entry;
+
+    assign head_entry = ring_read(entry_r, rotate(read_r, k));
+
+    a_head_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (level_r > LEVEL_W'(k)) |->
+      ((head_r[k].lane == head_entry.lane) && (head_r[k].index == head_entry.index)))
+    else $error("zf_xupd_group: head copy %0d differs from its entry", k);
+
+    // Sub-ports fill from the first, and a later one never repeats a
+    // codeword of the lane.
+    a_sub_port_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inc_valid[k] |-> o_inc_valid[0])
+    else $error("zf_xupd_group: sub-port %0d carries an increment while sub-port 0 is idle", k);
+
+    for (genvar j = 0; j < k; j++) begin : g_before
+      a_sub_port_distinct :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (o_inc_valid[k] && o_inc_valid[j] && (o_inc_lane[k] == o_inc_lane[j])) |->
+        (o_inc_index[k] != o_inc_index[j]))
+      else $error("zf_xupd_group: sub-ports %0d and %0d name one codeword", j, k);
+    end
+
+    // A power unit gives a^d for the degree of its head copy first, and
+    // every further term is the previous one times the square of the first.
+    // Both are checked ahead of the joins.
+    if (OUTER_BANK) begin : g_outer_powers
+      a_odd_powers :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (level_r > LEVEL_W'(k)) |-> outer_powers(
+        out_syn_t'(power[k]), int'(head_entry.degree)
+      ))
+      else $error("zf_xupd_group: power unit %0d gives wrong powers", k);
+    end else begin : g_inner_powers
+      a_odd_powers :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (level_r > LEVEL_W'(k)) |-> inner_powers(
+        in_syn_t'(power[k]), int'(head_entry.degree)
+      ))
+      else $error("zf_xupd_group: power unit %0d gives wrong powers", k);
+    end
+  end
+
+  function automatic logic outer_powers(out_syn_t terms, int degree);
+    if (terms[0] != zf_gf_pow_pkg::gf12_alpha(degree)) return 1'b0;
+    for (int s = 1; s < OUT_T; s++) begin
+      if (terms[s] != gf12_mul(terms[s-1], gf12_mul(terms[0], terms[0]))) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic inner_powers(in_syn_t terms, int degree);
+    if (terms[0] != zf_gf_pow_pkg::gf10_alpha(degree)) return 1'b0;
+    for (int s = 1; s < IN_T; s++) begin
+      if (terms[s] != gf10_mul(terms[s-1], gf10_mul(terms[0], terms[0]))) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 `endif
 
 endmodule

@@ -40,31 +40,44 @@ module zf_xupd_power10
   localparam digit_table_t POW3_HI = digit_table(3 << LO_BITS);
 
   // ==========================================================================
-  // Stage 1: gamma = a^D, gamma^3 and gamma^4
+  // Tables
   // ==========================================================================
 
-  gf10_t gamma;
-  gf10_t gamma_r;
-  gf10_t gamma3_r;
-  gf10_t gamma4_r;
-
-  assign gamma = gf10_mul(POW_HI[i_degree[IN_M-1:LO_BITS]], POW_LO[i_degree[LO_BITS-1:0]]);
+  // The degree comes from the pick of the next head copy. The table reads
+  // finish that cycle and are registered, so the products start from flops.
+  gf10_t pow_hi_r;
+  gf10_t pow_lo_r;
+  gf10_t pow3_hi_r;
+  gf10_t pow3_lo_r;
 
   always_ff @(posedge i_clk) begin
-    gamma_r  <= gamma;
-    gamma3_r <= gf10_mul(POW3_HI[i_degree[IN_M-1:LO_BITS]], POW3_LO[i_degree[LO_BITS-1:0]]);
-    gamma4_r <= square(square(gamma));
+    pow_hi_r  <= POW_HI[i_degree[IN_M-1:LO_BITS]];
+    pow_lo_r  <= POW_LO[i_degree[LO_BITS-1:0]];
+    pow3_hi_r <= POW3_HI[i_degree[IN_M-1:LO_BITS]];
+    pow3_lo_r <= POW3_LO[i_degree[LO_BITS-1:0]];
   end
 
   // ==========================================================================
-  // Stage 2: gamma^5 and gamma^7
+  // gamma = a^D, gamma^3 and gamma^4
+  // ==========================================================================
+
+  gf10_t gamma;
+  gf10_t gamma3;
+  gf10_t gamma4;
+
+  assign gamma  = gf10_mul(pow_hi_r, pow_lo_r);
+  assign gamma3 = gf10_mul(pow3_hi_r, pow3_lo_r);
+  assign gamma4 = square(square(gamma));
+
+  // ==========================================================================
+  // gamma^5 and gamma^7
   // ==========================================================================
 
   always_comb begin
-    o_inc[0] = gamma_r;
-    o_inc[1] = gamma3_r;
-    o_inc[2] = gf10_mul(gamma_r, gamma4_r);
-    o_inc[3] = gf10_mul(gamma3_r, gamma4_r);
+    o_inc[0] = gamma;
+    o_inc[1] = gamma3;
+    o_inc[2] = gf10_mul(gamma, gamma4);
+    o_inc[3] = gf10_mul(gamma3, gamma4);
   end
 
 endmodule

@@ -40,45 +40,54 @@ module zf_xupd_power12
   localparam digit_table_t POW3_HI = digit_table(3 << LO_BITS);
 
   // ==========================================================================
-  // Stage 1: beta = a^d, beta^3 and their linear powers
+  // Tables
   // ==========================================================================
 
-  // beta and beta^3 come from split tables on the high and low digits of
-  // the degree, so no product of this stage waits for another. The squares
-  // are taken here as well, which leaves a single product level ahead of the
-  // merge.
-  gf12_t beta;
-  gf12_t beta3;
-  gf12_t beta_r;
-  gf12_t beta3_r;
-  gf12_t beta4_r;
-  gf12_t beta8_r;
-  gf12_t beta12_r;
-
-  assign beta  = gf12_mul(POW_HI[i_degree[OUT_M-1:LO_BITS]], POW_LO[i_degree[LO_BITS-1:0]]);
-  assign beta3 = gf12_mul(POW3_HI[i_degree[OUT_M-1:LO_BITS]], POW3_LO[i_degree[LO_BITS-1:0]]);
+  // The degree comes from the pick of the next head copy. The table reads
+  // finish that cycle and are registered, so the products start from flops.
+  gf12_t pow_hi_r;
+  gf12_t pow_lo_r;
+  gf12_t pow3_hi_r;
+  gf12_t pow3_lo_r;
 
   always_ff @(posedge i_clk) begin
-    beta_r   <= beta;
-    beta3_r  <= beta3;
-    beta4_r  <= square(square(beta));
-    beta8_r  <= square(square(square(beta)));
-    beta12_r <= square(square(beta3));
+    pow_hi_r  <= POW_HI[i_degree[OUT_M-1:LO_BITS]];
+    pow_lo_r  <= POW_LO[i_degree[LO_BITS-1:0]];
+    pow3_hi_r <= POW3_HI[i_degree[OUT_M-1:LO_BITS]];
+    pow3_lo_r <= POW3_LO[i_degree[LO_BITS-1:0]];
   end
 
   // ==========================================================================
-  // Stage 2: odd powers up to beta^15
+  // beta = a^d, beta^3 and their linear powers
+  // ==========================================================================
+
+  // The squares are linear and add only XOR levels, which leaves a single
+  // product level behind them.
+  gf12_t beta;
+  gf12_t beta3;
+  gf12_t beta4;
+  gf12_t beta8;
+  gf12_t beta12;
+
+  assign beta   = gf12_mul(pow_hi_r, pow_lo_r);
+  assign beta3  = gf12_mul(pow3_hi_r, pow3_lo_r);
+  assign beta4  = square(square(beta));
+  assign beta8  = square(beta4);
+  assign beta12 = square(square(beta3));
+
+  // ==========================================================================
+  // Odd powers up to beta^15
   // ==========================================================================
 
   always_comb begin
-    o_inc[0] = beta_r;
-    o_inc[1] = beta3_r;
-    o_inc[2] = gf12_mul(beta_r, beta4_r);
-    o_inc[3] = gf12_mul(beta3_r, beta4_r);
-    o_inc[4] = gf12_mul(beta_r, beta8_r);
-    o_inc[5] = gf12_mul(beta3_r, beta8_r);
-    o_inc[6] = gf12_mul(beta_r, beta12_r);
-    o_inc[7] = gf12_mul(beta3_r, beta12_r);
+    o_inc[0] = beta;
+    o_inc[1] = beta3;
+    o_inc[2] = gf12_mul(beta, beta4);
+    o_inc[3] = gf12_mul(beta3, beta4);
+    o_inc[4] = gf12_mul(beta, beta8);
+    o_inc[5] = gf12_mul(beta3, beta8);
+    o_inc[6] = gf12_mul(beta, beta12);
+    o_inc[7] = gf12_mul(beta3, beta12);
   end
 
 endmodule
