@@ -128,6 +128,9 @@ module tb_zf_xupd;
   int            cap_defers;
   int            decodes_taken;
   int            positions_taken;
+  int            both_sub_ports  [       2];
+  int            bank_writes     [       2];
+  int            last_bank_inc   [       2];
 
   function automatic bit [20:0] flip_key(flip_req_t req);
     return {req.payload, req.macro, req.row, req.bit_index};
@@ -266,6 +269,18 @@ module tb_zf_xupd;
         end
       end
       for (int g = 0; g < UPD_GROUPS; g++) begin
+        begin
+          bit out_sub_valid[GROUP_RATE], in_sub_valid[GROUP_RATE];
+          int out_sub_key[GROUP_RATE], in_sub_key[GROUP_RATE];
+          for (int k = 0; k < GROUP_RATE; k++) begin
+            out_sub_valid[k] = out_inc_valid[g][k];
+            out_sub_key[k]   = int'({out_inc_lane[g][k], out_inc_index[g][k]});
+            in_sub_valid[k]  = in_inc_valid[g][k];
+            in_sub_key[k]    = int'({in_inc_lane[g][k], in_inc_index[g][k]});
+          end
+          check_sub_ports(1'b1, g, out_sub_valid, out_sub_key);
+          check_sub_ports(1'b0, g, in_sub_valid, in_sub_key);
+        end
         for (int k = 0; k < GROUP_RATE; k++) begin
           if (out_inc_valid[g][k]) begin
             dut_out_inc[{out_inc_lane[g][k], out_inc_index[g][k], 3'(g)}] ^= out_inc[g][k];
@@ -285,6 +300,33 @@ module tb_zf_xupd;
       if (int'(u_dut.out_fill) > peak_out_fill) peak_out_fill = int'(u_dut.out_fill);
     end
   end
+
+  // Sub-ports of one group fill from the first and name distinct codewords
+  // of a lane in every cycle.
+  // Sub-ports of one group fill from the first and name distinct codewords
+  // of a lane in every cycle. A key is the lane and the index in the group.
+  function automatic void check_sub_ports(bit outer_bank, int group, bit valid[GROUP_RATE],
+                                          int key[GROUP_RATE]);
+    int writes;
+    writes = 0;
+    for (int k = 0; k < GROUP_RATE; k++) begin
+      if (!valid[k]) continue;
+      writes++;
+      if (!valid[0]) begin
+        $fatal(1, "%s group %0d: sub-port %0d valid while sub-port 0 is idle",
+               outer_bank ? "outer" : "inner", group, k);
+      end
+      for (int j = 0; j < k; j++) begin
+        if (valid[j] && key[j] == key[k]) begin
+          $fatal(1, "%s group %0d: sub-ports %0d and %0d name one codeword (key %0h)",
+                 outer_bank ? "outer" : "inner", group, j, k, key[k]);
+        end
+      end
+    end
+    if (writes > 1) both_sub_ports[outer_bank]++;
+    bank_writes[outer_bank] += writes;
+    if (writes > 0) last_bank_inc[outer_bank] = cycle_count;
+  endfunction
 
   // Flip ports are ready at random, at ready_pct percent
   always @(negedge clk) begin
@@ -588,6 +630,128 @@ module tb_zf_xupd;
     end
   endtask
 
+  // Whole results into one group port in consecutive cycles: an inner group
+  // of four decodes with 16 crossings on one outer group, or two outer
+  // decodes with 12 crossings on one inner group. With one_codeword all of
+  // them name one codeword, so the copies join and the port writes half as
+  // often. The last increment leaves XUPD_INC_LATENCY + ceil(n / GROUP_RATE)
+  // - 1 cycles after the first result, for n crossings.
+  task automatic group_burst(bit outer, bit one_codeword);
+    string name;
+    int    bank;
+    int    crossings;
+    int    target;
+    int    first_cycle;
+    int    writes_before;
+    int    pairs_before;
+    int    defers_before;
+    int    expected;
+    int    cycles;
+    int row, p, cross_cw, cross_deg;
+    name = $sformatf(
+      "%s burst, %s",
+      outer ? "inner group" : "outer group",
+      one_codeword ? "one codeword" : "spread codewords"
+    );
+    bank = outer ? 0 : 1;
+    crossings = 0;
+    defers_before = int'(exp_defer);
+    start_halves(1'b1, 3, 3);
+    @(negedge clk);
+    writes_before = bank_writes[bank];
+    pairs_before  = both_sub_ports[bank];
+    first_cycle   = cycle_count + 1;
+    if (!outer) begin
+      in_dec_t [INNER_ENGINES-1:0] dec_vec;
+      void'(zfm_map_inner(240, IN_N - 1, row, p, target, cross_deg));
+      dec_vec = '0;
+      for (int e = 0; e < INNER_ENGINES; e++) begin
+        int degrees[OUT_T];
+        int count;
+        foreach (degrees[k]) degrees[k] = 0;
+        count = 0;
+        for (int tries = 0; tries < 4000 && count < IN_T; tries++) begin
+          int degree;
+          degree = one_codeword ? IN_N - 1 - tries : $urandom_range(IN_N - 1, IN_PAR);
+          if (degree < IN_PAR) break;
+          if (in_list(degrees, count, degree)) continue;
+          if (zfm_map_inner(240 + e, degree, row, p, cross_cw, cross_deg) == 0) continue;
+          if (one_codeword ? (cross_cw != target) : (cross_cw % UPD_GROUPS != target % UPD_GROUPS))
+            continue;
+          degrees[count]        = degree;
+          dec_vec[e].pos[count] = in_deg_t'(degree);
+          count++;
+        end
+        dec_vec[e].ok    = 1'b1;
+        dec_vec[e].count = 3'(count);
+        crossings += count;
+        reference_decode(1'b0, 0, 3, 240 + e, count, degrees);
+      end
+      in_valid    <= 1'b1;
+      in_cw_valid <= '1;
+      in_tag      <= '{lane: lane_t'(0), iter: iter_t'(3), group: 6'(60), last: 1'b0};
+      in_dec      <= dec_vec;
+      @(negedge clk);
+      in_valid    <= 1'b0;
+      in_cw_valid <= '0;
+    end else begin
+      void'(zfm_map_outer(9, OUT_N - 1, row, p, target, cross_deg));
+      for (int n = 0; n < 2; n++) begin
+        int       degrees[OUT_T];
+        int       count;
+        int       limit;
+        out_dec_t dec;
+        foreach (degrees[k]) degrees[k] = 0;
+        dec   = '0;
+        count = 0;
+        limit = (n == 0) ? OUT_T : GROUP_BUDGET_OUT - crossings;
+        for (int tries = 0; tries < 8000 && count < limit; tries++) begin
+          int degree;
+          degree = one_codeword ? OUT_N - 1 - tries : $urandom_range(OUT_N - 1, OUT_PAR);
+          if (degree < OUT_PAR) break;
+          if (in_list(degrees, count, degree)) continue;
+          if (zfm_map_outer(9 + n, degree, row, p, cross_cw, cross_deg) == 0) continue;
+          if (one_codeword ? (cross_cw != target) : (cross_cw / IN_GROUP_CW != target / IN_GROUP_CW))
+            continue;
+          degrees[count] = degree;
+          dec.pos[count] = out_deg_t'(degree);
+          count++;
+        end
+        dec.lane  = lane_t'(1);
+        dec.cw    = out_cw_t'(9 + n);
+        dec.count = 4'(count);
+        crossings += count;
+        reference_decode(1'b1, 1, int'(lane_iter[1]), 9 + n, count, degrees);
+        out_dec_valid <= 1'b1;
+        out_dec       <= dec;
+        @(negedge clk);
+      end
+      out_dec_valid <= 1'b0;
+      out_done      <= 1'b1;
+      out_done_lane <= lane_t'(1);
+      @(negedge clk);
+      out_done <= 1'b0;
+    end
+    wait_idle(cycles);
+    if (int'(exp_defer) != defers_before)
+      $fatal(1, "%s: a decode of the pattern was deferred", name);
+    expected = XUPD_INC_LATENCY + (crossings + GROUP_RATE - 1) / GROUP_RATE - 1;
+    $display("%s: %0d crossings, %0d port writes, last increment %0d cycles after the first result",
+             name, crossings, bank_writes[bank] - writes_before, last_bank_inc[bank] - first_cycle);
+    if (last_bank_inc[bank] - first_cycle != expected) begin
+      $fatal(1, "%s: last increment %0d cycles after the first result, expected %0d", name,
+             last_bank_inc[bank] - first_cycle, expected);
+    end
+    if (one_codeword && (bank_writes[bank] - writes_before != (crossings + 1) / 2)) begin
+      $fatal(1, "%s: %0d port writes for %0d crossings of one codeword", name,
+             bank_writes[bank] - writes_before, crossings);
+    end
+    if (!one_codeword && both_sub_ports[bank] == pairs_before) begin
+      $fatal(1, "%s: the second sub-port was never used", name);
+    end
+    compare(name);
+  endtask
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -623,6 +787,9 @@ module tb_zf_xupd;
     last_flip_cycle = 0;
     peak_in_fill    = 0;
     peak_out_fill   = 0;
+    both_sub_ports  = '{0, 0};
+    bank_writes     = '{0, 0};
+    last_bank_inc   = '{0, 0};
     for (int iter = 0; iter < MAX_ITER; iter++) begin
       exp_corr[iter] = 0;
       dut_corr[iter] = 0;
@@ -699,6 +866,13 @@ module tb_zf_xupd;
              last_inc_cycle - first_group, last_flip_cycle - first_group);
     compare("full inner half");
 
+    // Group ports at full load, with and without joins
+    ready_pct = 100;
+    group_burst(1'b0, 1'b1);
+    group_burst(1'b0, 1'b0);
+    group_burst(1'b1, 1'b1);
+    group_burst(1'b1, 1'b0);
+
     // Cap crossed inside a group: every decode accepted, one to four
     // positions each
     ready_pct = 80;
@@ -743,6 +917,11 @@ module tb_zf_xupd;
     compare("after reset");
 
     $display("flip store peaks: %0d inner and %0d outer positions", peak_in_fill, peak_out_fill);
+    $display("cycles with both sub-ports written: %0d outer bank, %0d inner bank",
+             both_sub_ports[1], both_sub_ports[0]);
+    if (both_sub_ports[0] == 0 || both_sub_ports[1] == 0) begin
+      $fatal(1, "a bank never had both sub-ports of a group written in one cycle");
+    end
     $display("PASS tb_zf_xupd");
     $finish;
   end

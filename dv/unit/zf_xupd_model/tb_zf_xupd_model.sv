@@ -411,8 +411,23 @@ module tb_zf_xupd_model;
       clears_seen++;
     end
 
-    // Increments, one port per group
+    // Increments, one port per group. The sub-ports of a cycle name
+    // distinct codewords of a lane.
     for (int g = 0; g < UPD_GROUPS; g++) begin
+      for (int k = 1; k < GROUP_RATE; k++) begin
+        for (int j = 0; j < k; j++) begin
+          if (out_inc_valid[g][k] === 1'b1 && out_inc_valid[g][j] === 1'b1 &&
+              out_inc_lane[g][k] == out_inc_lane[g][j] && out_inc_index[g][k] == out_inc_index[g][j]) begin
+            $fatal(1, "cycle %0d: outer group %0d sub-ports %0d and %0d name one codeword", cycle,
+                   g, j, k);
+          end
+          if (in_inc_valid[g][k] === 1'b1 && in_inc_valid[g][j] === 1'b1 &&
+              in_inc_lane[g][k] == in_inc_lane[g][j] && in_inc_index[g][k] == in_inc_index[g][j]) begin
+            $fatal(1, "cycle %0d: inner group %0d sub-ports %0d and %0d name one codeword", cycle,
+                   g, j, k);
+          end
+        end
+      end
       for (int k = 0; k < GROUP_RATE; k++) begin
         if (out_inc_valid[g][k] === 1'b1) begin
           int cw;
