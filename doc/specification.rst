@@ -615,23 +615,30 @@ groups. The groups and their ports are listed in the next table.
    Inner         8             ``32g + k``, k = 0 to 31      Outer halves  12
    ============  ============  ============================  ============  =========
 
-Each port writes ``GROUP_RATE`` = 1 codeword a cycle, so corrections of one
-codeword never meet at a bank port in one cycle. All of a group's crossings
-can come from the last results of a half (four inner decodes of four
-positions, or the last Chien decodes), so the drain after the last result
-is ``XUPD_INC_LATENCY`` plus the budget less one writes: 7 + 15 = 22 cycles
-for an inner half and 7 + 11 = 18 for an outer half. A last Chien round
-that delivers its results up to ``OUTER_DONE_LATENCY`` = 127 cycles after the
-commit with a full budget of 12 corrections on inner group 0 is such a case.
+Each port has ``GROUP_RATE`` = 2 sub-ports and writes up to two codewords of
+its group a cycle. Any sub-port can carry any codeword of the group, and a
+port sends its crossings oldest first. The sub-ports of one cycle name
+distinct codewords of a lane: two crossings of one codeword and lane that
+would leave in the same cycle are sent as one write on the first sub-port,
+with the sum of their increments, and the second sub-port stays idle. A bank
+therefore never takes two writes to one codeword in a cycle, and two
+crossings take one cycle whatever codewords they name. All of a group's
+crossings can come from the last results of a half (four inner decodes of
+four positions, or the last Chien decodes), so the drain after the last
+result is ``XUPD_INC_LATENCY`` plus ceil(budget / ``GROUP_RATE``) less one
+cycles: 6 + 7 = 13 cycles for an inner half and 6 + 5 = 11 for an outer
+half. A last Chien round that delivers its results up to
+``OUTER_DONE_LATENCY`` = 127 cycles after the commit with a full budget of 12
+corrections on inner group 0 is such a case.
 
 The ports serve both lanes and keep the order in which corrections arrive.
 An outer half starts only after the outer decoder has delivered the other
 lane's outer half, and its first decode comes ``OUTER_FIRST_DEC`` = 20
-cycles after its commit, later than the 18 cycles that the other lane's
+cycles after its commit, later than the 11 cycles that the other lane's
 drain can take. The drains of two outer halves therefore never meet at a
 port. An inner half starts at its own boundary or later, 136 cycles after the
 other lane's boundary, so its first increments reach a port after the other
-lane's inner half has drained, unless that half started more than about 50
+lane's inner half has drained, unless that half started more than about 60
 cycles late. A port then takes the earlier lane's crossings first, in arrival
 order, and the later half lands after them.
 
@@ -655,9 +662,10 @@ model figures are given in the next table (``build/model/zf_ber --p 3.83e-3
    12              16               1,263,867          925,823
    ==============  ===============  =================  ==================
 
-A rate of two writes per port would double the power units of the ports
-(2,571 cells for a GF(2^12) unit and 854 for a GF(2^10) unit) and, with
-codewords tied to a sub-port by index, shorten no worst-case drain.
+The second sub-port doubles the power units of the ports, 16 for GF(2^12)
+and 16 for GF(2^10). With the second head copy, the joins and the second
+port registers it takes zf_xupd from 160,912 to 201,134 cells
+(``make build/synth/zf_xupd/synth.log``).
 
 9. Corrections and flips
 ========================

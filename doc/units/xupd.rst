@@ -229,26 +229,43 @@ place, and the epoch bit of the half after next would take them for its own.
 A group port keeps the crossings of its own group from the accepted positions
 of each result. Its FIFO is a ring of ``GROUP_BUDGET_IN`` = 16 (outer bank) or
 ``GROUP_BUDGET_OUT`` = 12 (inner bank) entries of lane, codeword index and
-degree. The crossings of a result are written behind the tail in slot order,
-each entry by at most one of them, and the head leaves in every cycle in
-which it is valid. The group budget bounds the crossings of one half, and a
-half drains before the next half of its kind begins (specification, section
-8.3), so the ring never fills. An entry costs about 14 cells, most of them in
-the selection among the 16 or 8 positions of a result.
+degree, and it takes every crossing of a cycle at once. The rank of a
+crossing among those of its group in the cycle comes from a prefix count in
+log steps, and the crossing is written that many entries behind the tail,
+each entry by at most one crossing. The head pointer is one-hot, so every
+read is an AND-OR over the entries and none reaches past the end of the ring
+of 12. The group budget bounds the crossings of one half, and a half drains
+before the next half of its kind begins (specification, section 8.3), so the
+ring never fills.
 
-A copy of the head is kept in a register of its own, loaded with the stored
-entry behind the head or, when none is left, with the first crossing of the
-cycle, so the power unit starts from a flop. The head goes through the power
-unit of the port. For GF(2^12), ``b = a^d``
-and ``b^3`` are each the product of two 64-entry tables indexed by the high
-and low six bits of ``d``, taken as constants from the shared power package
-(zf_gf_pow_pkg), and the linear powers ``b^4``, ``b^8`` and ``b^12``
-are formed in the same stage. The second stage forms the other six odd powers
-with one product each. For
-GF(2^10) the tables have 32 entries and two products follow. The port
-register then drives the bank. A port writes one codeword a cycle, so
-corrections of one codeword that arrive in one cycle reach the bank one after
-the other and are never written twice in one cycle.
+The port has ``GROUP_RATE`` = 2 sub-ports with a power unit each, and it
+takes up to two entries from the head in every cycle, oldest first. The
+lane and codeword index of the two oldest entries are copied into registers
+of their own. Their degrees go straight into the tables of the power units,
+whose registers take the place of the degree copies. After the pops of a
+cycle, copy ``k`` takes the entry ``k`` places behind the new head: the
+stored entry while the ring holds one, otherwise the crossing of the cycle
+with the matching rank. That crossing is found from a count of earlier
+crossings that stops at two, and the choice between the two sources depends
+only on the level of the ring, so the pick and the table reads fit one
+cycle.
+
+Any sub-port can carry any codeword of the group, but the sub-ports of one
+cycle must name distinct codewords of a lane, because a bank takes one
+increment per codeword and cycle. When the two oldest entries name one
+codeword and lane, the second joins the first: the first sub-port carries
+the sum of both powers and the second stays idle. A joined pair costs one
+write, so the drain does not depend on how the crossings fall on codewords.
+Sending the second crossing a cycle later would save the XOR of the sum, but
+would double the drain of a group whose crossings all name one codeword.
+
+For GF(2^12), ``b = a^d`` and ``b^3`` are each the product of two 64-entry
+tables indexed by the high and low six bits of ``d``, taken as constants from
+the shared power package (zf_gf_pow_pkg). The table outputs are registered.
+In the next cycle the two products, the linear powers ``b^4``, ``b^8`` and
+``b^12``, the other six odd powers with one product each and the join all
+come before the port registers. For GF(2^10) the tables have 32 entries and
+two products follow. The port registers then drive the bank.
 
 3.5 Flip store and flip choice
 ------------------------------
@@ -287,10 +304,11 @@ flip stores, which is not yet built.
 4. Drain
 ========
 
-A group port writes one crossing a cycle. A group's FIFO holds at most its
-budget when the last result of a half arrives, so its last increment leaves
-at most ``XUPD_INC_LATENCY`` + budget - 1 cycles after that result: 22 cycles
-for an inner half and 18 for an outer half. The specification (section 8.3)
+A group port writes up to two crossings a cycle, and a joined pair takes one
+write. A group's FIFO holds at most its budget when the last result of a half
+arrives, so its last increment leaves at most ``XUPD_INC_LATENCY`` +
+ceil(budget / 2) - 1 cycles after that result: 6 + 7 = 13 cycles for an
+inner half and 6 + 5 = 11 for an outer half. The specification (section 8.3)
 counts these rows against the half bounds.
 
 The flip stores have no proved bound. The specification no longer sets a
@@ -305,16 +323,25 @@ The results of the two unit testbenches are listed in the next table, from
 
 .. table:: Measured drain
 
-   ====================================================  ===============
+   ====================================================  ========================
    Result                                                Value
-   ====================================================  ===============
-   Full inner half (every decode four positions), last   31 and 33 cycles
+   ====================================================  ========================
+   Full inner half (every decode four positions), last   30 and 33 cycles
    increment and last flip after the first result
-   Inner flip store peak, unit testbench                 147
-   Outer flip store peak, unit testbench                 47
-   Longest half start to both lanes idle, flips          177 cycles
+   16 crossings of one inner result on one outer group,  13 cycles (8 writes)
+   all on one codeword, last increment after the result
+   The same, spread over the group's codewords           13 cycles (15 writes)
+   12 crossings of two outer decodes on one inner        11 cycles (6 writes)
+   group, all on one codeword, last increment after
+   the first decode
+   The same, spread over the group's codewords           11 cycles (12 writes)
+   Cycles with both sub-ports of a group written, unit   352 outer bank,
+   testbench                                             156 inner bank
+   Inner flip store peak, unit testbench                 138
+   Outer flip store peak, unit testbench                 45
+   Longest half start to both lanes idle, flips          154 cycles
    included, model-driven testbench
-   ====================================================  ===============
+   ====================================================  ========================
 
 5. Assertions
 =============
@@ -367,15 +394,29 @@ itself with the same make rule.
    ==============================================  ===========  ===========================
    Structure                                       Estimate     Synthesis
    ==============================================  ===========  ===========================
-   GF(2^12) power units, 8                         20,600       2,571 each, alone
-   GF(2^10) power units, 8                         6,800        854 each, alone
-   Group FIFOs, 8 x 16 and 8 x 12 entries          20,000       about 20,000
+   GF(2^12) power units, 16                        41,100       2,636 each, alone
+   GF(2^10) power units, 16                        13,700       896 each, alone
+   Group ports less their power units (FIFOs of    40,800       4,349 each outer-bank port,
+   8 x 16 and 8 x 12 entries, head copies, joins,               alone, and 2,243 each
+   port registers)                                              inner-bank port
    Position maps, 24                               6,000        285 each, alone
    Count rules as rooms and pipeline, both fronts  9,800        about 20,000
    Flip stores, 320 + 128 entries of 21 bits       30,000       about 41,000
    Flip choice, counters, busy, placement          4,000
-   Total                                           97,200       160,912
+   Total                                           145,400      201,134
    ==============================================  ===========  ===========================
+
+The group port rows are taken from one port alone (``make SYNTH_THREADS=2
+build/synth/zf_xupd_group/synth.log`` gives the outer-bank port, 9,621 cells)
+less its two power units. The inner-bank port, 4,035 cells, was synthesized
+with the same script and ``OUTER_BANK`` = 0, which no make target sets. The
+second sub-port of every port, with the power tables read in the head-copy
+cycle, took the unit from 160,912 to 201,134 cells, against a structure
+estimate of about 38,000 for the second sub-ports. Every path that starts or
+ends in a group port has at least +47 ps with an ideal clock, and the latest
+path of the unit by the layout estimate (+42 ps) runs from the power tables
+to the port registers. The FIFO writes, at -78 ps before the rank became a
+prefix count, are among them.
 
 The two rows marked about are differences between runs of the same make
 rule. The count rules gained about 12,000 cells when the room was moved a
@@ -387,9 +428,10 @@ cells (169,405), and choosing the starting rooms a cycle ahead a further
 8,493 (160,912), which puts the count rules near 20,000. The 52-class load
 and room vectors of four decodes are the larger part of that.
 
-Synthesis of the current source gave 23,586 registers and a worst slack of
--357 ps with an ideal clock, and +79 ps by the tool's estimate of the layout.
-The worst path runs from the registered loads through the in-order chain of
+Synthesis of the current source gave 25,474 registers and a worst slack of
+-270 ps with an ideal clock, and +42 ps by the tool's estimate of the layout.
+The worst path with an ideal clock lies outside the group ports. Before the
+second sub-ports it ran from the registered loads through the in-order chain of
 the four inner decodes into the starting rooms of the next result. The
 previous source, whose chain began with the lane select, gave -431 ps, and
 the structure of section 3.3 before the class rooms -126 ps, in the group
@@ -397,7 +439,7 @@ FIFO writes. Taking the rule on two decodes a cycle, which the hold of
 section 3.6 allows, would halve the chain. That was not tried. The unit's
 share is 40,000 cells. It is missed by the flip stores, which the hold at
 acceptance of section 3.6 removes, by the count rules, by the group FIFOs and
-by the power units, which alone take 27,400 cells at one write per port.
+by the power units, which alone take 56,500 cells at two writes per port.
 
 7. Verification
 ===============
