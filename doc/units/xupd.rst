@@ -26,7 +26,7 @@ flip stores ever stalls, so every decode is decided a fixed number of cycles
 after it arrives, by counts alone. The crossings of inner results go to the
 eight outer-bank group ports and those of outer results to the eight
 inner-bank group ports. Each group port has a FIFO as deep as its group
-budget and one power unit, and writes one codeword a cycle. Every accepted
+budget and two power units, and writes up to two codewords a cycle. Every accepted
 position also enters the flip store of its front end, which feeds
 ``FLIP_PORTS`` = 8 flip ports with a ready each. Flips never hold the
 increments, and ``o_busy`` covers clears and increments only.
@@ -49,7 +49,8 @@ The unit is split into the modules of the next table.
                            registers, counters, busy
    zf_xupd_front           Map pipeline, class, round, group and cap rooms and the
                            in-order check, clears, flip store
-   zf_xupd_group           FIFO, power unit and port register of one group
+   zf_xupd_group           FIFO, head copies, power units, joins and port registers
+                           of one group
    zf_xupd_map             Position to row bit, class, piece row and crossing
    zf_xupd_power12         ``a^(jd)`` for j = 1, 3, ..., 15 in GF(2^12)
    zf_xupd_power10         ``a^(jD)`` for j = 1, 3, 5, 7 in GF(2^10)
@@ -86,14 +87,14 @@ an input register, because both decoders drive them from registers.
    o_out_clear_valid  out    1        Clear of outer codeword ``o_out_clear_cw``
    o_out_clear_lane   out    1        Lane of the outer clear
    o_out_clear_cw     out    6        Outer codeword to clear
-   o_out_inc_valid    out    8x1      Outer-bank increment of group g valid
-   o_out_inc_lane     out    8x1      Lane of the increment
-   o_out_inc_index    out    8x1x3    Codeword ``8 index + g``
-   o_out_inc          out    8x1x96   Eight odd syndrome terms
-   o_in_inc_valid     out    8x1      Inner-bank increment of group g valid
-   o_in_inc_lane      out    8x1      Lane of the increment
-   o_in_inc_index     out    8x1x5    Codeword ``32 g + index``
-   o_in_inc           out    8x1x40   Four odd syndrome terms
+   o_out_inc_valid    out    8x2      Outer-bank increment of group g valid
+   o_out_inc_lane     out    8x2      Lane of the increment
+   o_out_inc_index    out    8x2x3    Codeword ``8 index + g``
+   o_out_inc          out    8x2x96   Eight odd syndrome terms
+   o_in_inc_valid     out    8x2      Inner-bank increment of group g valid
+   o_in_inc_lane      out    8x2      Lane of the increment
+   o_in_inc_index     out    8x2x5    Codeword ``32 g + index``
+   o_in_inc           out    8x2x40   Four odd syndrome terms
    o_busy             out    2        A clear or increment of the lane is still owed
    o_flip_valid       out    8        Flip valid, distinct macros
    o_flip             out    8x21     Macro, macro row, macro bit and payload flag
@@ -106,8 +107,9 @@ A flip is taken in a cycle in which ``o_flip_valid`` and ``i_flip_ready`` of
 its port are high. ``o_flip_valid`` and ``o_flip`` come from registers, and a
 flip stays on its port unchanged until it is taken. ``i_flip_ready`` may depend
 on ``o_flip`` of the same cycle. The increment outputs come from registers,
-and port ``g`` carries only codewords of group ``g`` (``GROUP_RATE`` = 1
-sub-port).
+and port ``g`` carries only codewords of group ``g``, on ``GROUP_RATE`` = 2
+sub-ports. Sub-port 1 is valid only with sub-port 0, and the two never name
+one codeword of one lane in the same cycle.
 
 3. Operation
 ============
@@ -129,11 +131,9 @@ Cycle 0 is the cycle in which a result is at the input ports.
    3      Class, group and cap loads of each decode, in-order check against
           the lane's rooms, rooms written back
    4      Clears out. Accepted positions written to the flip store and the
-          crossings to the FIFOs of their groups and head copies
-   5      Head copy into the first power stage (tables, products, linear
-          powers)
-   6      Second power stage (products)
-   7      Increment out
+          crossings to the FIFOs of their groups, head copies and power tables
+   5      Power products, odd powers and joins
+   6      Increment out
    =====  ======================================================================
 
 With empty FIFOs and flip store the latencies from cycle 0 are given in the
@@ -147,14 +147,14 @@ next table. They are also ``XUPD_CLEAR_LATENCY``, ``XUPD_FLIP_LATENCY`` and
    ======================  ======
    Clears                  4
    Flips                   6
-   Increments              7
+   Increments              6
    ``o_corr_iter``         5
    ``o_flip_defer``        5
    ======================  ======
 
 ``o_busy`` of a lane is high while a result of the lane is in a map stage, in
 the budget stage or pending, while a crossing of the lane waits in a group
-FIFO, and while an increment of the lane is in a power stage or on a port.
+FIFO or a head copy, and while an increment of the lane is on a port.
 Flips are not covered. ``i_half_start`` applies to results from the next
 cycle on, so a result that arrives together with the start of the lane's next
 half still belongs to the old half.
@@ -367,6 +367,16 @@ The concurrent assertions are listed in the next table.
    a_fifo_bound             zf_xupd_group   A group FIFO never holds more than its
                                             budget
    a_valid_count            zf_xupd_group   Entry valid bits agree with the level
+   a_read_onehot            zf_xupd_group   The FIFO head pointer is one-hot
+   a_head_copy              zf_xupd_group   Each head copy holds the lane and
+                                            codeword of its entry
+   a_sub_port_order         zf_xupd_group   Sub-port 1 is valid only with sub-port 0
+   a_sub_port_distinct      zf_xupd_group   The sub-ports of a cycle name distinct
+                                            codewords of a lane
+   a_odd_powers             zf_xupd_group   A power unit gives ``a^d`` of its head
+                                            copy's degree first, and each further
+                                            term is the previous one times the
+                                            square of the first
    a_inner_after_last       zf_xupd         No inner result after the last group
                                             until the next half
    a_inner_count            zf_xupd         At most four inner positions
@@ -376,8 +386,6 @@ The concurrent assertions are listed in the next table.
    a_flip_store_fill        zf_xupd         Flip store fill within its size
    a_flip_distinct          zf_xupd         Flip ports name distinct macros
    a_flip_held              zf_xupd         A flip stays on its port until taken
-   a_odd_powers             zf_xupd         Each increment term is the previous one
-                                            times the square of the first
    =======================  ==============  ============================================
 
 6. Area and timing
@@ -468,11 +476,19 @@ table.
    Halves that begin right after the   Budgets and caps of the old and the new
    last group of a full inner half     halves of one lane kept apart
    64 groups of four 4-error decodes   Group budget reached, drain
+   16 crossings of one inner result    Last increment ``XUPD_INC_LATENCY`` +
+   on one outer group, and 12 of two   ceil(n / 2) - 1 cycles after the first
+   outer decodes on one inner group,   result, one write per pair when all name
+   on one codeword or spread           one codeword, both sub-ports used when
+                                       spread
    Three halves of 1 to 4 inner        Cap crossed inside a result
    parity positions per decode
    Reset in mid-traffic, then a group  Nothing of the cut halves survives, the
    in the first cycle out of reset     next half is exact
-   Every cycle                         Distinct macros on the flip ports
+   Every cycle                         Distinct macros on the flip ports, and
+                                       sub-ports of a group that fill from the
+                                       first and name distinct codewords of a
+                                       lane
    ==================================  ============================================
 
 The model-driven testbench ``dv/unit/zf_xupd_model`` drives 66 slots of
