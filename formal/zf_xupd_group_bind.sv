@@ -14,6 +14,7 @@ bind zf_xupd_group zf_xupd_group_props #(
   .i_inc_valid  (o_inc_valid),
   .i_inc_lane   (o_inc_lane),
   .i_inc_index  (o_inc_index),
+  .i_join       (head_join),
   .i_busy       (o_busy),
   .i_watch      (1'b0),
   .i_watch_slot ('0)

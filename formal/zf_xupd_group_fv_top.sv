@@ -68,6 +68,7 @@ module zf_xupd_group_fv_top
     .i_inc_valid  (inc_valid),
     .i_inc_lane   (inc_lane),
     .i_inc_index  (inc_index),
+    .i_join       (u_group.head_join),
     .i_busy       (busy),
     .i_watch      (i_watch),
     .i_watch_slot (i_watch_slot)
