@@ -618,7 +618,7 @@ groups. The groups and their ports are listed in the next table.
 Each port has ``GROUP_RATE`` = 2 sub-ports and writes up to two codewords of
 its group a cycle. Any sub-port can carry any codeword of the group, and a
 port sends its crossings oldest first. The sub-ports of one cycle name
-distinct codewords of a lane: two crossings of one codeword and lane that
+distinct codewords of a lane. Two crossings of one codeword and lane that
 would leave in the same cycle are sent as one write on the first sub-port,
 with the sum of their increments, and the second sub-port stays idle. A bank
 therefore never takes two writes to one codeword in a cycle, and two
@@ -626,8 +626,8 @@ crossings take one cycle whatever codewords they name. All of a group's
 crossings can come from the last results of a half (four inner decodes of
 four positions, or the last Chien decodes), so the drain after the last
 result is ``XUPD_INC_LATENCY`` plus ceil(budget / ``GROUP_RATE``) less one
-cycles: 6 + 7 = 13 cycles for an inner half and 6 + 5 = 11 for an outer
-half. A last Chien round that delivers its results up to
+cycles, which is 6 + 7 = 13 cycles for an inner half and 6 + 5 = 11 for an
+outer half. A last Chien round that delivers its results up to
 ``OUTER_DONE_LATENCY`` = 127 cycles after the commit with a full budget of 12
 corrections on inner group 0 is such a case.
 

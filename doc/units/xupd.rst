@@ -243,9 +243,9 @@ takes up to two entries from the head in every cycle, oldest first. The
 lane and codeword index of the two oldest entries are copied into registers
 of their own. Their degrees go straight into the tables of the power units,
 whose registers take the place of the degree copies. After the pops of a
-cycle, copy ``k`` takes the entry ``k`` places behind the new head: the
-stored entry while the ring holds one, otherwise the crossing of the cycle
-with the matching rank. That crossing is found from a count of earlier
+cycle, copy ``k`` takes the entry ``k`` places behind the new head, which is
+the stored entry while the ring holds one and otherwise the crossing of the
+cycle with the matching rank. That crossing is found from a count of earlier
 crossings that stops at two, and the choice between the two sources depends
 only on the level of the ring, so the pick and the table reads fit one
 cycle.
@@ -253,9 +253,10 @@ cycle.
 Any sub-port can carry any codeword of the group, but the sub-ports of one
 cycle must name distinct codewords of a lane, because a bank takes one
 increment per codeword and cycle. When the two oldest entries name one
-codeword and lane, the second joins the first: the first sub-port carries
-the sum of both powers and the second stays idle. A joined pair costs one
-write, so the drain does not depend on how the crossings fall on codewords.
+codeword and lane, the second joins the first. The first sub-port then
+carries the sum of both powers and the second stays idle. A joined pair
+costs one write, so the drain does not depend on how the crossings fall on
+codewords.
 Sending the second crossing a cycle later would save the XOR of the sum, but
 would double the drain of a group whose crossings all name one codeword.
 
@@ -307,8 +308,8 @@ flip stores, which is not yet built.
 A group port writes up to two crossings a cycle, and a joined pair takes one
 write. A group's FIFO holds at most its budget when the last result of a half
 arrives, so its last increment leaves at most ``XUPD_INC_LATENCY`` +
-ceil(budget / 2) - 1 cycles after that result: 6 + 7 = 13 cycles for an
-inner half and 6 + 5 = 11 for an outer half. The specification (section 8.3)
+ceil(budget / 2) - 1 cycles after that result, which is 6 + 7 = 13 cycles
+for an inner half and 6 + 5 = 11 for an outer half. The specification (section 8.3)
 counts these rows against the half bounds.
 
 The flip stores have no proved bound. The specification no longer sets a
