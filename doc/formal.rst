@@ -262,8 +262,10 @@ on any port, for four cycles. The properties are listed in the next table.
    =======================  ===============================================================
 
 The ports give no lane for a flip or a deferral, so these checks are by count
-over both lanes. A group port writes one crossing a cycle and merges none. The value of each merged increment is checked by the unit testbench
-of zf_xupd, as a sum per codeword.
+over both lanes. A group port may join two crossings of one codeword into
+one write, so the increments number at most the crossings. The value of each
+joined increment is checked by the unit testbench of zf_xupd, as a sum per
+codeword.
 
 4. Results
 ==========
@@ -299,11 +301,13 @@ sched_outer_contract 847 s, which sets their limit of 1,800 s.
                                        codewords in one update group,
                                        FULL_RATE, OUTER_SPAN 127,
                                        XUPD_TAIL 18, XUPD_IN_TAIL 23
-   xupd_group_outer       abc pdr      Outer-bank port, budget 4       Unbounded         Pass        24 s
-   xupd_group_inner       abc pdr      Inner-bank port, budget 3       Unbounded         Pass        9 s
-   xupd_group_outer_bmc   abc bmc3     As xupd_group_outer             Bounded, 24       Pass        36 s
+   xupd_group_outer       abc pdr      Outer-bank port, budget 4,      Unbounded         Pass        47 s
+                                       two sub-ports
+   xupd_group_inner       abc pdr      Inner-bank port, budget 3,      Unbounded         Pass        17 s
+                                       two sub-ports
+   xupd_group_outer_bmc   abc bmc3     As xupd_group_outer             Bounded, 24       Pass        77 s
                                                                        cycles
-   xupd_group_inner_bmc   abc bmc3     As xupd_group_inner             Bounded, 24       Pass        10 s
+   xupd_group_inner_bmc   abc bmc3     As xupd_group_inner             Bounded, 24       Pass        9 s
                                                                        cycles
    xupd_drain             abc bmc3     Flip stores of 4 and 2 rows,    Bounded, 20       Pass        128 s
                                        budgets 4 and 3, 4 macro        cycles
@@ -351,12 +355,19 @@ budget provides: the crossings owed to the port and those arriving never pass
 its FIFO depth. ``zf_xupd_group_props`` then proves that nothing leaves that
 is not owed, that a crossing picked by a free input leaves exactly once,
 after the crossings ahead of it, with its own lane and codeword, that every
-crossing has left ``budget + 3`` cycles after the last arrival, and that
-``o_busy`` is high while any crossing is owed. The reduced budgets leave the
-ring logic as it is, and the inner-bank ring of 3 is not a power of two like
-the full one of 12. A copy that names the wrong codeword on the port fails
-p_watched_leaves. The same properties are bound into every group port of
-the unit in simulation (section 5).
+crossing has left ceil(budget / 2) + 1 cycles after the last arrival, and
+that ``o_busy`` is high while any crossing is owed. The k-th oldest crossing
+of a cycle leaves on sub-port k, or, when it joined an earlier crossing of
+its codeword, on that crossing's sub-port, and the proof takes the joins from
+the head copies, a cycle ahead of the port. It also proves that sub-port 1
+carries a crossing only with sub-port 0 and that the sub-ports of a cycle
+never name one codeword of a lane. The power units are cut, so the value of
+a joined increment is left to the unit testbench. The drain bound is exact,
+since a bound one cycle shorter fails the inner-bank proof. The reduced
+budgets leave the ring logic as it is, and the inner-bank ring of 3 is not a
+power of two like the full one of 12. A copy that names the wrong codeword on
+the port fails p_watched_leaves. The same properties are bound into every
+group port of the unit in simulation (section 5).
 
 xupd_drain takes the whole unit from reset with results in the first cycle
 only and every flip port ready from the fourth, so each decode settles within
