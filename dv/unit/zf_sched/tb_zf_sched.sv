@@ -1330,7 +1330,7 @@ module tb_zf_sched;
       list.push_back(b);
     end
     plan_blocks(30, list);
-    relock_at.push_back(30 + 1 + 2 * SLOT_WORDS + 3);
+    relock_at.push_back(30 + 1 + 2 * SLOT_WORDS + 2);
     run_until_idle(1);
     if (owed_relocks == 0) $fatal(1, "owed cut: the relock met no owed step");
     $display("owed cut: %0d relock words while a lane owed its step, done at cycle %0d",
