@@ -112,8 +112,8 @@ start before the commit fall inside this bound, so the stand-in does not model
 them. The closed-form decodes of a half leave one a cycle from
 ``OUTER_FIRST_DEC`` = 20 cycles after the commit, which gives
 ``OUTER_FLOOR`` = 84 for 64 codewords. The update stand-in drains a full group
-budget after the last result of a half: ``XUPD_INC_LATENCY`` + 15 = 22 cycles
-after an inner result and ``XUPD_INC_LATENCY`` + 11 = 18 cycles after the
+budget after the last result of a half: ``XUPD_INC_LATENCY`` + 15 = 21 cycles
+after an inner result and ``XUPD_INC_LATENCY`` + 11 = 17 cycles after the
 outer done. The values of each task are given in section 4.
 
 2.2 Properties
@@ -293,14 +293,14 @@ sched_outer_contract 847 s, which sets their limit of 1,800 s.
                                        cycles, commit gap 1,
                                        OUTER_SPAN 5, XUPD_TAIL 1,
                                        XUPD_IN_TAIL 1
-   sched_window_full      abc bmc3     Full, OUTER_SPAN 127,           Bounded, 140      Pass        245 s
-                                       OUTER_FLOOR 84, XUPD_TAIL 18,   cycles
-                                       XUPD_IN_TAIL 23
-   sched_outer_contract   abc bmc3     Full slot, latencies and        Bounded, 290      Pass        310 s
+   sched_window_full      abc bmc3     Full, OUTER_SPAN 127,           Bounded, 140      Pass        90 s
+                                       OUTER_FLOOR 84, XUPD_TAIL 17,   cycles
+                                       XUPD_IN_TAIL 22
+   sched_outer_contract   abc bmc3     Full slot, latencies and        Bounded, 290      Pass        41 s
                                        bounds, 4 inner and 2 outer     cycles
                                        codewords in one update group,
                                        FULL_RATE, OUTER_SPAN 127,
-                                       XUPD_TAIL 18, XUPD_IN_TAIL 23
+                                       XUPD_TAIL 17, XUPD_IN_TAIL 22
    xupd_group_outer       abc pdr      Outer-bank port, budget 4,      Unbounded         Pass        47 s
                                        two sub-ports
    xupd_group_inner       abc pdr      Inner-bank port, budget 3,      Unbounded         Pass        17 s
