@@ -312,7 +312,7 @@ sched_outer_contract 847 s, which sets their limit of 1,800 s.
    xupd_drain             abc bmc3     Flip stores of 4 and 2 rows,    Bounded, 20       Pass        128 s
                                        budgets 4 and 3, 4 macro        cycles
                                        classes, maps cut
-   xupd_updates           abc bmc3     Full                            Bounded, 10       Pass        212 s
+   xupd_updates           abc bmc3     Full                            Bounded, 10       Time-out    1,500 s
                                                                        cycles
    =====================  ===========  ==============================  ================  ==========  ========
 
@@ -347,7 +347,10 @@ so a half that was never evaluated fails by step 289, within the depth of
 290. p_half_bound checks the evaluation itself.
 
 xupd_updates takes the whole unit with free inputs and checks the
-properties of section 3.2 to a depth of 10 cycles.
+properties of section 3.2 to a depth of 10 cycles. Since the group ports
+have two sub-ports, its last frame is not decided within 1,500 s, while
+every earlier frame passes within seconds. The same check of the source with
+one sub-port per port passed in 84 s on the same machine at the same time.
 
 The group port proofs take one port of each kind with all crossings of a
 result at its input, free in every cycle, and assume only what the group
