@@ -112,8 +112,8 @@ start before the commit fall inside this bound, so the stand-in does not model
 them. The closed-form decodes of a half leave one a cycle from
 ``OUTER_FIRST_DEC`` = 20 cycles after the commit, which gives
 ``OUTER_FLOOR`` = 84 for 64 codewords. The update stand-in drains a full group
-budget after the last result of a half: ``XUPD_INC_LATENCY`` + 15 = 22 cycles
-after an inner result and ``XUPD_INC_LATENCY`` + 11 = 18 cycles after the
+budget after the last result of a half: ``XUPD_INC_LATENCY`` + 15 = 21 cycles
+after an inner result and ``XUPD_INC_LATENCY`` + 11 = 17 cycles after the
 outer done. The values of each task are given in section 4.
 
 2.2 Properties
@@ -262,8 +262,10 @@ on any port, for four cycles. The properties are listed in the next table.
    =======================  ===============================================================
 
 The ports give no lane for a flip or a deferral, so these checks are by count
-over both lanes. A group port writes one crossing a cycle and merges none. The value of each merged increment is checked by the unit testbench
-of zf_xupd, as a sum per codeword.
+over both lanes. A group port may join two crossings of one codeword into
+one write, so the increments number at most the crossings. The value of each
+joined increment is checked by the unit testbench of zf_xupd, as a sum per
+codeword.
 
 4. Results
 ==========
@@ -291,24 +293,26 @@ sched_outer_contract 847 s, which sets their limit of 1,800 s.
                                        cycles, commit gap 1,
                                        OUTER_SPAN 5, XUPD_TAIL 1,
                                        XUPD_IN_TAIL 1
-   sched_window_full      abc bmc3     Full, OUTER_SPAN 127,           Bounded, 140      Pass        245 s
-                                       OUTER_FLOOR 84, XUPD_TAIL 18,   cycles
-                                       XUPD_IN_TAIL 23
-   sched_outer_contract   abc bmc3     Full slot, latencies and        Bounded, 290      Pass        310 s
+   sched_window_full      abc bmc3     Full, OUTER_SPAN 127,           Bounded, 140      Pass        90 s
+                                       OUTER_FLOOR 84, XUPD_TAIL 17,   cycles
+                                       XUPD_IN_TAIL 22
+   sched_outer_contract   abc bmc3     Full slot, latencies and        Bounded, 290      Pass        41 s
                                        bounds, 4 inner and 2 outer     cycles
                                        codewords in one update group,
                                        FULL_RATE, OUTER_SPAN 127,
-                                       XUPD_TAIL 18, XUPD_IN_TAIL 23
-   xupd_group_outer       abc pdr      Outer-bank port, budget 4       Unbounded         Pass        24 s
-   xupd_group_inner       abc pdr      Inner-bank port, budget 3       Unbounded         Pass        9 s
-   xupd_group_outer_bmc   abc bmc3     As xupd_group_outer             Bounded, 24       Pass        36 s
+                                       XUPD_TAIL 17, XUPD_IN_TAIL 22
+   xupd_group_outer       abc pdr      Outer-bank port, budget 4,      Unbounded         Pass        47 s
+                                       two sub-ports
+   xupd_group_inner       abc pdr      Inner-bank port, budget 3,      Unbounded         Pass        17 s
+                                       two sub-ports
+   xupd_group_outer_bmc   abc bmc3     As xupd_group_outer             Bounded, 24       Pass        77 s
                                                                        cycles
-   xupd_group_inner_bmc   abc bmc3     As xupd_group_inner             Bounded, 24       Pass        10 s
+   xupd_group_inner_bmc   abc bmc3     As xupd_group_inner             Bounded, 24       Pass        9 s
                                                                        cycles
    xupd_drain             abc bmc3     Flip stores of 4 and 2 rows,    Bounded, 20       Pass        128 s
                                        budgets 4 and 3, 4 macro        cycles
                                        classes, maps cut
-   xupd_updates           abc bmc3     Full                            Bounded, 10       Pass        212 s
+   xupd_updates           abc bmc3     Full                            Bounded, 10       Time-out    1,500 s
                                                                        cycles
    =====================  ===========  ==============================  ================  ==========  ========
 
@@ -343,7 +347,10 @@ so a half that was never evaluated fails by step 289, within the depth of
 290. p_half_bound checks the evaluation itself.
 
 xupd_updates takes the whole unit with free inputs and checks the
-properties of section 3.2 to a depth of 10 cycles.
+properties of section 3.2 to a depth of 10 cycles. Since the group ports
+have two sub-ports, its last frame is not decided within 1,500 s, while
+every earlier frame passes within seconds. The same check of the source with
+one sub-port per port passed in 84 s on the same machine at the same time.
 
 The group port proofs take one port of each kind with all crossings of a
 result at its input, free in every cycle, and assume only what the group
@@ -351,12 +358,19 @@ budget provides: the crossings owed to the port and those arriving never pass
 its FIFO depth. ``zf_xupd_group_props`` then proves that nothing leaves that
 is not owed, that a crossing picked by a free input leaves exactly once,
 after the crossings ahead of it, with its own lane and codeword, that every
-crossing has left ``budget + 3`` cycles after the last arrival, and that
-``o_busy`` is high while any crossing is owed. The reduced budgets leave the
-ring logic as it is, and the inner-bank ring of 3 is not a power of two like
-the full one of 12. A copy that names the wrong codeword on the port fails
-p_watched_leaves. The same properties are bound into every group port of
-the unit in simulation (section 5).
+crossing has left ceil(budget / 2) + 1 cycles after the last arrival, and
+that ``o_busy`` is high while any crossing is owed. The k-th oldest crossing
+of a cycle leaves on sub-port k, or, when it joined an earlier crossing of
+its codeword, on that crossing's sub-port, and the proof takes the joins from
+the head copies, a cycle ahead of the port. It also proves that sub-port 1
+carries a crossing only with sub-port 0 and that the sub-ports of a cycle
+never name one codeword of a lane. The power units are cut, so the value of
+a joined increment is left to the unit testbench. The drain bound is exact,
+since a bound one cycle shorter fails the inner-bank proof. The reduced
+budgets leave the ring logic as it is, and the inner-bank ring of 3 is not a
+power of two like the full one of 12. A copy that names the wrong codeword on
+the port fails p_watched_leaves. The same properties are bound into every
+group port of the unit in simulation (section 5).
 
 xupd_drain takes the whole unit from reset with results in the first cycle
 only and every flip port ready from the fourth, so each decode settles within

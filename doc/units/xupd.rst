@@ -26,7 +26,7 @@ flip stores ever stalls, so every decode is decided a fixed number of cycles
 after it arrives, by counts alone. The crossings of inner results go to the
 eight outer-bank group ports and those of outer results to the eight
 inner-bank group ports. Each group port has a FIFO as deep as its group
-budget and one power unit, and writes one codeword a cycle. Every accepted
+budget and two power units, and writes up to two codewords a cycle. Every accepted
 position also enters the flip store of its front end, which feeds
 ``FLIP_PORTS`` = 8 flip ports with a ready each. Flips never hold the
 increments, and ``o_busy`` covers clears and increments only.
@@ -49,7 +49,8 @@ The unit is split into the modules of the next table.
                            registers, counters, busy
    zf_xupd_front           Map pipeline, class, round, group and cap rooms and the
                            in-order check, clears, flip store
-   zf_xupd_group           FIFO, power unit and port register of one group
+   zf_xupd_group           FIFO, head copies, power units, joins and port registers
+                           of one group
    zf_xupd_map             Position to row bit, class, piece row and crossing
    zf_xupd_power12         ``a^(jd)`` for j = 1, 3, ..., 15 in GF(2^12)
    zf_xupd_power10         ``a^(jD)`` for j = 1, 3, 5, 7 in GF(2^10)
@@ -86,14 +87,14 @@ an input register, because both decoders drive them from registers.
    o_out_clear_valid  out    1        Clear of outer codeword ``o_out_clear_cw``
    o_out_clear_lane   out    1        Lane of the outer clear
    o_out_clear_cw     out    6        Outer codeword to clear
-   o_out_inc_valid    out    8x1      Outer-bank increment of group g valid
-   o_out_inc_lane     out    8x1      Lane of the increment
-   o_out_inc_index    out    8x1x3    Codeword ``8 index + g``
-   o_out_inc          out    8x1x96   Eight odd syndrome terms
-   o_in_inc_valid     out    8x1      Inner-bank increment of group g valid
-   o_in_inc_lane      out    8x1      Lane of the increment
-   o_in_inc_index     out    8x1x5    Codeword ``32 g + index``
-   o_in_inc           out    8x1x40   Four odd syndrome terms
+   o_out_inc_valid    out    8x2      Outer-bank increment of group g valid
+   o_out_inc_lane     out    8x2      Lane of the increment
+   o_out_inc_index    out    8x2x3    Codeword ``8 index + g``
+   o_out_inc          out    8x2x96   Eight odd syndrome terms
+   o_in_inc_valid     out    8x2      Inner-bank increment of group g valid
+   o_in_inc_lane      out    8x2      Lane of the increment
+   o_in_inc_index     out    8x2x5    Codeword ``32 g + index``
+   o_in_inc           out    8x2x40   Four odd syndrome terms
    o_busy             out    2        A clear or increment of the lane is still owed
    o_flip_valid       out    8        Flip valid, distinct macros
    o_flip             out    8x21     Macro, macro row, macro bit and payload flag
@@ -106,8 +107,9 @@ A flip is taken in a cycle in which ``o_flip_valid`` and ``i_flip_ready`` of
 its port are high. ``o_flip_valid`` and ``o_flip`` come from registers, and a
 flip stays on its port unchanged until it is taken. ``i_flip_ready`` may depend
 on ``o_flip`` of the same cycle. The increment outputs come from registers,
-and port ``g`` carries only codewords of group ``g`` (``GROUP_RATE`` = 1
-sub-port).
+and port ``g`` carries only codewords of group ``g``, on ``GROUP_RATE`` = 2
+sub-ports. Sub-port 1 is valid only with sub-port 0, and the two never name
+one codeword of one lane in the same cycle.
 
 3. Operation
 ============
@@ -129,11 +131,9 @@ Cycle 0 is the cycle in which a result is at the input ports.
    3      Class, group and cap loads of each decode, in-order check against
           the lane's rooms, rooms written back
    4      Clears out. Accepted positions written to the flip store and the
-          crossings to the FIFOs of their groups and head copies
-   5      Head copy into the first power stage (tables, products, linear
-          powers)
-   6      Second power stage (products)
-   7      Increment out
+          crossings to the FIFOs of their groups, head copies and power tables
+   5      Power products, odd powers and joins
+   6      Increment out
    =====  ======================================================================
 
 With empty FIFOs and flip store the latencies from cycle 0 are given in the
@@ -147,14 +147,14 @@ next table. They are also ``XUPD_CLEAR_LATENCY``, ``XUPD_FLIP_LATENCY`` and
    ======================  ======
    Clears                  4
    Flips                   6
-   Increments              7
+   Increments              6
    ``o_corr_iter``         5
    ``o_flip_defer``        5
    ======================  ======
 
 ``o_busy`` of a lane is high while a result of the lane is in a map stage, in
 the budget stage or pending, while a crossing of the lane waits in a group
-FIFO, and while an increment of the lane is in a power stage or on a port.
+FIFO or a head copy, and while an increment of the lane is on a port.
 Flips are not covered. ``i_half_start`` applies to results from the next
 cycle on, so a result that arrives together with the start of the lane's next
 half still belongs to the old half.
@@ -229,26 +229,44 @@ place, and the epoch bit of the half after next would take them for its own.
 A group port keeps the crossings of its own group from the accepted positions
 of each result. Its FIFO is a ring of ``GROUP_BUDGET_IN`` = 16 (outer bank) or
 ``GROUP_BUDGET_OUT`` = 12 (inner bank) entries of lane, codeword index and
-degree. The crossings of a result are written behind the tail in slot order,
-each entry by at most one of them, and the head leaves in every cycle in
-which it is valid. The group budget bounds the crossings of one half, and a
-half drains before the next half of its kind begins (specification, section
-8.3), so the ring never fills. An entry costs about 14 cells, most of them in
-the selection among the 16 or 8 positions of a result.
+degree, and it takes every crossing of a cycle at once. The rank of a
+crossing among those of its group in the cycle comes from a prefix count in
+log steps, and the crossing is written that many entries behind the tail,
+each entry by at most one crossing. The head pointer is one-hot, so every
+read is an AND-OR over the entries and none reaches past the end of the ring
+of 12. The group budget bounds the crossings of one half, and a half drains
+before the next half of its kind begins (specification, section 8.3), so the
+ring never fills.
 
-A copy of the head is kept in a register of its own, loaded with the stored
-entry behind the head or, when none is left, with the first crossing of the
-cycle, so the power unit starts from a flop. The head goes through the power
-unit of the port. For GF(2^12), ``b = a^d``
-and ``b^3`` are each the product of two 64-entry tables indexed by the high
-and low six bits of ``d``, taken as constants from the shared power package
-(zf_gf_pow_pkg), and the linear powers ``b^4``, ``b^8`` and ``b^12``
-are formed in the same stage. The second stage forms the other six odd powers
-with one product each. For
-GF(2^10) the tables have 32 entries and two products follow. The port
-register then drives the bank. A port writes one codeword a cycle, so
-corrections of one codeword that arrive in one cycle reach the bank one after
-the other and are never written twice in one cycle.
+The port has ``GROUP_RATE`` = 2 sub-ports with a power unit each, and it
+takes up to two entries from the head in every cycle, oldest first. The
+lane and codeword index of the two oldest entries are copied into registers
+of their own. Their degrees go straight into the tables of the power units,
+whose registers take the place of the degree copies. After the pops of a
+cycle, copy ``k`` takes the entry ``k`` places behind the new head, which is
+the stored entry while the ring holds one and otherwise the crossing of the
+cycle with the matching rank. That crossing is found from a count of earlier
+crossings that stops at two, and the choice between the two sources depends
+only on the level of the ring, so the pick and the table reads fit one
+cycle.
+
+Any sub-port can carry any codeword of the group, but the sub-ports of one
+cycle must name distinct codewords of a lane, because a bank takes one
+increment per codeword and cycle. When the two oldest entries name one
+codeword and lane, the second joins the first. The first sub-port then
+carries the sum of both powers and the second stays idle. A joined pair
+costs one write, so the drain does not depend on how the crossings fall on
+codewords.
+Sending the second crossing a cycle later would save the XOR of the sum, but
+would double the drain of a group whose crossings all name one codeword.
+
+For GF(2^12), ``b = a^d`` and ``b^3`` are each the product of two 64-entry
+tables indexed by the high and low six bits of ``d``, taken as constants from
+the shared power package (zf_gf_pow_pkg). The table outputs are registered.
+In the next cycle the two products, the linear powers ``b^4``, ``b^8`` and
+``b^12``, the other six odd powers with one product each and the join all
+come before the port registers. For GF(2^10) the tables have 32 entries and
+two products follow. The port registers then drive the bank.
 
 3.5 Flip store and flip choice
 ------------------------------
@@ -287,10 +305,11 @@ flip stores, which is not yet built.
 4. Drain
 ========
 
-A group port writes one crossing a cycle. A group's FIFO holds at most its
-budget when the last result of a half arrives, so its last increment leaves
-at most ``XUPD_INC_LATENCY`` + budget - 1 cycles after that result: 22 cycles
-for an inner half and 18 for an outer half. The specification (section 8.3)
+A group port writes up to two crossings a cycle, and a joined pair takes one
+write. A group's FIFO holds at most its budget when the last result of a half
+arrives, so its last increment leaves at most ``XUPD_INC_LATENCY`` +
+ceil(budget / 2) - 1 cycles after that result, which is 6 + 7 = 13 cycles
+for an inner half and 6 + 5 = 11 for an outer half. The specification (section 8.3)
 counts these rows against the half bounds.
 
 The flip stores have no proved bound. The specification no longer sets a
@@ -305,16 +324,25 @@ The results of the two unit testbenches are listed in the next table, from
 
 .. table:: Measured drain
 
-   ====================================================  ===============
+   ====================================================  ========================
    Result                                                Value
-   ====================================================  ===============
-   Full inner half (every decode four positions), last   31 and 33 cycles
+   ====================================================  ========================
+   Full inner half (every decode four positions), last   30 and 33 cycles
    increment and last flip after the first result
-   Inner flip store peak, unit testbench                 147
-   Outer flip store peak, unit testbench                 47
-   Longest half start to both lanes idle, flips          177 cycles
+   16 crossings of one inner result on one outer group,  13 cycles (8 writes)
+   all on one codeword, last increment after the result
+   The same, spread over the group's codewords           13 cycles (15 writes)
+   12 crossings of two outer decodes on one inner        11 cycles (6 writes)
+   group, all on one codeword, last increment after
+   the first decode
+   The same, spread over the group's codewords           11 cycles (12 writes)
+   Cycles with both sub-ports of a group written, unit   352 outer bank,
+   testbench                                             156 inner bank
+   Inner flip store peak, unit testbench                 138
+   Outer flip store peak, unit testbench                 45
+   Longest half start to both lanes idle, flips          154 cycles
    included, model-driven testbench
-   ====================================================  ===============
+   ====================================================  ========================
 
 5. Assertions
 =============
@@ -340,6 +368,16 @@ The concurrent assertions are listed in the next table.
    a_fifo_bound             zf_xupd_group   A group FIFO never holds more than its
                                             budget
    a_valid_count            zf_xupd_group   Entry valid bits agree with the level
+   a_read_onehot            zf_xupd_group   The FIFO head pointer is one-hot
+   a_head_copy              zf_xupd_group   Each head copy holds the lane and
+                                            codeword of its entry
+   a_sub_port_order         zf_xupd_group   Sub-port 1 is valid only with sub-port 0
+   a_sub_port_distinct      zf_xupd_group   The sub-ports of a cycle name distinct
+                                            codewords of a lane
+   a_odd_powers             zf_xupd_group   A power unit gives ``a^d`` of its head
+                                            copy's degree first, and each further
+                                            term is the previous one times the
+                                            square of the first
    a_inner_after_last       zf_xupd         No inner result after the last group
                                             until the next half
    a_inner_count            zf_xupd         At most four inner positions
@@ -349,8 +387,6 @@ The concurrent assertions are listed in the next table.
    a_flip_store_fill        zf_xupd         Flip store fill within its size
    a_flip_distinct          zf_xupd         Flip ports name distinct macros
    a_flip_held              zf_xupd         A flip stays on its port until taken
-   a_odd_powers             zf_xupd         Each increment term is the previous one
-                                            times the square of the first
    =======================  ==============  ============================================
 
 6. Area and timing
@@ -367,15 +403,29 @@ itself with the same make rule.
    ==============================================  ===========  ===========================
    Structure                                       Estimate     Synthesis
    ==============================================  ===========  ===========================
-   GF(2^12) power units, 8                         20,600       2,571 each, alone
-   GF(2^10) power units, 8                         6,800        854 each, alone
-   Group FIFOs, 8 x 16 and 8 x 12 entries          20,000       about 20,000
+   GF(2^12) power units, 16                        41,100       2,636 each, alone
+   GF(2^10) power units, 16                        13,700       896 each, alone
+   Group ports less their power units (FIFOs of    40,800       4,349 each outer-bank port,
+   8 x 16 and 8 x 12 entries, head copies, joins,               alone, and 2,243 each
+   port registers)                                              inner-bank port
    Position maps, 24                               6,000        285 each, alone
    Count rules as rooms and pipeline, both fronts  9,800        about 20,000
    Flip stores, 320 + 128 entries of 21 bits       30,000       about 41,000
    Flip choice, counters, busy, placement          4,000
-   Total                                           97,200       160,912
+   Total                                           145,400      201,134
    ==============================================  ===========  ===========================
+
+The group port rows are taken from one port alone (``make SYNTH_THREADS=2
+build/synth/zf_xupd_group/synth.log`` gives the outer-bank port, 9,621 cells)
+less its two power units. The inner-bank port, 4,035 cells, was synthesized
+with the same script and ``OUTER_BANK`` = 0, which no make target sets. The
+second sub-port of every port, with the power tables read in the head-copy
+cycle, took the unit from 160,912 to 201,134 cells, against a structure
+estimate of about 38,000 for the second sub-ports. Every path that starts or
+ends in a group port has at least +47 ps with an ideal clock, and the latest
+path of the unit by the layout estimate (+42 ps) runs from the power tables
+to the port registers. The FIFO writes, at -78 ps before the rank became a
+prefix count, are among them.
 
 The two rows marked about are differences between runs of the same make
 rule. The count rules gained about 12,000 cells when the room was moved a
@@ -387,9 +437,10 @@ cells (169,405), and choosing the starting rooms a cycle ahead a further
 8,493 (160,912), which puts the count rules near 20,000. The 52-class load
 and room vectors of four decodes are the larger part of that.
 
-Synthesis of the current source gave 23,586 registers and a worst slack of
--357 ps with an ideal clock, and +79 ps by the tool's estimate of the layout.
-The worst path runs from the registered loads through the in-order chain of
+Synthesis of the current source gave 25,474 registers and a worst slack of
+-270 ps with an ideal clock, and +42 ps by the tool's estimate of the layout.
+The worst path with an ideal clock lies outside the group ports. Before the
+second sub-ports it ran from the registered loads through the in-order chain of
 the four inner decodes into the starting rooms of the next result. The
 previous source, whose chain began with the lane select, gave -431 ps, and
 the structure of section 3.3 before the class rooms -126 ps, in the group
@@ -397,7 +448,7 @@ FIFO writes. Taking the rule on two decodes a cycle, which the hold of
 section 3.6 allows, would halve the chain. That was not tried. The unit's
 share is 40,000 cells. It is missed by the flip stores, which the hold at
 acceptance of section 3.6 removes, by the count rules, by the group FIFOs and
-by the power units, which alone take 27,400 cells at one write per port.
+by the power units, which alone take 56,500 cells at two writes per port.
 
 7. Verification
 ===============
@@ -426,11 +477,19 @@ table.
    Halves that begin right after the   Budgets and caps of the old and the new
    last group of a full inner half     halves of one lane kept apart
    64 groups of four 4-error decodes   Group budget reached, drain
+   16 crossings of one inner result    Last increment ``XUPD_INC_LATENCY`` +
+   on one outer group, and 12 of two   ceil(n / 2) - 1 cycles after the first
+   outer decodes on one inner group,   result, one write per pair when all name
+   on one codeword or spread           one codeword, both sub-ports used when
+                                       spread
    Three halves of 1 to 4 inner        Cap crossed inside a result
    parity positions per decode
    Reset in mid-traffic, then a group  Nothing of the cut halves survives, the
    in the first cycle out of reset     next half is exact
-   Every cycle                         Distinct macros on the flip ports
+   Every cycle                         Distinct macros on the flip ports, and
+                                       sub-ports of a group that fill from the
+                                       first and name distinct codewords of a
+                                       lane
    ==================================  ============================================
 
 The model-driven testbench ``dv/unit/zf_xupd_model`` drives 66 slots of
