@@ -53,8 +53,8 @@ module zf_xupd_front
 );
 
   localparam int MAP_CW_W = OUTER ? $bits(out_cw_t) : $bits(in_cw_t);
-  localparam int MATCH_W = $clog2(POSITIONS + 1);
   localparam int NEED_W = $clog2(OUT_POS + 1);  // one width for both front ends
+  localparam int MATCH_W = NEED_W;
   localparam int CAP_W = $clog2(INNER_CAP + 1);
   localparam logic [BUDGET_W-1:0] LIMIT = BUDGET_W'(OUTER ? FLIP_BUDGET_OUT : FLIP_BUDGET_IN);
   localparam logic [GROUP_W-1:0] GROUP_LIMIT = GROUP_W'(OUTER ? GROUP_BUDGET_OUT : GROUP_BUDGET_IN);
@@ -214,28 +214,47 @@ module zf_xupd_front
   typedef logic [RX_MACROS-1:0][ROUND_W-1:0] round_room_t;
   typedef logic [UPD_GROUPS-1:0][GROUP_W-1:0] group_room_t;
 
-  logic        [        1:0]                             count_epoch_r;
-  class_room_t [        1:0]                             class_room_r;
-  round_room_t [        1:0]                             round_room_r;
-  group_room_t [        1:0]                             group_room_r;
-  logic        [        1:0][     CAP_W-1:0]             cap_room_r;
-  logic        [        1:0][ROUND_ID_W-1:0]             round_id_r;
-  logic        [        1:0]                             count_epoch_nxt;
-  class_room_t [        1:0]                             class_room_nxt;
-  round_room_t [        1:0]                             round_room_nxt;
-  group_room_t [        1:0]                             group_room_nxt;
-  logic        [        1:0][     CAP_W-1:0]             cap_room_nxt;
-  logic        [        1:0][ROUND_ID_W-1:0]             round_id_nxt;
+  logic        [1:0]                 count_epoch_r;
+  class_room_t [1:0]                 class_room_r;
+  round_room_t [1:0]                 round_room_r;
+  group_room_t [1:0]                 group_room_r;
+  logic        [1:0][     CAP_W-1:0] cap_room_r;
+  logic        [1:0][ROUND_ID_W-1:0] round_id_r;
+  logic        [1:0]                 count_epoch_nxt;
+  class_room_t [1:0]                 class_room_nxt;
+  round_room_t [1:0]                 round_room_nxt;
+  group_room_t [1:0]                 group_room_nxt;
+  logic        [1:0][     CAP_W-1:0] cap_room_nxt;
+  logic        [1:0][ROUND_ID_W-1:0] round_id_nxt;
 
-  logic        [DECODES-1:0]                             accept;
-  logic        [  ITEMS-1:0]                             accept_item;
-  logic        [DECODES-1:0][ RX_MACROS-1:0][NEED_W-1:0] class_need;
-  logic        [DECODES-1:0][UPD_GROUPS-1:0][NEED_W-1:0] group_need;
-  logic        [DECODES-1:0][ RX_MACROS-1:0][NEED_W-1:0] class_need_nxt;
-  logic        [DECODES-1:0][UPD_GROUPS-1:0][NEED_W-1:0] group_need_nxt;
+  // Decodes are checked in pairs, with the outcome of one decode after the
+  // other. The second decode of a pair is compared with its own load and with
+  // the load of the whole pair, and the first decode picks the answer.
+  localparam int PAIRS = (DECODES + 1) / 2;
 
-  // Loads of each decode by class and by group, a stage ahead of the check
-  // so that the in-order chain starts from registers
+  // Second decode of a pair, the first one where the pair has one decode
+  function automatic int second(int pair);
+    return (2 * pair + 1 < DECODES) ? 2 * pair + 1 : 2 * pair;
+  endfunction
+
+  typedef logic [RX_MACROS-1:0][NEED_W-1:0] class_need_t;
+  typedef logic [UPD_GROUPS-1:0][NEED_W-1:0] group_need_t;
+
+  logic        [DECODES-1:0]             accept;
+  logic        [  ITEMS-1:0]             accept_item;
+  class_need_t [DECODES-1:0]             class_need;
+  group_need_t [DECODES-1:0]             group_need;
+  class_need_t [DECODES-1:0]             class_need_nxt;
+  group_need_t [DECODES-1:0]             group_need_nxt;
+  class_need_t [  PAIRS-1:0]             class_pair;
+  group_need_t [  PAIRS-1:0]             group_pair;
+  logic        [  PAIRS-1:0][NEED_W-1:0] items_pair;
+  class_need_t [  PAIRS-1:0]             class_pair_nxt;
+  group_need_t [  PAIRS-1:0]             group_pair_nxt;
+  logic        [  PAIRS-1:0][NEED_W-1:0] items_pair_nxt;
+
+  // Loads of each decode and of each pair by class and by group, a stage
+  // ahead of the check so that the in-order chain starts from registers
   always_comb begin
     class_need_nxt = '0;
     group_need_nxt = '0;
@@ -252,11 +271,29 @@ module zf_xupd_front
         end
       end
     end
+
+    class_pair_nxt = '0;
+    group_pair_nxt = '0;
+    items_pair_nxt = '0;
+    for (int p = 0; p < PAIRS; p++) begin
+      if (2 * p + 1 < DECODES) begin
+        for (int c = 0; c < RX_MACROS; c++) begin
+          class_pair_nxt[p][c] = class_need_nxt[2*p][c] + class_need_nxt[second(p)][c];
+        end
+        for (int g = 0; g < UPD_GROUPS; g++) begin
+          group_pair_nxt[p][g] = group_need_nxt[2*p][g] + group_need_nxt[second(p)][g];
+        end
+        items_pair_nxt[p] = dec_items[2*p] + dec_items[second(p)];
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
     class_need <= class_need_nxt;
     group_need <= group_need_nxt;
+    class_pair <= class_pair_nxt;
+    group_pair <= group_pair_nxt;
+    items_pair <= items_pair_nxt;
   end
 
   // A lane restarts its rooms with the first result of a new epoch. A half
@@ -348,11 +385,137 @@ module zf_xupd_front
     start_round_rule_r <= start_round_rule_nxt;
   end
 
+  typedef struct packed {
+    class_room_t      class_room;
+    round_room_t      round_room;
+    group_room_t      group_room;
+    logic [CAP_W-1:0] cap_room;
+  } rooms_t;
+
+  // A load fits when every class, round, group and cap room holds it
+  function automatic logic fits(logic valid, class_need_t class_load, group_need_t group_load,
+                                logic [NEED_W-1:0] items, logic round_rule, rooms_t rooms);
+    logic result;
+    result = valid && (OUTER || (CAP_W'(items) <= rooms.cap_room));
+    for (int c = 0; c < RX_MACROS; c++) begin
+      if (BUDGET_W'(class_load[c]) > rooms.class_room[c]) result = 1'b0;
+      if (round_rule && ((ROUND_W + 1)'(class_load[c]) > (ROUND_W + 1)'(rooms.round_room[c]))) begin
+        result = 1'b0;
+      end
+    end
+    for (int g = 0; g < UPD_GROUPS; g++) begin
+      if (GROUP_W'(group_load[g]) > rooms.group_room[g]) result = 1'b0;
+    end
+    return result;
+  endfunction
+
+  // Rooms left once a load is taken
+  function automatic rooms_t take(class_need_t class_load, group_need_t group_load,
+                                  logic [NEED_W-1:0] items, logic round_rule, rooms_t rooms);
+    rooms_t result;
+    result          = rooms;
+    result.cap_room = rooms.cap_room - CAP_W'(items);
+    for (int c = 0; c < RX_MACROS; c++) begin
+      result.class_room[c] = rooms.class_room[c] - BUDGET_W'(class_load[c]);
+      if (round_rule) result.round_room[c] = rooms.round_room[c] - class_load[c];
+    end
+    for (int g = 0; g < UPD_GROUPS; g++) begin
+      result.group_room[g] = rooms.group_room[g] - GROUP_W'(group_load[g]);
+    end
+    return result;
+  endfunction
+
+  // Loads of a pair: each decode alone and both together
+  typedef struct packed {
+    class_need_t       first_class;
+    class_need_t       second_class;
+    class_need_t       joined_class;
+    group_need_t       first_group;
+    group_need_t       second_group;
+    group_need_t       joined_group;
+    logic [NEED_W-1:0] first_items;
+    logic [NEED_W-1:0] second_items;
+    logic [NEED_W-1:0] joined_items;
+  } pair_load_t;
+
+  // Outcome of a pair, {second accepted, first accepted}
+  function automatic logic [1:0] pair_outcome(pair_load_t load, logic [1:0] valid,
+                                              logic round_rule, rooms_t rooms);
+    logic first_fits;
+    logic second_fits;
+    first_fits = fits(valid[0], load.first_class, load.first_group, load.first_items, round_rule,
+                      rooms);
+    if (first_fits) begin
+      second_fits = fits(
+          valid[1],
+          load.joined_class,
+          load.joined_group,
+          load.joined_items,
+          round_rule,
+          rooms
+      );
+    end else begin
+      second_fits = fits(
+          valid[1],
+          load.second_class,
+          load.second_group,
+          load.second_items,
+          round_rule,
+          rooms
+      );
+    end
+    return {second_fits, first_fits};
+  endfunction
+
+  // Rooms left by a pair for a given outcome
+  function automatic rooms_t pair_left(pair_load_t load, logic [1:0] outcome, logic round_rule,
+                                       rooms_t rooms);
+    case (outcome)
+      2'b11: begin
+        return take(load.joined_class, load.joined_group, load.joined_items, round_rule, rooms);
+      end
+      2'b01: begin
+        return take(load.first_class, load.first_group, load.first_items, round_rule, rooms);
+      end
+      2'b10: begin
+        return take(load.second_class, load.second_group, load.second_items, round_rule, rooms);
+      end
+      default: begin
+        return rooms;
+      end
+    endcase
+  endfunction
+
+  pair_load_t [PAIRS-1:0]      pair_load;
+  logic       [PAIRS-1:0][1:0] pair_valid;
+
   always_comb begin
-    class_room_t             class_room;
-    round_room_t             round_room;
-    group_room_t             group_room;
-    logic        [CAP_W-1:0] cap_room;
+    for (int p = 0; p < PAIRS; p++) begin
+      pair_valid[p][0]          = ctx3_r.dec_valid[2*p];
+      pair_valid[p][1]          = (2 * p + 1 < DECODES) && ctx3_r.dec_valid[second(p)];
+      pair_load[p].first_class  = class_need[2*p];
+      pair_load[p].second_class = class_need[second(p)];
+      pair_load[p].joined_class = class_pair[p];
+      pair_load[p].first_group  = group_need[2*p];
+      pair_load[p].second_group = group_need[second(p)];
+      pair_load[p].joined_group = group_pair[p];
+      pair_load[p].first_items  = dec_items_r[2*p];
+      pair_load[p].second_items = dec_items_r[second(p)];
+      pair_load[p].joined_items = items_pair[p];
+    end
+  end
+
+  // The first pair is checked against the starting rooms, and the second
+  // against each of the four rooms that the first can leave, so the outcome
+  // of the first pair only selects. The rooms left are formed beside the
+  // compares. Two pairs cover the four inner decodes.
+  rooms_t [PAIRS-1:0][3:0]      pair_rooms;
+  logic   [PAIRS-1:0][3:0][1:0] pair_choice;
+  logic   [      1:0]           first_outcome;
+  logic   [      1:0]           last_outcome;
+
+  always_comb begin
+    rooms_t rooms;
 
     count_epoch_nxt = count_epoch_r;
     class_room_nxt  = class_room_r;
@@ -360,51 +523,52 @@ module zf_xupd_front
     group_room_nxt  = group_room_r;
     cap_room_nxt    = cap_room_r;
     round_id_nxt    = round_id_r;
-    accept          = '0;
 
-    class_room      = start_class_room_r;
-    round_room      = start_round_room_r;
-    group_room      = start_group_room_r;
-    cap_room        = start_cap_room_r;
+    rooms.class_room = start_class_room_r;
+    rooms.round_room = start_round_room_r;
+    rooms.group_room = start_group_room_r;
+    rooms.cap_room   = start_cap_room_r;
 
-    for (int e = 0; e < DECODES; e++) begin
-      logic fits;
-      fits = ctx3_r.dec_valid[e] && (OUTER || (CAP_W'(dec_items_r[e]) <= cap_room));
-      for (int c = 0; c < RX_MACROS; c++) begin
-        if (BUDGET_W'(class_need[e][c]) > class_room[c]) fits = 1'b0;
-        if (start_round_rule_r &&
-            ((ROUND_W + 1)'(class_need[e][c]) > (ROUND_W + 1)'(round_room[c]))) begin
-          fits = 1'b0;
-        end
-      end
-      for (int g = 0; g < UPD_GROUPS; g++) begin
-        if (GROUP_W'(group_need[e][g]) > group_room[g]) fits = 1'b0;
-      end
-      accept[e] = fits;
-      if (fits) begin
-        cap_room = cap_room - CAP_W'(dec_items_r[e]);
-        for (int c = 0; c < RX_MACROS; c++) begin
-          class_room[c] = class_room[c] - BUDGET_W'(class_need[e][c]);
-          if (start_round_rule_r) round_room[c] = round_room[c] - class_need[e][c];
-        end
-        for (int g = 0; g < UPD_GROUPS; g++) begin
-          group_room[g] = group_room[g] - GROUP_W'(group_need[e][g]);
+    for (int p = 0; p < PAIRS; p++) begin
+      for (int o = 0; o < 4; o++) begin
+        if (p == 0) begin
+          pair_rooms[p][o]  = rooms;
+          pair_choice[p][o] = pair_outcome(pair_load[p], pair_valid[p], start_round_rule_r, rooms);
+        end else begin
+          pair_rooms[p][o] =
+              pair_left(pair_load[p-1], 2'(o), start_round_rule_r, pair_rooms[p-1][o]);
+          pair_choice[p][o] =
+              pair_outcome(pair_load[p], pair_valid[p], start_round_rule_r, pair_rooms[p][o]);
         end
       end
     end
 
-    end_class_room = class_room;
-    end_round_room = round_room;
-    end_group_room = group_room;
-    end_cap_room   = cap_room;
+    // With one pair every choice of the last pair is the same
+    first_outcome = pair_choice[0][0];
+    last_outcome  = pair_choice[PAIRS-1][first_outcome];
+    rooms = pair_left(pair_load[PAIRS-1], last_outcome, start_round_rule_r,
+                      pair_rooms[PAIRS-1][first_outcome]);
+
+    accept              = '0;
+    accept[0]           = first_outcome[0];
+    accept[2*(PAIRS-1)] = last_outcome[0];
+    if (DECODES > 1) begin
+      accept[second(0)]       = first_outcome[1];
+      accept[second(PAIRS-1)] = last_outcome[1];
+    end
+
+    end_class_room = rooms.class_room;
+    end_round_room = rooms.round_room;
+    end_group_room = rooms.group_room;
+    end_cap_room   = rooms.cap_room;
 
     for (int l = 0; l < 2; l++) begin
       if (ctx3_r.valid && (ctx3_r.lane == lane_t'(l))) begin
         count_epoch_nxt[l] = ctx3_r.epoch;
-        class_room_nxt[l]  = class_room;
-        round_room_nxt[l]  = round_room;
-        group_room_nxt[l]  = group_room;
-        cap_room_nxt[l]    = cap_room;
+        class_room_nxt[l]  = rooms.class_room;
+        round_room_nxt[l]  = rooms.round_room;
+        group_room_nxt[l]  = rooms.group_room;
+        cap_room_nxt[l]    = rooms.cap_room;
         round_id_nxt[l]    = start_round_id_r;
       end else if (i_half_start[l]) begin
         count_epoch_nxt[l] = lane_epoch_r[l];
@@ -512,7 +676,8 @@ module zf_xupd_front
   // sit in distinct banks. Each bank is read on its own, because a flip may
   // wait for its port or its macro. The pointers count positions modulo
   // twice the store, which need not be a power of two, so that a full store
-  // and an empty one differ.
+  // and an empty one differ. Each bank also keeps its head row within the
+  // store, so the head is read without a wrap on the read path.
 
   localparam int BANK_W = $clog2(BANKS);
   localparam int STORE_ROW_W = $clog2(ROWS);
@@ -523,14 +688,15 @@ module zf_xupd_front
   localparam int ROW_WRAP = 2 * ROWS;
   localparam int IN_W = $clog2(ITEMS + 1);
 
-  logic      [ PTR_W-1:0]             write_r;
-  logic      [RPTR_W-1:0]             flip_row_r   [BANKS];
-  logic      [ PTR_W-1:0]             write_nxt;
-  logic      [ ITEMS-1:0][SLOT_W-1:0] slot;
-  logic      [  SPAN-1:0][ BANKS-1:0] fill_valid;
-  flip_req_t [  SPAN-1:0][ BANKS-1:0] fill_item;
-  flip_req_t [ BANKS-1:0][  ROWS-1:0] flip_store_r;
-  logic      [ BANKS-1:0][ PTR_W-1:0] ahead;
+  logic      [      PTR_W-1:0]             write_r;
+  logic      [     RPTR_W-1:0]             flip_row_r   [BANKS];
+  logic      [STORE_ROW_W-1:0]             head_row_r   [BANKS];
+  logic      [      PTR_W-1:0]             write_nxt;
+  logic      [      ITEMS-1:0][SLOT_W-1:0] slot;
+  logic      [       SPAN-1:0][ BANKS-1:0] fill_valid;
+  flip_req_t [       SPAN-1:0][ BANKS-1:0] fill_item;
+  flip_req_t [      BANKS-1:0][  ROWS-1:0] flip_store_r;
+  logic      [      BANKS-1:0][ PTR_W-1:0] ahead;
 
   function automatic logic [STORE_ROW_W-1:0] store_row(logic [RPTR_W-1:0] row);
     return STORE_ROW_W'((row >= RPTR_W'(ROWS)) ? row - RPTR_W'(ROWS) : row);
@@ -592,20 +758,28 @@ module zf_xupd_front
       ahead[bank] = write_r - head;
       if (write_r < head) ahead[bank] = ahead[bank] + PTR_W'(WRAP);
       o_head_valid[bank] = (ahead[bank] != '0) && (ahead[bank] <= PTR_W'(SIZE));
-      o_head_item[bank]  = flip_store_r[bank][store_row(flip_row_r[bank])];
+      o_head_item[bank]  = '0;
+      for (int row = 0; row < ROWS; row++) begin
+        if (head_row_r[bank] == STORE_ROW_W'(row)) o_head_item[bank] = flip_store_r[bank][row];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_r <= '0;
-      for (int bank = 0; bank < BANKS; bank++) flip_row_r[bank] <= '0;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        flip_row_r[bank] <= '0;
+        head_row_r[bank] <= '0;
+      end
     end else begin
       write_r <= write_nxt;
       for (int bank = 0; bank < BANKS; bank++) begin
         if (i_head_taken[bank]) begin
           flip_row_r[bank] <= (flip_row_r[bank] == RPTR_W'(ROW_WRAP - 1)) ? '0 :
               flip_row_r[bank] + 1'b1;
+          head_row_r[bank] <= (head_row_r[bank] == STORE_ROW_W'(ROWS - 1)) ? '0 :
+              head_row_r[bank] + 1'b1;
         end
       end
     end
@@ -679,6 +853,8 @@ module zf_xupd_front
   initial begin
     assert (ROWS >= SPAN)
     else $fatal(1, "zf_xupd_front: the store needs at least %0d rows", SPAN);
+    assert (PAIRS <= 2)
+    else $fatal(1, "zf_xupd_front: the count rules take at most two pairs of decodes");
   end
 
   a_no_overwrite :
@@ -698,6 +874,13 @@ module zf_xupd_front
     end
     return 1'b1;
   endfunction
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_head_row
+    a_head_row :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_row_r[bank] == store_row(flip_row_r[bank]))
+    else $error("zf_xupd_front: head row of bank %0d differs from its pointer", bank);
+  end
 
   a_count_by_decode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(pend_item_r) == pend_total)
