@@ -667,11 +667,16 @@ codewords tied to a sub-port by index, shorten no worst-case drain.
 
 Every accepted position flips one bit of the receive store. zf_xupd turns it,
 at acceptance, into a flip that names a macro, a macro row, a macro bit and a
-payload mark (section 11), and pushes it into the queue of the
-read-modify-write engine that owns the macro in zf_bufctl. The queues are the
-only flip storage. Engine ``e`` owns the macros ``m`` with ``m mod 8 = e``,
-seven macros for engines 0 to 3 and six for engines 4 to 7. The sizes of the
-flip path are given in the next table.
+payload mark (section 11). The crossings of a result leave at acceptance for
+the group ports (section 8.6). Its flips enter the flip store of the front
+end that decided it, 320 positions for inner results and 128 for outer
+results, which offers them on ``FLIP_PORTS`` ports. zf_bufctl takes a port's
+flip into the queue of the read-modify-write engine that owns the macro.
+Engine ``e`` owns the macros ``m`` with ``m mod 8 = e``, seven macros for
+engines 0 to 3 and six for engines 4 to 7. Nothing ahead of the flip stores
+waits for a flip, so no stream stalls zf_inner, zf_outer or a crossing. The
+decode hold of zf_outer is tied low. The sizes of the flip path are given in
+the next table.
 
 .. table:: Flip path sizes
 
@@ -694,57 +699,73 @@ each cycle it starts the oldest entry of the queue on those macros that can
 start, so a flip waits behind a busy macro only if it names that macro. An
 entry that names the same piece as a flip being read, and another bit, lands
 with the same write, under a mask of two bits. Two flips of one bit are never
-merged, so both land. The write of the input word and the read of the output word
-take 10 of the 52 macros each cycle and always have priority. No flip is ever
-pending for a word when the word is read for output.
+merged, so both land. The write of the input word and the read of the output
+word take 10 of the 52 macros each cycle and always have priority. No flip is
+ever pending for a word when the word is read for output.
 
 Both fronts of zf_xupd offer flips on the same ``FLIP_PORTS`` ports, the
-outer front on the lower ports. A port's flip is taken when the queue of its
-engine has a free entry for it and fewer than ``FLIP_PUSH`` lower ports offer
-flips to the same engine. The flips of a result are offered in decode order,
-and a result whose flips are not all taken offers the rest in the next
-cycles.
+outer front first. A port's flip is taken when the queue of its engine has a
+free entry for it and fewer than ``FLIP_PUSH`` lower ports offer flips to the
+same engine. A flip stays on its port until it is taken, and the ports of one
+cycle name distinct macros. The flip store of a front is kept in eight banks
+of decode order, one per port, and each bank offers its oldest flip.
 
-9.2 Hold at acceptance
-----------------------
+9.2 Flip storage
+----------------
 
-The count rules of section 7.3 decide every decode when its result enters the
-acceptance register of its front. A result leaves that register once all its
-flips are pushed and all its crossings are written into the group FIFOs
-(section 8.6). While it waits, the front holds, and every stage behind the
-acceptance register stalls on its stage enable: the map stages of the front,
-and then the stages of zf_inner and the inner issue of the scheduler for the
-inner front, or the decode output of zf_outer (``i_dec_hold``) for the outer
-front. No decode is lost or taken twice, and a hold changes only the cycle in
-which a flip lands. The fronts hold independently, so a full queue on the
-inner side never holds an outer decode.
+A macro receives at most ``FLIP_BUDGET_IN + FLIP_BUDGET_OUT`` = 33 flips from
+the two halves of a slot, and lands at least ``S(136)`` = 51 in a slot
+(section 9.3), so a macro can land the flips of a slot within the slot. An
+engine, however, receives the flips of all its macros and writes at most
+``FLIP_ISSUE`` = 2 of them a cycle. A stream within the count rules can bring
+both half budgets onto all seven macros of an engine within about 20 cycles:
+the inner half puts its round budget on each macro in the last results of
+its first round and the first results of its second, and the rest of its half
+budget in its third round, and the outer half puts 13 flips on each macro in
+its Chien rounds at one decode a cycle. That is 231 flips, of which about 25
+land in those cycles.
 
-The stall counts in the worst case of a half. In any window from a half's
-first result, a macro receives at most ``FLIP_BUDGET_IN + FLIP_BUDGET_OUT`` =
-33 flips of the two halves of the slot, behind at most ``FLIP_QUEUE_DEPTH``
-queued ones, and lands at least ``S(L)`` of them in ``L`` cycles (section
-9.3). Since ``S(136)`` = 51 is above 37, a macro lands every flip of a slot
-within the slot, and the queues never grow from one slot to the next. A
-pick slot serves at most four macros, which receive at most 4 x 33 = 132
-flips in a slot, and it can start 136, so no engine falls behind either. The
-hold that a half can see after its last result is the landing of its last
-round's flips and of the queue ahead of them (section 9.3), at most 62 cycles.
-The worst case of each kind of half in section 8.3 must count that figure.
+A buffer per engine that held every flip from its acceptance to its write,
+with no flip store ahead of it, would therefore need the sizes of the next
+table. The largest fill comes from a cycle model of one engine, over all 52
+stream phases and offsets of the two halves (``scripts/flip_service.py``).
+The bound counts the two half budgets on every macro of the engine and holds
+once the flips of the previous slot have landed.
 
-The RTL does not hold at acceptance yet. zf_xupd still keeps flip stores of
-320 inner and 128 outer positions ahead of its flip ports, because the
-scheduler's inner issue and the decode output of zf_outer have no hold input,
-so the backlog bound of section 9.3 does not cover it. Until the hold is in
-place, the deadline of the RTL rests on the pending-flip assertion of zf_bufctl
-in the top-level scenarios.
+.. table:: Buffer per engine without flip stores
+
+   ==================================  ============  ===================
+   Quantity                            Value         Source
+   ==================================  ============  ===================
+   Largest fill, burst stream          205 entries   Cycle model
+   Bound, 7 macros x 33 flips          231 entries   Budgets
+   Entry (macro row, bit, payload      18 bits
+   mark, macro within the engine)
+   Eight engines at the largest fill   29,520 bits
+   Flips one engine takes in a cycle   24            Result sizes
+   ==================================  ============  ===================
+
+The estimate of such buffers by structure is about 284,000 cells, against
+about 30,000 for the flip stores of 448 positions, which hold the flips of all
+engines together. The buffers are therefore not built, and the flip stores
+stay. The sizes of the stores rest on no bound. An overflow of a store fails
+the assertion ``a_no_overwrite`` in zf_xupd.
 
 9.3 Deadline
 ------------
 
 Every flip of a block must land before the block's first word is read. Full
 rate is the worst case, because gaps in the input only remove stream
-accesses. The bound below makes no assumption about the order in which the
-fronts offer flips.
+accesses.
+
+Commit. The last half of a block is an outer half, and its flips follow its
+commit. Its boundary is ``B``, and its commit comes at ``B + lambda`` with
+``lambda <= lambda_max``, where ``lambda_max`` covers every wait of the
+commit (the lane's own inner half and the other lane's outer half at the
+Chien engines). Once both worst-case halves of a lane fit 272 cycles (section
+8.3), every commit is at its boundary and ``lambda_max`` = 0. The figures
+below take ``lambda_max`` = 0, and a larger ``lambda_max`` adds to each of
+them.
 
 Service. At full rate a macro has a stream read and a stream write in two
 consecutive cycles every 10 or 11 cycles. A macro that holds flips through
@@ -756,26 +777,26 @@ of them, from any state of its engine. This was enumerated over all 52 phases
 of the stream for ``L`` up to 300. Let ``L(n)`` be the least ``L`` with
 ``S(L) >= n``. A pick slot serves its entries oldest first, so an entry is
 passed only by the entries of its slot that were older when it was pushed.
-There are at most ``FLIP_QUEUE_DEPTH - 1`` of them, and they cost it at most
-``C`` = 3 cycles. A flip taken at a port in cycle ``y`` enters its queue in
-cycle ``y + 1``, can be picked in ``y + 2`` and lands at the earliest in
-``y + 4``.
+With the queues as the only storage there are at most
+``FLIP_QUEUE_DEPTH - 1`` of them, and they cost it at most ``C`` = 3 cycles.
+A flip taken at a port in cycle ``y`` enters its queue in cycle ``y + 1``,
+can be picked in ``y + 2`` and lands at the earliest in ``y + 4``.
 
-Backlog. The queues are the only flip storage, so when the last result of a
-half arrives, at most ``FLIP_QUEUE_DEPTH`` flips are queued ahead of its
-flips on any engine, whichever lane and half they belong to. From the half's
-boundary cycle ``B`` on, a macro receives at most the half budgets of the two
-halves of the slot, so its flips are landed by ``B + L(37) + C + 4`` = B+106
-if no result comes later. The last results of the half add at most the round
-budgets of the two halves on that macro, ``FLIP_ROUND_OUT + FLIP_ROUND_IN`` =
-16 flips, behind at most ``FLIP_QUEUE_DEPTH`` queued ones.
+Backlog. With the queues as the only storage, at most ``FLIP_QUEUE_DEPTH``
+flips are queued ahead of the flips of the last result of a half on any
+engine, whichever lane and half they belong to. From ``B`` on, a macro
+receives at most the half budgets of the two halves of the slot, so its flips
+are landed by ``B + L(37) + C + 4`` = B+106 if no result comes later. The
+last results of the half add at most the round budgets of the two halves on
+that macro, ``FLIP_ROUND_OUT + FLIP_ROUND_IN`` = 16 flips, behind at most
+``FLIP_QUEUE_DEPTH`` queued ones.
 
-Deadline. The last half of a block is an outer half, whose last result comes
-no later than ``B + OUTER_DONE_LATENCY`` = B+127 before stalls, and its flips
-are offered ``XUPD_FLIP_LATENCY`` = 6 cycles later. Every flip of the block
-therefore lands by
+Deadline. The last result of the last half comes no later than
+``B + lambda_max + OUTER_DONE_LATENCY`` = B+127, and its flips are offered
+``XUPD_FLIP_LATENCY`` = 6 cycles later. Every flip of the block therefore
+lands by
 
-``B + max(L(37), 133 + L(20)) + C + 4``
+``B + lambda_max + max(L(37), 133 + L(20)) + C + 4``
 
 which is B+195 with the budgets of section 7.3 (``L(37)`` = 99, ``L(20)`` =
 55). The slot of the last half ends at B+135, and the block's first word is
@@ -793,6 +814,18 @@ once: the 20 flips land within 52 cycles at every phase, against ``L(20)`` =
 nor the backlog of a whole half, which the closed form covers with
 ``L(37)``. With queues of eight entries and the same round budgets the bound
 reaches B+209, past the read.
+
+The bound does not cover the flip path as built. A flip of the last half can
+wait in its flip store behind flips of earlier halves in the same bank, far
+more than ``FLIP_QUEUE_DEPTH`` of them. Nor does it cover buffers per engine
+of section 9.2, in which up to four macros of a pick slot share one start a
+cycle, so ``C`` is no longer 3. For such buffers the cycle model gives a last
+write at B+204 for a tail stream (the last half's 13 flips on each macro of
+an engine in its last Chien decodes, beside the other lane's last three inner
+rounds), two cycles before the read, and that is one stream rather than a
+bound. In the RTL the deadline rests on the assertion
+``a_no_pending_at_read`` of zf_bufctl in the top-level scenarios, and no proof
+covers it.
 
 10. Transmit path
 =================

@@ -31,12 +31,10 @@ position also enters the flip store of its front end, which feeds
 ``FLIP_PORTS`` = 8 flip ports with a ready each. Flips never hold the
 increments, and ``o_busy`` covers clears and increments only.
 
-The specification (section 9.2) replaces the flip stores with a hold at
-acceptance: the flips are offered straight from the last stage of a front
-end, and a front whose flips find no room stalls with the decoder behind it.
-That needs a hold input at the scheduler's inner issue and at the decode
-output of zf_outer, which do not exist yet, so the flip stores remain.
-Section 3.6 describes the acceptance register that replaces them.
+The flip stores remain. A buffer per flip engine in their place would need
+about 205 entries per engine to hold every stream within the count rules
+(specification, section 9.2), far more than the stores hold in all, so it is
+not built. Section 3.6 gives the figures.
 
 The unit is split into the modules of the next table.
 
@@ -211,6 +209,17 @@ restart and the new round therefore stay off the in-order chain. No position
 is compared with a position of another decode. A deferred decode has
 no effect and is counted in ``o_flip_defer``, whichever rule deferred it.
 
+The four inner decodes are checked as two pairs, which gives the same
+decisions as one decode after the other. The placement stage also registers
+the load of each pair, the sum of its two decodes. The second decode of a
+pair is accepted when its own load fits the rooms left before the pair and
+the first decode was deferred, or when the pair's load fits them and the
+first decode was accepted. The first pair is checked against the starting
+rooms, and the second pair against each of the four rooms that the first pair
+can leave, so the outcome of the first pair selects a result that is already
+formed. The rooms left after each outcome are subtracted beside the
+compares. The in-order chain is therefore two compares and two selects deep.
+
 An inner round is the codeword index over 32, taken from the result's group.
 An outer round starts with every fourth decode of four or more positions,
 counted from the start of the half, and decodes of three or fewer positions
@@ -259,7 +268,8 @@ pointer in decode order, sit in distinct banks. The inner store has
 ``2 INNER_CAP / 8`` = 40 rows (320 positions, two inner halves at the
 correction cap) and the outer store 16 rows. The pointers count positions
 modulo twice the store size, so a row count that is not a power of two wraps
-with one compare and subtract.
+with one compare and subtract. Each bank also keeps its head row within the
+store, so the head is read by that row alone and never past the end.
 
 The candidates are the oldest flips of the eight outer banks and of the eight
 inner banks, and bank ``b`` of either front end drives flip port ``b`` once
@@ -271,18 +281,34 @@ earlier inner candidate whose port is free names the same macro. A flip
 leaves through the port register one cycle after its choice and stays there
 until it is taken.
 
-3.6 Acceptance register
------------------------
+3.6 Flip buffers per engine
+---------------------------
 
-The acceptance register is the last stage of a front end. It offers the
-result's flips on the eight flip ports, outer front first, and a result with
-more flips than ports, or whose flips find no room in the engine queues,
-offers the rest in the next cycles. While a result is in the register and
-not complete, every stage of the front end and the decoder behind it stall on
-their stage enables, and the rooms of section 3.3 take the result once. Its
-crossings enter the group FIFOs and its clears leave in its first cycle in
-the register only. This section describes the structure that replaces the
-flip stores, which is not yet built.
+A flip path without the stores would keep each flip, from its acceptance to
+its write, in a buffer of the engine that owns its macro. An entry holds the
+macro row, the bit, the payload mark and the macro within the engine, 18
+bits. The specification (section 9.2) sizes such a buffer at 205 entries for
+an engine of seven macros, since a stream within the count rules can bring
+the half budgets of both halves of a slot onto all seven macros within about
+20 cycles, while the engine writes at most two flips a cycle. The estimate by
+structure is given in the next table for the eight engines.
+
+.. table:: Estimate of buffers per engine
+
+   ==========================================  ================  ===========
+   Structure                                   Size              Cells
+   ==========================================  ================  ===========
+   Entries, two cells a bit                    29,520 bits       59,000
+   Write, up to 24 flips a cycle packed and    8 x 24 x 18 bits  75,000
+   rotated onto 24 banks behind the tail
+   Two oldest-first picks over 205 entries,    8 x 2 x 205       150,000
+   macro-free lookup and one-hot read
+   Total                                                         284,000
+   ==========================================  ================  ===========
+
+The flip stores of section 3.5 hold 448 positions of 21 bits for all engines
+together and take about 30,000 cells (section 6), so the buffers are not
+built.
 
 4. Drain
 ========
@@ -356,48 +382,60 @@ The concurrent assertions are listed in the next table.
 6. Area and timing
 ==================
 
-The structures and their estimates before the rebuild are listed in the next
-table, beside what synthesis gave (``make SYNTH_THREADS=2
-build/synth/zf_xupd/synth.log``, which also prints the share of the largest
-structures). Figures marked alone come from synthesis of that module by
-itself with the same make rule.
+The structures of the unit are listed in the next table against the
+specification's estimate (section 14.1). The figures come from the synthesis
+script run on zf_xupd with ``SYNTH_KEEP`` naming zf_xupd_front,
+zf_xupd_group, zf_xupd_map, zf_xupd_power12 and zf_xupd_power10, which builds
+those modules in place and counts each apart (163,458 cells in all). The flip
+stores are the difference from a build with stores of three rows, the
+least that a result needs.
 
-.. table:: Area of zf_xupd
+.. table:: Area of zf_xupd by structure
 
-   ==============================================  ===========  ===========================
-   Structure                                       Estimate     Synthesis
-   ==============================================  ===========  ===========================
-   GF(2^12) power units, 8                         20,600       2,571 each, alone
-   GF(2^10) power units, 8                         6,800        854 each, alone
-   Group FIFOs, 8 x 16 and 8 x 12 entries          20,000       about 20,000
-   Position maps, 24                               6,000        285 each, alone
-   Count rules as rooms and pipeline, both fronts  9,800        about 20,000
-   Flip stores, 320 + 128 entries of 21 bits       30,000       about 41,000
-   Flip choice, counters, busy, placement          4,000
-   Total                                           97,200       160,912
-   ==============================================  ===========  ===========================
+   ==================================================  ===========  ===========
+   Structure                                           Estimate     Synthesis
+   ==================================================  ===========  ===========
+   GF(2^12) power units, 8                             20,600       21,739
+   GF(2^10) power units, 8                             6,800        7,102
+   Position maps, 24                                   6,000        6,304
+   Group ports, 8 of 16 and 8 of 12 entries            3,200        46,100
+   Count rules, map pipeline and placement, both       11,300       48,385
+   fronts
+   Flip stores, 320 and 128 positions of 21 bits                    29,860
+   Lane placement, flip choice, flip ports, counters                3,968
+   and busy
+   Total                                               47,900       163,458
+   ==================================================  ===========  ===========
 
-The two rows marked about are differences between runs of the same make
-rule. The count rules gained about 12,000 cells when the room was moved a
-stage ahead of the check (186,387 cells before, 198,515 after, with the old
-stores). Lowering the inner store from 512 to 320 entries then saved 18,835
-cells, and the later changes to the room stage a further 3,577. Taking the
-class rule as rooms per class, with the round budgets added, then saved 6,698
-cells (169,405), and choosing the starting rooms a cycle ahead a further
-8,493 (160,912), which puts the count rules near 20,000. The 52-class load
-and room vectors of four decodes are the larger part of that.
+Three structures are far above the estimate:
 
-Synthesis of the current source gave 23,586 registers and a worst slack of
--357 ps with an ideal clock, and +79 ps by the tool's estimate of the layout.
-The worst path runs from the registered loads through the in-order chain of
-the four inner decodes into the starting rooms of the next result. The
-previous source, whose chain began with the lane select, gave -431 ps, and
-the structure of section 3.3 before the class rooms -126 ps, in the group
-FIFO writes. Taking the rule on two decodes a cycle, which the hold of
-section 3.6 allows, would halve the chain. That was not tried. The unit's
-share is 40,000 cells. It is missed by the flip stores, which the hold at
-acceptance of section 3.6 removes, by the count rules, by the group FIFOs and
-by the power units, which alone take 27,400 cells at one write per port.
+- The group ports hold FIFOs as deep as their budgets, where the estimate
+  counts four entries. Each outer-bank port takes 3,832 cells and each
+  inner-bank port 1,931, most of it in the selection of a result's crossings
+  into the ring.
+- The count rules keep 52 class rooms and 52 round rooms a lane, a copy of
+  the starting rooms and the loads of every decode and pair by class from
+  registers, about 3,200 register bits in the inner front alone. The inner
+  front takes 35,820 cells of the row and the outer front 12,565. The pair
+  check of section 3.3 adds about 8,000 cells against one decode after the
+  other, most of it in the compares of the second pair against the four
+  rooms that the first can leave.
+- The flip stores are not in the estimate, which counts a hold at acceptance
+  in their place. Buffers per engine that would replace them are estimated
+  at 284,000 cells (section 3.6).
+
+None of the three is reworked here. The stores stay because their
+replacement costs more, the count rules because the pair check is what meets
+the clock, and the group ports are not changed by this revision.
+
+The flat build (``make SYNTH_THREADS=2 build/synth/zf_xupd/synth.log``) gave
+168,610 cells and 24,138 registers, with a worst slack of -82 ps with an
+ideal clock. The worst paths run from the crossings of the inner front
+(``pend_data_r``) into the ring writes of the outer-bank group ports. The
+latest path into the rooms of the count rules has 201 ps to spare. Before the
+pair check, the in-order chain of the four decodes was the worst path at -357
+ps (160,912 cells), and a first version with the two pairs in series gave
+-137 ps.
 
 7. Verification
 ===============
