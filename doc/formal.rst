@@ -305,10 +305,10 @@ sched_outer_contract 847 s, which sets their limit of 1,800 s.
                                                                        cycles
    xupd_group_inner_bmc   abc bmc3     As xupd_group_inner             Bounded, 24       Pass        10 s
                                                                        cycles
-   xupd_drain             abc bmc3     Flip stores of 4 and 2 rows,    Bounded, 20       Pass        128 s
+   xupd_drain             abc bmc3     Flip stores of 4 and 2 rows,    Bounded, 20       Pass        61 s
                                        budgets 4 and 3, 4 macro        cycles
                                        classes, maps cut
-   xupd_updates           abc bmc3     Full                            Bounded, 10       Pass        212 s
+   xupd_updates           abc bmc3     Full                            Bounded, 10       Pass        263 s
                                                                        cycles
    =====================  ===========  ==============================  ================  ==========  ========
 
@@ -362,9 +362,17 @@ xupd_drain takes the whole unit from reset with results in the first cycle
 only and every flip port ready from the fourth, so each decode settles within
 a few cycles, and checks the balance properties of section 3.2 at every
 settled cycle of the depth of 20. With the maps cut and 4 macro classes, which
-keep the class rooms of the count rules small, it passes in about two
-minutes. Results in the first two cycles, flip ports ready from the eighth and
-52 classes had checked 11 of 24 cycles in 40 minutes.
+keep the class rooms of the count rules small, it passes in about a
+minute. Results in the first two cycles, flip ports ready from the eighth and
+52 classes had checked 11 of 24 cycles in 40 minutes. With the pair check of
+the count rules and the sizes of this task, results in the first two cycles
+had checked 10 of 20 cycles after 4 minutes and no more after 25, when the
+run was stopped, so the task keeps results in the first cycle. The flip
+stores stay in the unit, so the task keeps their reduced sizes as well. A
+second cycle of results would add a result that starts from the rooms left
+by the result ahead of it in the check. xupd_updates covers that case to 10
+cycles, for the bounds of section 3.2 but not for the settled balances, and
+the unit testbenches of zf_xupd cover it in simulation.
 
 5. Simulation
 =============

@@ -749,7 +749,7 @@ The estimate of such buffers by structure is about 284,000 cells, against
 about 30,000 for the flip stores of 448 positions, which hold the flips of all
 engines together. The buffers are therefore not built, and the flip stores
 stay. The sizes of the stores rest on no bound. An overflow of a store fails
-the assertion ``a_no_overwrite`` in zf_xupd.
+the assertion ``a_no_overwrite`` of zf_xupd.
 
 9.3 Deadline
 ------------
