@@ -24,6 +24,18 @@ triggers it. A decode half executes at once at the end of its slot, which
 gives the result that the specification defines, because a half reads only
 the syndromes of its start.
 
+Admission is decided from slots alone, as specification 8.2 states. A block
+is admitted at the last word of a slot, the admission slot, and its lane is
+the one that has the inner unit in the next slot. That lane is free if its
+block stopped at a half due before the admission slot, or ran its last half
+in the admission slot. A block that stopped clean at a non-final half due in
+the admission slot keeps the lane busy for this admission, so the new block
+waits one slot and enters the other lane, and the lane is free again from the
+next admission on. The slot grid also runs on through that admission when no
+other block is in flight. The model evaluates every half at its slot end, so
+this rule gives the same lane whether the half would end early or late in
+its slot.
+
 The next table lists the sources in ``dv/model``.
 
 .. table:: Model sources
@@ -102,6 +114,9 @@ The next table lists the functions.
    ``zfm_rx_blocks``           Number of block records
    ``zfm_rx_block_info``       One block record, 1 if it has stopped, 2 if it is still
                                decoding, 0 for an index out of range
+   ``zfm_rx_block_lane``       Lane of a block record, whether it waited, whether it waited
+                               for an early stop in its admission slot, and the Chien
+                               searches of its last half, with the same result
    ``zfm_tx_reset``            Transmit chain to its reset state
    ``zfm_tx_config``           Scrambler and FEC area enables
    ``zfm_tx_push``             One client word and its start-of-frame flag
@@ -246,6 +261,11 @@ The model tests are listed in the next table.
    relock_cut                   A bit slip cuts the blocks in flight, later blocks bit exact
    holding_bank                 Blocks that run all halves alternate lanes, every other one
                                 waits one slot, and each ends within 1,768 words
+   admission_slots              A block that stops clean at its sixth half makes the next
+                                block wait, with and without a block in the other lane, and
+                                frees its lane for the admission after; a last half in the
+                                admission slot frees the lane; a relock in the waiting slot
+                                drops the waiting block with no half and no flip
    flip_budget                  36 inner flips in class 0: 30 made, 2 decodes deferred and
                                 counted
    group_budget_inner           Inner decodes past ``GROUP_BUDGET_IN`` on outer group 0

@@ -81,6 +81,17 @@ extern "C" int zfm_rx_block_info(int index, int* admitted, int* stop_reason, int
   return record.stopped ? 1 : 2;
 }
 
+extern "C" int zfm_rx_block_lane(int index, int* lane, int* held, int* held_by_early_stop, int* last_chien) {
+  const std::vector<zf::BlockRecord>& blocks = receiver().blocks();
+  if (index < 0 || index >= static_cast<int>(blocks.size())) return 0;
+  const zf::BlockRecord& record = blocks[index];
+  *lane = record.lane;
+  *held = record.held ? 1 : 0;
+  *held_by_early_stop = record.held_by_early_stop ? 1 : 0;
+  *last_chien = record.last_chien;
+  return record.stopped ? 1 : 2;
+}
+
 // ============================================================================
 // Transmit path
 // ============================================================================

@@ -99,6 +99,13 @@ import "DPI-C" function int zfm_rx_block_info(
   output int repeated_flip,
   output int first_word
 );
+import "DPI-C" function int zfm_rx_block_lane(
+  input  int index,
+  output int lane,
+  output int held,
+  output int held_by_early_stop,
+  output int last_chien
+);
 
 // ============================================================================
 // Transmit path

@@ -325,16 +325,23 @@ void Receiver::block_event(long last_word, const RxConfig& config) {
   long slot = (last_word + 1 - grid_start_) / SLOT_WORDS;
   Lane* target = &lanes_[slot % 2];
   blocks_.back().lane = static_cast<int>(slot % 2);
-  if (target->block >= 0) {
+
+  // The admission slot is slot - 1. An early stop evaluated in it frees the
+  // lane only from the next admission on, however early in the slot the half
+  // ended, so that the choice never depends on timing inside a half.
+  bool stopped_in_slot = slot > 0 && target->early_stop_slot == slot - 1;
+  if (target->block >= 0 || stopped_in_slot) {
     if (hold_.block >= 0) model_fault("holding bank busy at admission");
     target = &hold_;
     blocks_.back().held = true;
+    blocks_.back().held_by_early_stop = stopped_in_slot;
     blocks_.back().lane = static_cast<int>((slot + 1) % 2);
   }
   target->block = index;
   target->next_half = 0;
   target->iterations = config.iterations;
   target->inner_left = 0;
+  target->early_stop_slot = -1;
   target->decoder = decoder;
 }
 
@@ -350,6 +357,7 @@ void Receiver::run_half(Lane& lane) {
   if (result.inner) lane.inner_left = lane.decoder.unclean_inner();
   lane.next_half++;
   record.halves = lane.next_half;
+  record.last_chien = result.chien_searches;
 
   count(CNT_CORR_ONES, result.ones);
   count(CNT_CORR_ZEROS, result.zeros);
@@ -386,9 +394,15 @@ void Receiver::end_of_slot(long slot) {
     bool inner_slot = (slot % 2) == l;
     if (inner_slot != (lane.next_half % 2 == 0)) model_fault("half out of step with its lane");
     run_half(lane);
-    if (relock_in_slot_) stop(lane, STOP_CUT);
-    else if (lane.decoder.all_clean()) stop(lane, STOP_CLEAN);
-    else if (lane.next_half >= 2 * lane.iterations) stop(lane, STOP_ITERATIONS);
+    bool last = lane.next_half >= 2 * lane.iterations;
+    if (relock_in_slot_) {
+      stop(lane, STOP_CUT);
+    } else if (lane.decoder.all_clean()) {
+      stop(lane, STOP_CLEAN);
+      if (!last) lane.early_stop_slot = slot;
+    } else if (last) {
+      stop(lane, STOP_ITERATIONS);
+    }
   }
 
   // A held block is cut without a half and without an uncorrectable count
@@ -408,8 +422,12 @@ void Receiver::end_of_slot(long slot) {
     }
   }
 
+  // A lane that stopped early in this slot still counts as busy for an
+  // admission at its end, so the grid runs on through that admission.
   relock_in_slot_ = false;
-  if (lanes_[0].block < 0 && lanes_[1].block < 0 && hold_.block < 0) grid_ = false;
+  bool idle = lanes_[0].block < 0 && lanes_[1].block < 0 && hold_.block < 0;
+  bool settling = lanes_[0].early_stop_slot == slot || lanes_[1].early_stop_slot == slot;
+  if (idle && !settling) grid_ = false;
 }
 
 }  // namespace zf

@@ -115,6 +115,12 @@ struct BlockRecord {
   long first_word = 0;
   int lane = -1;
   bool held = false;
+
+  // Waited because the due lane's block stopped early in the admission slot
+  bool held_by_early_stop = false;
+
+  // Chien searches of the last half that the block ran
+  int last_chien = 0;
   long stop_word = -1;
   bool stopped = false;
 
@@ -165,6 +171,10 @@ class Receiver {
 
     // Inner codewords not clean at the end of the last inner half
     int inner_left = 0;
+
+    // Slot of the half at which the lane's last block stopped clean before
+    // its last half, or -1
+    long early_stop_slot = -1;
 
     BlockDecoder decoder;
   };

@@ -1285,6 +1285,203 @@ void test_holding_bank() {
 }
 
 // ============================================================================
+// Admission by slots
+// ============================================================================
+
+bool frame_bit(const RowBit& bit) { return bit.row % FRAME_ROWS == 0 && bit.p < MFAS_BIT + 8; }
+
+// Errors of one block that stops clean at the end of its sixth half. Ten
+// inner codewords with four errors, which iterations 1 and 2 refuse, fill
+// five outer codewords to nine errors with one error each of a fifth inner
+// codeword. Inner half 3 takes the four-error codewords, and outer half 3
+// then solves the five outer codewords and the five-error codeword with them.
+std::vector<RowBit> sixth_half_pattern(std::mt19937_64& rng) {
+  for (int attempt = 0; attempt < 50; attempt++) {
+    std::vector<int> inners(IN_CW);
+    std::vector<int> outers(OUT_CW);
+    for (int i = 0; i < IN_CW; i++) inners[i] = i;
+    for (int j = 0; j < OUT_CW; j++) outers[j] = j;
+    std::shuffle(inners.begin(), inners.end(), rng);
+    std::shuffle(outers.begin(), outers.end(), rng);
+
+    std::vector<RowBit> bits;
+    std::set<std::pair<int, int>> used;
+    bool placed = true;
+    auto put = [&](int inner, int outer) {
+      std::vector<RowBit> shared = intersection(inner, outer);
+      std::shuffle(shared.begin(), shared.end(), rng);
+      for (const RowBit& bit : shared) {
+        if (frame_bit(bit) || used.count({bit.row, bit.p})) continue;
+        used.insert({bit.row, bit.p});
+        bits.push_back(bit);
+        return;
+      }
+      placed = false;
+    };
+    for (int k = 0; k < 5; k++) put(inners[0], outers[k]);
+    for (int i = 0; i < 10; i++) {
+      for (int e = 0; e < 4; e++) put(inners[1 + i], outers[(4 * i + e) % 5]);
+    }
+    if (!placed) continue;
+
+    BitmapBits work;
+    for (const RowBit& bit : bits) work.set(bit.row, bit.p);
+    BlockDecoder decoder;
+    work.load(decoder);
+    BlockRun run = decode_block(decoder, MAX_ITER, Budgets(), work, nullptr);
+    if (run.stop == STOP_CLEAN && run.halves == 6 && work.weight() == 0) return bits;
+  }
+  check(false, "no pattern that stops clean after six halves");
+  return {};
+}
+
+// Nine errors on one crossing, which no half decodes
+std::vector<RowBit> stall_pattern() {
+  std::vector<RowBit> shared = intersection(37, 21);
+  return std::vector<RowBit>(shared.begin(), shared.begin() + 9);
+}
+
+// Three errors in one inner codeword, solved by the first inner half
+std::vector<RowBit> light_pattern(std::mt19937_64& rng) {
+  std::vector<RowBit> bits;
+  int inner = static_cast<int>(rng() % IN_CW);
+  for (int degree : {70, 500, 900}) {
+    RowBit bit;
+    int outer;
+    int outer_degree;
+    inner_to_row(inner, degree, bit, outer, outer_degree);
+    bits.push_back(bit);
+  }
+  return bits;
+}
+
+void place(Link& link, long block, const std::vector<RowBit>& bits) {
+  for (const RowBit& bit : bits) link.errors.push_back({block, bit.row, bit.p});
+}
+
+// Decoded block records in stream order
+std::vector<const BlockRecord*> decoded(const Link& link) {
+  std::vector<const BlockRecord*> records;
+  for (const BlockRecord& record : link.rx.blocks()) {
+    if (std::getenv("ZF_TEST_VERBOSE")) {
+      std::printf("  block first %ld admitted %d stop %d halves %d lane %d held %d/%d flips %zu stop word %ld\n",
+                  record.first_word, record.admitted, record.stop, record.halves, record.lane, record.held,
+                  record.held_by_early_stop, record.flips.size(), record.stop_word);
+    }
+    if (record.admitted && record.stop != STOP_CLEAN_AT_ADMISSION) records.push_back(&record);
+  }
+  return records;
+}
+
+// Output words of one block that differ from the client data
+int block_errors(const Link& link, const BlockRecord& record) {
+  if (record.first_word + BLOCK_WORDS > static_cast<long>(link.output.size())) return -1;
+  long frame = link.output_frame(record.first_word);
+  int bad = 0;
+  for (int i = 0; i < BLOCK_WORDS; i++) {
+    long client_index = frame * FRAME_WORDS + i;
+    if (client_index >= static_cast<long>(link.expected.size())) return -1;
+    if (link.output[record.first_word + i] != link.expected[client_index]) bad++;
+  }
+  return bad;
+}
+
+void test_admission_slots() {
+  std::mt19937_64 rng(147);
+  std::vector<RowBit> sixth = sixth_half_pattern(rng);
+  std::vector<RowBit> stall = stall_pattern();
+
+  // Early stop in the admission slot: the next block waits, also when no
+  // other block is in flight (block 4). An early stop six slots before the
+  // admission frees the lane (block 6 after block 4).
+  {
+    Link link;
+    link.frames = 32;
+    place(link, 4, sixth);
+    place(link, 5, stall);
+    place(link, 6, sixth);
+    place(link, 7, stall);
+    place(link, 8, stall);
+    place(link, 9, light_pattern(rng));
+    link.run();
+    link.rx.snapshot();
+    std::vector<const BlockRecord*> records = decoded(link);
+    check(records.size() == 6, "six blocks decoded", static_cast<long>(records.size()));
+    if (records.size() == 6) {
+      const int stops[6] = {STOP_CLEAN, STOP_ITERATIONS, STOP_CLEAN, STOP_ITERATIONS, STOP_ITERATIONS, STOP_CLEAN};
+      const int halves[6] = {6, 2 * MAX_ITER, 6, 2 * MAX_ITER, 2 * MAX_ITER, 1};
+      const bool held[6] = {false, true, false, true, false, true};
+      const bool by_stop[6] = {false, true, false, true, false, false};
+      for (int k = 0; k < 6; k++) {
+        const BlockRecord& record = *records[k];
+        check(record.stop == stops[k] && record.halves == halves[k], "stop and halves", k, record.halves);
+        check(record.held == held[k], "waits for its lane", k, record.held);
+        check(record.held_by_early_stop == by_stop[k], "waits for an early stop", k, record.held_by_early_stop);
+        check(record.lane == (held[k] ? 1 : 0), "lane", k, record.lane);
+        if (record.stop == STOP_CLEAN) check(block_errors(link, record) == 0, "output bit exact", k);
+      }
+      check(records[1]->first_word - records[0]->first_word == BLOCK_WORDS, "consecutive blocks");
+    }
+    check(link.rx.counter(CNT_BLK_DECODED) == 6, "decoded counter", link.rx.counter(CNT_BLK_DECODED));
+    check(link.rx.counter(CNT_BLK_CUT) == 0, "nothing cut", link.rx.counter(CNT_BLK_CUT));
+  }
+
+  // A block that runs its last half in the admission slot frees the lane,
+  // whether it ends clean there or not
+  {
+    Link link;
+    link.frames = 24;
+    link.config.iterations = 3;
+    place(link, 4, stall);
+    place(link, 5, light_pattern(rng));
+    place(link, 6, sixth);
+    place(link, 7, light_pattern(rng));
+    link.run();
+    link.rx.snapshot();
+    std::vector<const BlockRecord*> records = decoded(link);
+    check(records.size() == 4, "four blocks decoded", static_cast<long>(records.size()));
+    if (records.size() == 4) {
+      check(records[0]->stop == STOP_ITERATIONS && records[0]->halves == 6, "three iterations", records[0]->halves);
+      check(records[2]->stop == STOP_ITERATIONS && records[2]->halves == 6, "solved in its last half",
+            records[2]->halves);
+      for (int k : {1, 3}) check(!records[k]->held && records[k]->lane == 0, "enters the freed lane", k);
+      for (int k : {1, 2, 3}) check(block_errors(link, *records[k]) == 0, "output bit exact", k);
+    }
+  }
+
+  // A relock in the waiting slot drops the block that an early stop made
+  // wait, with no half and no flip. Frames 10 to 12 carry the MFAS of the
+  // frame after them, which flags a relock on the first word of block 6, and
+  // the count is loaded back three frames later, which cuts the block that
+  // was admitted in between.
+  {
+    Link link;
+    link.frames = 32;
+    place(link, 4, sixth);
+    place(link, 5, light_pattern(rng));
+    for (long frame = 10; frame <= 12; frame++) {
+      int difference = static_cast<int>((frame ^ (frame + 1)) & 0xFF);
+      for (int bit = 0; bit < 8; bit++) {
+        if (difference >> bit & 1) link.mfas_errors.push_back({frame, 7 - bit});
+      }
+    }
+    link.run();
+    link.rx.snapshot();
+    std::vector<const BlockRecord*> records = decoded(link);
+    check(records.size() >= 2, "blocks admitted before the relock", static_cast<long>(records.size()));
+    if (records.size() >= 2) {
+      check(records[0]->stop == STOP_CLEAN && records[0]->halves == 6, "early stop", records[0]->halves);
+      check(records[1]->held_by_early_stop, "waits for the early stop");
+      check(records[1]->stop == STOP_CUT && records[1]->halves == 0 && records[1]->flips.empty(),
+            "dropped from waiting", records[1]->stop, records[1]->halves);
+    }
+    check(link.rx.aligner().relocks() == 3, "relocks", link.rx.aligner().relocks());
+    check(link.rx.counter(CNT_BLK_CUT) == static_cast<uint32_t>(link.count(STOP_CUT)), "cut counter",
+          link.rx.counter(CNT_BLK_CUT), link.count(STOP_CUT));
+  }
+}
+
+// ============================================================================
 // Flip budget
 // ============================================================================
 
@@ -1668,6 +1865,7 @@ int main(int argc, char** argv) {
   run("wrong_mfas_load", test_wrong_mfas_load);
   run("relock_cut", test_relock_cut);
   run("holding_bank", test_holding_bank);
+  run("admission_slots", test_admission_slots);
   run("flip_budget", test_flip_budget);
   run("group_budget_inner", test_group_budget_inner);
   run("group_budget_outer", test_group_budget_outer);
