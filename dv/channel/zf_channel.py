@@ -953,8 +953,9 @@ def scenario_early_stop_relock(rng, pattern):
     # group, so its drain is the longest that the group budget allows. No
     # inner codeword holds fewer than six errors before that half, so the
     # inner halves never decode. Block 7 is admitted in the slot of that
-    # half's end, and the relock falls into the next slot. Its first inner
-    # half corrects two errors in each of 20 inner codewords.
+    # half's end and waits, and the relock in the next slot drops it. Its two
+    # errors in each of 20 inner codewords show whether a first inner half
+    # ran.
     relock_pattern(rng, pattern, 7, skip=(6, 7))
     load = BlockLoad(rng)
     outers = np.sort(rng.choice(OUT_CW, size=48, replace=False))
@@ -1020,6 +1021,142 @@ def scenario_miscorrect_restore(rng, pattern):
         pattern.flip_payload(block, load.all_bits())
 
 
+# ============================================================================
+# Admission by slots and the last inner half
+# ============================================================================
+
+def chien_ladder(rng, load, counts, inners):
+    """Outer codewords with four errors each, counts[k] of them by index for
+    outer half k + 1, which the Chien budget takes lowest index first. Each
+    codeword's errors sit on four of the inner codewords in turn, and no
+    inner codeword decodes before the last outer half has cleared it."""
+    outers = np.sort(rng.choice(OUT_CW, size=sum(counts), replace=False))
+    sets = []
+    start = 0
+    for count in counts:
+        sets.append(outers[start:start + count])
+        start += count
+    crossings = [[(inners[(4 * k + e) % len(inners)], int(outer))
+                  for k, outer in enumerate(part) for e in range(4)] for part in sets]
+    for inner in inners:
+        mine = [[pair for pair in part if pair[0] == inner] for part in crossings]
+        for _ in range(40):
+            chosen = [[load.take(intersection(i, j), 1, "ladder crossing")[0] for i, j in part]
+                      for part in mine]
+            states = [np.array([bit for part in chosen[k:] for bit in part], dtype=np.int64)
+                      for k in range(len(chosen))]
+            if not any(inner_decodes(inner_degree(state)) for state in states):
+                break
+            for part in chosen:
+                load.used[part] = False
+        else:
+            sys.exit(f"inner codeword {inner} decodes")
+
+
+def ladder_inners(rng, count):
+    """One inner codeword in each of count inner groups."""
+    groups = rng.choice(8, size=count, replace=False)
+    return [32 * int(g) + int(rng.integers(0, 32)) for g in groups]
+
+
+def plain_cut_load(rng):
+    load = BlockLoad(rng)
+    nonconverging_core(rng, load)
+    for inner in rng.choice(IN_CW, size=20, replace=False):
+        load.in_inner(int(inner), 2)
+    return load.all_bits()
+
+
+def scenario_admit_nine_chien_relock(rng, pattern):
+    # Block 6 enters its lane at admission and stops clean at its outer half
+    # 3, which runs exactly nine Chien jobs, so its third Chien round holds
+    # one job and ends after the slot. Block 7 is admitted at the end of that
+    # slot, and the relock falls into the next. Block 7 carries two errors in
+    # each of 20 inner codewords, which its first inner half would correct.
+    relock_pattern(rng, pattern, 7, skip=(6, 7))
+    load = BlockLoad(rng)
+    chien_ladder(rng, load, (16, 16, 9), ladder_inners(rng, 7))
+    pattern.flip_payload(6, load.all_bits())
+    pattern.flip_payload(7, plain_cut_load(rng))
+
+
+def scenario_admit_unsettled_clean(rng, pattern):
+    # Even blocks enter their lane at admission and stop clean at outer half
+    # 3, which runs 16 Chien jobs. Each odd block is admitted at the end of
+    # that slot and runs all its halves in the other lane.
+    for block in blocks():
+        load = BlockLoad(rng)
+        if block % 2 == 0:
+            chien_ladder(rng, load, (16, 16, 16), ladder_inners(rng, 8))
+        else:
+            nonconverging_core(rng, load)
+        pattern.flip_payload(block, load.all_bits())
+
+
+def scenario_admit_read_open(rng, pattern):
+    # Every block runs all twelve halves at the worst case that the count
+    # rules allow: 16 Chien jobs whose last round fills inner group 0, which
+    # the next inner half reads first, three-error decodes at codewords 224
+    # to 239 in the first inner halves and four-error decodes at 240 to 255
+    # from inner half 3 on, each set at an outer group budget. Each waiting
+    # block is admitted while the other lane runs its last inner half.
+    for block in blocks():
+        load = BlockLoad(rng, sink_groups(3, 7))
+        heavy_outer(load, 2, 0, 12)
+        inner_tail(load, range(224, 240), 3, 3)
+        inner_tail(load, range(240, 256), 4, 7)
+        load.secure_pins()
+        pattern.flip_payload(block, load.all_bits())
+
+
+LAST_INNER_EARLY = 22
+LAST_INNER_FLIPS = 8 * (10 * 3 + 12 * 4) + 32 * 3
+
+
+def scenario_last_inner_bursts(rng, pattern):
+    # Codewords 224 to 255 hold three errors each, and codewords 4g to 4g+3
+    # of that range all theirs on one sink of outer group g, so groups 0 to
+    # 7 take 12 crossings each in consecutive result cycles. Codewords 8m+g
+    # for m = 0 to 21 fill the budget of group g in inner halves 1 to 5 (five
+    # of three errors in each of the first two, four of four errors in each
+    # later one), which defers the run until inner half 6, the last. Each
+    # sink is pinned, so the block runs all its halves. Bits are picked so
+    # that no class passes its round or half budget.
+    for block in blocks():
+        load = BlockLoad(rng, [g + 8 * int(rng.integers(0, OUT_CW // 8)) for g in range(8)])
+        load.pin(range(176, 184))
+        class_load = {}
+
+        def put(inner, sink, count, half):
+            bits = intersection(inner, sink)
+            bits = bits[~load.used[bits] & SAFE[bits]]
+            round_key = (half, inner // 32)
+            for _ in range(count):
+                loads = np.array([class_load.get((round_key, int(c)), 0) * 4
+                                  + class_load.get((half, int(c)), 0) for c in MAP["class"][bits]])
+                choice = int(rng.choice(bits[loads == loads.min()]))
+                load.used[choice] = True
+                bits = bits[bits != choice]
+                for key in (round_key, half):
+                    name = (key, int(MAP["class"][choice]))
+                    class_load[name] = class_load.get(name, 0) + 1
+
+        sink_of = {sink % 8: sink for sink in load.sinks}
+        for g in range(8):
+            sink = sink_of[g]
+            for m in range(LAST_INNER_EARLY):
+                half = m // 5 if m < 10 else 2 + (m - 10) // 4
+                put(8 * m + g, sink, 3 if m < 10 else 4, half)
+            for inner in range(224 + 4 * g, 228 + 4 * g):
+                put(inner, sink, 3, 5)
+        worst_round = max(v for (key, _), v in class_load.items() if isinstance(key, tuple))
+        worst_half = max(v for (key, _), v in class_load.items() if not isinstance(key, tuple))
+        if worst_round > 8 or worst_half > FLIP_BUDGET_IN:
+            sys.exit(f"last_inner_bursts: class loads {worst_round} a round, {worst_half} a half")
+        load.secure_pins()
+        pattern.flip_payload(block, load.all_bits())
+
+
 def scenario_none(rng, pattern):
     del rng, pattern
 
@@ -1071,6 +1208,10 @@ SCENARIOS = {
     "flip_engine_tail": scenario_flip_engine_tail,
     "early_stop_relock": scenario_early_stop_relock,
     "miscorrect_restore": scenario_miscorrect_restore,
+    "admit_nine_chien_relock": scenario_admit_nine_chien_relock,
+    "admit_unsettled_clean": scenario_admit_unsettled_clean,
+    "admit_read_open": scenario_admit_read_open,
+    "last_inner_bursts": scenario_last_inner_bursts,
 }
 
 

@@ -1034,6 +1034,70 @@ module tb_zf_top;
     $display("%0d blocks with a restored bit left out of the Hamming check", hamming_skipped.num());
   endfunction
 
+  // Admission by slots
+  localparam longint NINE_CHIEN_BLOCK = 6;
+  localparam int NINE_CHIEN_JOBS = 9;
+  localparam int NINE_CHIEN_FLIPS = 164;
+  localparam int UNSETTLED_JOBS = 16;
+  localparam int UNSETTLED_FLIPS = 192;
+  localparam int READ_OPEN_FLIPS = 244;
+  localparam int LAST_INNER_FLIPS = 720;
+
+  // Model record index of the block that starts at a stream block, or -1
+  function automatic int record_of(longint stream_block);
+    block_info_t info;
+    for (int index = 0; index < zfm_rx_blocks(); index++) begin
+      info = model_block(index);
+      if (longint'(info.first_word) >= stream_block * TX_WORDS - BLOCK_SLACK
+          && longint'(info.first_word) <= stream_block * TX_WORDS + BLOCK_SLACK)
+        return index;
+    end
+    return -1;
+  endfunction
+
+  // Lane of a stream block's record, or -1
+  function automatic int model_lane(longint stream_block);
+    int index;
+    int lane;
+    int held;
+    int early;
+    int chien;
+    index = record_of(stream_block);
+    if (index < 0 || zfm_rx_block_lane(index, lane, held, early, chien) == 0) return -1;
+    return lane;
+  endfunction
+
+  // Wait, wait for an early stop and Chien jobs of the last half of a
+  // stream block, with -1 for a field that is not checked
+  function automatic void expect_admission(longint stream_block, int held, int early_stop,
+                                           int chien);
+    int index;
+    int lane;
+    int is_held;
+    int is_early;
+    int jobs;
+    index = record_of(stream_block);
+    if (index < 0 || zfm_rx_block_lane(index, lane, is_held, is_early, jobs) == 0) begin
+      fail($sformatf("no block starts at stream block %0d", stream_block));
+      return;
+    end
+    $display("block %0d: lane %0d, waited %0d, for an early stop %0d, %0d Chien jobs last",
+             stream_block, lane, is_held, is_early, jobs);
+    if ((held >= 0 && is_held != held) || (early_stop >= 0 && is_early != early_stop)
+        || (chien >= 0 && jobs != chien)) begin
+      fail($sformatf(
+           "block %0d waited %0d, for an early stop %0d, %0d Chien jobs, not %0d, %0d and %0d",
+           stream_block,
+           is_held,
+           is_early,
+           jobs,
+           held,
+           early_stop,
+           chien
+           ));
+    end
+  endfunction
+
   // The directed scenarios check that the model's schedule reached the case
   // they were written for, so that a change of a count rule cannot turn one
   // into a test of nothing.
@@ -1091,9 +1155,8 @@ module tb_zf_top;
       end
       "early_stop_relock": begin
         expect_block(EARLY_STOP_BLOCK, STOP_CLEAN, 6, EARLY_STOP_FLIPS);
-        expect_block(EARLY_STOP_BLOCK + 1, STOP_CUT, 1, -1);
-        if (block_near((EARLY_STOP_BLOCK + 1) * TX_WORDS, info) && info.flips == 0)
-          fail("the cut block has no flip");
+        expect_block(EARLY_STOP_BLOCK + 1, STOP_CUT, 0, 0);
+        expect_admission(EARLY_STOP_BLOCK + 1, 1, 1, -1);
       end
       "miscorrect_restore": begin
         for (longint block = FIRST_ERROR_BLOCK; block < FIRST_ERROR_BLOCK + blocks; block++) begin
@@ -1101,6 +1164,37 @@ module tb_zf_top;
           else expect_block(block, STOP_CLEAN, 1, PLAIN_FLIPS);
         end
         check_restored();
+      end
+      "admit_nine_chien_relock": begin
+        expect_block(NINE_CHIEN_BLOCK, STOP_CLEAN, 6, NINE_CHIEN_FLIPS);
+        expect_admission(NINE_CHIEN_BLOCK, 0, 0, NINE_CHIEN_JOBS);
+        expect_block(NINE_CHIEN_BLOCK + 1, STOP_CUT, 0, 0);
+        expect_admission(NINE_CHIEN_BLOCK + 1, 1, 1, -1);
+      end
+      "admit_unsettled_clean": begin
+        for (longint block = FIRST_ERROR_BLOCK; block < FIRST_ERROR_BLOCK + blocks; block++) begin
+          if (block % 2 == 0) begin
+            expect_block(block, STOP_CLEAN, 6, UNSETTLED_FLIPS);
+            expect_admission(block, 0, 0, UNSETTLED_JOBS);
+          end else begin
+            expect_block(block, STOP_ITERATIONS, 2 * MAX_ITER, 0);
+            expect_admission(block, 1, 1, -1);
+          end
+        end
+      end
+      "admit_read_open": begin
+        for (longint block = FIRST_ERROR_BLOCK; block < FIRST_ERROR_BLOCK + blocks; block++) begin
+          expect_block(block, STOP_ITERATIONS, 2 * MAX_ITER, READ_OPEN_FLIPS);
+          expect_admission(block, int'(block % 2), 0, -1);
+          if (block % 2 == 1 && block >= FIRST_ERROR_BLOCK + 2
+              && model_lane(block) != model_lane(block - 2))
+            fail($sformatf("block %0d does not wait for the lane of block %0d", block, block - 2));
+        end
+      end
+      "last_inner_bursts": begin
+        for (longint block = FIRST_ERROR_BLOCK; block < FIRST_ERROR_BLOCK + blocks; block++) begin
+          expect_block(block, STOP_ITERATIONS, 2 * MAX_ITER, LAST_INNER_FLIPS);
+        end
       end
       default: ;
     endcase
@@ -1297,6 +1391,13 @@ module tb_zf_top;
       end
       "apb_first_cycle": begin
         blocks = 3;
+      end
+      "admit_nine_chien_relock": begin
+        hamming_on = 1'b0;
+        blocks     = 12;
+      end
+      "admit_unsettled_clean", "admit_read_open", "last_inner_bursts": begin
+        blocks = 12;
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
