@@ -192,10 +192,13 @@ README's known issues.
      - Fixed in part. The outer commit waits until the lane's last solver
        pair is ``OUTER_COMMIT_GAP`` cycles old, and a waiting block's
        syndromes move only once the other lane's solver read is over
-       (specification 8.3, 8.5). An admission that finds that read still
-       open is refused and counted as cut, which the model does not do.
-       ``a_admit_has_lane`` reports it, and it stays listed.
-     - ``wait_solver_read``, which passes in both simulators
+       (specification 8.3, 8.5). Specification 8.5 now ends that read by
+       cycle 115 of the slot, so a waiting block never meets it. An RTL that
+       misses the bound refuses the block and counts it as cut, and
+       ``a_admit_has_lane`` reports it. Listed.
+     - ``wait_solver_read``, which passes in both simulators.
+       ``admit_read_open``, in which every half is at its worst case, fails
+       on the present RTL with blocks 5, 9 and 13 refused (known failure)
    * - T3
      - High
      - An outer half that follows an inner half held past its slot has no
@@ -228,13 +231,14 @@ README's known issues.
        when the previous block's last half ends, which timing inside a
        half leaves free. With a relock in the next slot, the block is
        either cut after its first half or dropped (specification 8.2).
-     - Open. The lane is free at an admission if its half was evaluated by
-       the admission cycle (specification 8.2). The model frees it by the
-       outcome of the half, so the two differ when that half ends clean
-       after the admission. ``a_admit_lane_settled`` reports the case.
-       Listed.
-     - ``relock_lane_entry`` and ``early_stop_relock``, which pass in both
-       simulators
+     - Fixed in the specification and the model. Admission is decided from
+       slots alone (specification 8.1, 8.2). A block that stops early at its
+       half of the admission slot keeps its lane busy for that admission,
+       whenever the half is evaluated, so the new block waits one slot.
+     - ``relock_lane_entry``, ``admit_unsettled_clean`` and model test
+       ``admission_slots``. ``early_stop_relock`` and
+       ``admit_nine_chien_relock`` fail on the present RTL, which still frees
+       the lane by evaluation (known failures)
    * - T6
      - Medium
      - The drain of one lane's outer half can meet the first updates of the
@@ -382,9 +386,13 @@ scenarios that fail are listed in dv/tests/known_failures.txt.
        so the late solver read no longer meets it. A waiting block whose
        other lane's solver read is still open at admission is refused and
        counted as cut (specification 8.5, ``a_admit_has_lane``), and the
-       staging of the arriving block's outer syndromes is not built. Listed.
-     - ``wait_group0_read``, which passes in both simulators. The proof
-       that the last solver read ends before the move is not written.
+       staging of the arriving block's outer syndromes is not built.
+       Specification 8.5 now bounds the read to cycle 115 of the slot, which
+       the present RTL misses. Listed.
+     - ``wait_group0_read``, which passes in both simulators, and
+       ``admit_read_open``, which fails on the present RTL (known failure).
+       The proof that the last solver read ends before the move is not
+       written.
    * - V3
      - High
      - A waiting block whose iterations 5 and 6 both reach the worst case
@@ -443,11 +451,12 @@ scenarios that fail are listed in dv/tests/known_failures.txt.
        evaluated after the next block's last word, so the design makes that
        block wait while the model starts it. A relock in the next slot then
        cuts them differently.
-     - Open, the same rule as T5. The design frees the lane only by an
-       evaluation made by the admission cycle, and the model by the outcome
-       of the half. ``a_admit_lane_settled`` reports the case. Listed.
-     - ``early_stop_relock``, which passes, so the present design takes the
-       model's lane for the block in this case.
+     - Fixed in the specification and the model, by the rule of T5. A
+       block that stops early at its half of the admission slot keeps the
+       lane busy for that admission (specification 8.2).
+     - ``admit_unsettled_clean`` (16 Chien jobs in every early stop, no
+       relock), which passes, and ``early_stop_relock``, which fails on the
+       present RTL because it starts the block (known failure).
    * - V9
      - Medium
      - The storage total exceeds 1.1 Mbit, and the transmit delay is longer
@@ -486,3 +495,47 @@ scenarios that fail are listed in dv/tests/known_failures.txt.
        frame counter is reported and ignored (specification 10), so a
        client that moves its frame phase must reset the transmit path.
      - Not written
+
+8. Fourth revision review
+=========================
+
+The fourth revision of the plan (lane chain, flips off the chain, admission
+by slots) was reviewed in the same way. The findings covered by the
+admission and last-half scenarios are listed in the next table.
+
+.. list-table:: Fourth revision review
+   :header-rows: 1
+   :widths: 4 8 36 32 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix or reason for none
+     - Test or run
+   * - R23
+     - High
+     - The flip deadline assumes that a block's last half commits at its
+       boundary. With the group bursts of R22 in the block's last inner
+       half, the commit waits about 48 cycles for that half's drain, and the
+       last flips land after the first read of the block.
+     - The deadline is taken from the latest commit of the last half,
+       whose waits the deeper group FIFOs and the flip buffers remove, and
+       the commit waits only for free Chien engines (specification 9.3).
+     - ``last_inner_bursts``: codewords 224 to 255 with three errors each,
+       groups 0 to 7 in consecutive result cycles, deferred by the group
+       budget until inner half 6 of every block. It passes on the present
+       RTL with ``a_no_pending_at_read`` on.
+   * - R25
+     - Medium
+     - An admission in the last cycle of a slot can meet the due lane's
+       non-final outer half before its evaluation, since a third Chien
+       round ends after the slot. If that half ends clean, the design and
+       the model choose different lanes, and a relock in the next slot
+       then cuts the block in one of them only.
+     - Admission is decided from slots alone in the specification and the
+       model (specification 8.1, 8.2). A block that stops early at its half
+       of the admission slot frees its lane from the next admission on.
+     - ``admit_nine_chien_relock`` (nine Chien jobs), ``early_stop_relock``
+       (16) and model test ``admission_slots``. Both scenarios fail on the
+       present RTL, which evaluates the half before the admission and starts
+       the block (known failures).
