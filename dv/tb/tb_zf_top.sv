@@ -1106,6 +1106,8 @@ module tb_zf_top;
     int          full;
     longint      target;
     int          halves;
+    int          lane_now;
+    int          lane_before;
 
     full = 0;
     for (int index = 0; index < zfm_rx_blocks(); index++) begin
@@ -1186,9 +1188,12 @@ module tb_zf_top;
         for (longint block = FIRST_ERROR_BLOCK; block < FIRST_ERROR_BLOCK + blocks; block++) begin
           expect_block(block, STOP_ITERATIONS, 2 * MAX_ITER, READ_OPEN_FLIPS);
           expect_admission(block, int'(block % 2), 0, -1);
-          if (block % 2 == 1 && block >= FIRST_ERROR_BLOCK + 2
-              && model_lane(block) != model_lane(block - 2))
-            fail($sformatf("block %0d does not wait for the lane of block %0d", block, block - 2));
+          if (block % 2 == 1 && block >= FIRST_ERROR_BLOCK + 2) begin
+            lane_now    = model_lane(block);
+            lane_before = model_lane(block - 2);
+            if (lane_now != lane_before)
+              fail($sformatf("block %0d waits for another lane than block %0d", block, block - 2));
+          end
         end
       end
       "last_inner_bursts": begin
