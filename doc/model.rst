@@ -36,6 +36,13 @@ other block is in flight. The model evaluates every half at its slot end, so
 this rule gives the same lane whether the half would end early or late in
 its slot.
 
+A block that waits enters the other lane at the end of the slot after its
+admission slot, once that lane's half of the slot has been evaluated. The
+lane is then empty in every stream with blocks six slots apart, because its
+block runs its last half in that slot or has stopped before, also when it
+stopped clean at its half of the admission slot. The model reports any other
+case as a fault instead of refusing the block.
+
 The next table lists the sources in ``dv/model``.
 
 .. table:: Model sources
@@ -264,8 +271,10 @@ The model tests are listed in the next table.
    admission_slots              A block that stops clean at its sixth half makes the next
                                 block wait, with and without a block in the other lane, and
                                 frees its lane for the admission after; a last half in the
-                                admission slot frees the lane; a relock in the waiting slot
-                                drops the waiting block with no half and no flip
+                                admission slot frees the lane; a block that waits takes the
+                                other lane after that lane's block stopped clean at its half
+                                of the admission slot; a relock in the waiting slot drops the
+                                waiting block with no half and no flip
    flip_budget                  36 inner flips in class 0: 30 made, 2 decodes deferred and
                                 counted
    group_budget_inner           Inner decodes past ``GROUP_BUDGET_IN`` on outer group 0

@@ -1335,6 +1335,33 @@ std::vector<RowBit> sixth_half_pattern(std::mt19937_64& rng) {
   return {};
 }
 
+// Errors of one block that stops clean at its inner half 6. Sixteen inner
+// codewords hold four errors each, all on one outer codeword of group 0,
+// which therefore never decodes. The group budget takes four of them in each
+// of inner halves 3 to 6.
+std::vector<RowBit> eleventh_half_pattern(std::mt19937_64& rng) {
+  const int outer = 8 * static_cast<int>(rng() % 8);
+  std::vector<RowBit> bits;
+  for (int k = 0; k < 16; k++) {
+    std::vector<RowBit> shared = intersection(8 + 15 * k, outer);
+    std::shuffle(shared.begin(), shared.end(), rng);
+    int taken = 0;
+    for (const RowBit& bit : shared) {
+      if (frame_bit(bit) || taken == 4) continue;
+      bits.push_back(bit);
+      taken++;
+    }
+  }
+  BitmapBits work;
+  for (const RowBit& bit : bits) work.set(bit.row, bit.p);
+  BlockDecoder decoder;
+  work.load(decoder);
+  BlockRun run = decode_block(decoder, MAX_ITER, Budgets(), work, nullptr);
+  check(run.stop == STOP_CLEAN && run.halves == 11 && work.weight() == 0, "pattern stops clean after 11 halves",
+        run.stop, run.halves);
+  return bits;
+}
+
 // Nine errors on one crossing, which no half decodes
 std::vector<RowBit> stall_pattern() {
   std::vector<RowBit> shared = intersection(37, 21);
@@ -1447,6 +1474,32 @@ void test_admission_slots() {
       for (int k : {1, 3}) check(!records[k]->held && records[k]->lane == 0, "enters the freed lane", k);
       for (int k : {1, 2, 3}) check(block_errors(link, *records[k]) == 0, "output bit exact", k);
     }
+  }
+
+  // The other lane's block stops clean at its half of the admission slot,
+  // the last inner half (block 5). The block that waits (block 7) enters
+  // that lane after the next slot, as it would after a last half.
+  {
+    Link link;
+    link.frames = 32;
+    place(link, 4, stall);
+    place(link, 5, eleventh_half_pattern(rng));
+    place(link, 6, stall);
+    place(link, 7, light_pattern(rng));
+    link.run();
+    link.rx.snapshot();
+    std::vector<const BlockRecord*> records = decoded(link);
+    check(records.size() == 4, "four blocks decoded", static_cast<long>(records.size()));
+    if (records.size() == 4) {
+      check(records[1]->held && records[1]->stop == STOP_CLEAN && records[1]->halves == 11,
+            "waiting block clean at its inner half 6", records[1]->stop, records[1]->halves);
+      check(records[3]->held && !records[3]->held_by_early_stop && records[3]->lane == records[1]->lane,
+            "next waiting block takes that lane", records[3]->lane, records[1]->lane);
+      check(records[3]->stop == STOP_CLEAN && records[3]->halves == 1, "and decodes",
+            records[3]->stop, records[3]->halves);
+      for (int k : {1, 3}) check(block_errors(link, *records[k]) == 0, "output bit exact", k);
+    }
+    check(link.rx.counter(CNT_BLK_CUT) == 0, "nothing cut", link.rx.counter(CNT_BLK_CUT));
   }
 
   // A relock in the waiting slot drops the block that an early stop made
