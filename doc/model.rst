@@ -26,9 +26,10 @@ the syndromes of its start.
 
 Admission is decided from slots alone, as specification 8.2 states. A block
 is admitted at the last word of a slot, the admission slot, and its lane is
-the one that has the inner unit in the next slot. That lane is free if its
-block stopped at a half due before the admission slot, or ran its last half
-in the admission slot. A block that stopped clean at a non-final half due in
+the one that has the inner unit in the next slot. That lane is free if it
+has held no block since before the admission slot, if its block stopped at a
+half due before the admission slot, or if its block ran its last half in the
+admission slot. A block that stopped clean at a non-final half due in
 the admission slot keeps the lane busy for this admission, so the new block
 waits one slot and enters the other lane, and the lane is free again from the
 next admission on. The slot grid also runs on through that admission when no
