@@ -38,6 +38,7 @@ EBN0_DB = 5.5
 
 FIRST_BLOCK = 2
 BLOCKS = 12
+STRESS_CI_BLOCKS = 8
 STREAM_WORDS = (FIRST_BLOCK + BLOCKS + 2) * BLOCK_WORDS
 
 
@@ -1020,6 +1021,229 @@ def scenario_miscorrect_restore(rng, pattern):
         pattern.flip_payload(block, load.all_bits())
 
 
+# ============================================================================
+# Full-rate worst cases and stress
+# ============================================================================
+
+ITERATIONS = 6
+
+# Sinks of outer groups 3 and 7 below every late Chien candidate, so that
+# they take the first 12 Chien jobs of every outer half
+LOW_SINKS = [j for j in sink_groups(3, 7) if j < 48]
+LATE_CANDIDATES = 14
+
+def spread_on_class(load, inners, total, where, target):
+    """total errors on the class target over the inner codewords, at least
+    one and at most three in each, all on bits of where."""
+    room = [min(3, int(np.count_nonzero((where & (MAP["class"] == target) & ~load.used
+                                         & SAFE)[INNER_BITS[inner]])))
+            for inner in inners]
+    counts = [1] * len(inners)
+    for _ in range(total - len(inners)):
+        spare = [k for k in range(len(inners)) if counts[k] < room[k]]
+        if not spare:
+            sys.exit(f"class {target}: no room for {total} errors in {list(inners)}")
+        counts[min(spare, key=lambda k: counts[k])] += 1
+    if min(room) < 1:
+        sys.exit(f"class {target}: an inner codeword of {list(inners)} has no bit")
+    for inner, count in zip(inners, counts):
+        load.in_inner(inner, count, where & (MAP["class"] == target))
+
+
+def chien_tail(load, filler_group, candidate_group, candidates, late_where=None):
+    """The outer halves of heavy_outer, with late_where choosing four of the
+    six errors of every late candidate. With the sinks of LOW_SINKS and 14
+    candidates, every outer half has four candidates in its last round."""
+    load.pin(inner_group_codewords(filler_group))
+    load.pin(inner_group_codewords(candidate_group))
+    free = load.free_outers()
+    late = free[len(free) - candidates:]
+    below = sum(1 for sink in load.sinks if sink < late[0])
+    held = free[:max(0, 12 - below)]
+    filler = free[len(held):len(held) + 24]
+    outer_spread(load, held, 6, inner_group_mask(filler_group))
+    load.held = list(held)
+    outer_spread(load, filler, 3, inner_group_mask(filler_group))
+    group = inner_group_mask(candidate_group)
+    for outer in late:
+        if late_where is None:
+            load.in_outer(outer, 6, group)
+        else:
+            load.in_outer(outer, 4, group & late_where)
+            load.in_outer(outer, 2, group & ~late_where)
+
+
+def class_with_room(rng, needs):
+    """A class, in random order, with at least count bits of where in each
+    inner codeword, for every (where, inners, count) of needs."""
+    for target in rng.permutation(RX_MACROS):
+        in_class = MAP["class"] == target
+        if all(np.count_nonzero((where & in_class)[INNER_BITS[inner]]) >= count
+               for where, inners, count in needs for inner in inners):
+            return int(target)
+    sys.exit("no class has room for the load")
+
+
+def block_class(block, base):
+    """The class that maps to the macro of class base in block 0. Each
+    block moves it by 5 x 816 mod 52 = 24."""
+    return (base - 24 * block) % RX_MACROS
+
+
+def scenario_flip_round_macro(rng, pattern):
+    # Every inner half h accepts the issue group 200 + 4(h-1) in round 6
+    # and 232 + 4(h-1) in round 7, each with 8 flips on the class of one
+    # macro, which fills the round budget, so the next groups wait for the
+    # next half. Half 5 ends with codewords 248 to 251. Every outer half
+    # accepts two Chien decodes of its last round with four of their six
+    # errors on the same macro. All inner loads sit on sinks.
+    sinks = np.isin(MAP["outer"], LOW_SINKS) & SAFE
+    late = [j for j in range(OUT_CW) if j not in LOW_SINKS][-LATE_CANDIDATES:]
+    group = inner_group_mask(0) & SAFE
+
+    def fits(target):
+        in_class = MAP["class"] == target
+        if any(np.count_nonzero((group & in_class)[OUTER_BITS[outer]]) < 4 for outer in late):
+            return False
+        for first in list(range(200, 224, 4)) + list(range(232, 256, 4)):
+            room = [min(3, int(np.count_nonzero((sinks & in_class)[INNER_BITS[inner]])))
+                    for inner in range(first, first + 4)]
+            if min(room) < 1 or sum(room) < 8:
+                return False
+        return True
+
+    # One macro for as many blocks as it fits, another class where not
+    bases = rng.permutation(RX_MACROS)
+    base = max(bases, key=lambda each: sum(fits(block_class(block, each)) for block in blocks()))
+    for block in blocks():
+        target = block_class(block, int(base))
+        if not fits(target):
+            target = next(int(each) for each in bases if fits(each))
+        load = BlockLoad(rng, LOW_SINKS)
+        chien_tail(load, 2, 0, LATE_CANDIDATES, late_where=MAP["class"] == target)
+        on_sinks = load.on_sinks()
+        for half in range(ITERATIONS):
+            spread_on_class(load, range(200 + 4 * half, 204 + 4 * half), 8, on_sinks, target)
+            spread_on_class(load, range(232 + 4 * half, 236 + 4 * half), 8, on_sinks, target)
+        load.secure_pins()
+        pattern.flip_payload(block, load.all_bits())
+
+
+def scenario_group_burst_runs(rng, pattern):
+    # Inner half 1: codewords 224 to 255 with three errors each, the twelve
+    # of codewords 224 + 4g to 227 + 4g all on outer group g. Outer half 1:
+    # sixteen Chien decodes, twelve of four errors and, in the last round,
+    # four of eight errors, the k-th all on inner group k. Each outer
+    # codeword's errors sit four to one inner codeword, which the limit of
+    # iteration 1 refuses, and the block is clean after two halves.
+    for block in blocks():
+        load = BlockLoad(rng)
+        for group in range(8):
+            runs = range(224 + 4 * group, 228 + 4 * group)
+            for inner in runs:
+                load.in_inner(inner, 3, outer_group(group))
+        outers = np.sort(rng.choice(OUT_CW, size=16, replace=False))
+        first = [32 * g + int(k) for g in (4, 5, 6) for k in rng.choice(32, size=3, replace=False)]
+        first += [32 * g + int(rng.integers(0, 16)) for g in (0, 1, 2)]
+        for outer, inner in zip(outers[:12], first):
+            load.take(intersection(inner, int(outer)), 4, "Chien host")
+        for group, outer in enumerate(outers[12:]):
+            for inner in rng.choice(range(32 * group + 16, 32 * group + 32), size=2, replace=False):
+                load.take(intersection(int(inner), int(outer)), 4, "Chien host")
+        pattern.flip_payload(block, load.all_bits())
+
+
+def split_on_groups(load, inners, target, first, second, on_first):
+    """Two errors on the class target in each inner codeword, on_first of
+    them in all on bits of first and the rest on bits of second."""
+    in_class = (MAP["class"] == target) & ~load.used & SAFE
+    rooms = [(min(2, int(np.count_nonzero((first & in_class)[INNER_BITS[inner]]))),
+              min(2, int(np.count_nonzero((second & in_class)[INNER_BITS[inner]]))))
+             for inner in inners]
+    counts = []
+    left = on_first
+    for index, (room_first, room_second) in enumerate(rooms):
+        later = sum(room for room, _ in rooms[index + 1:])
+        count = max(2 - room_second, left - later, 0)
+        if count > min(room_first, left):
+            return False
+        counts.append(count)
+        left -= count
+    for inner, count in zip(inners, counts):
+        load.in_inner(inner, count, first & in_class)
+        load.in_inner(inner, 2 - count, second & in_class)
+    return True
+
+
+def worst_halves(rng, load):
+    """Both halves of every iteration at the worst case that the count
+    rules allow. Inner halves 1 and 2 end with the issue groups 232 to 235
+    and 236 to 239 (three errors each), which with the groups 216 to 219
+    and 220 to 223 of round 6 fill the budget of outer group 7. A class
+    per round keeps each pair to its own half. Inner halves 3 to 6 end
+    with four-error decodes of 240 to 255, four a half, 16 crossings on
+    outer group 7. Every outer half runs 16 Chien jobs and accepts two of
+    its last round, 12 crossings on inner group 0."""
+    chien_tail(load, 2, 0, LATE_CANDIDATES)
+    group_three = load.on_sinks([j for j in load.sinks if j % 8 == 3]) & SAFE
+    group_seven = load.on_sinks([j for j in load.sinks if j % 8 == 7]) & SAFE
+    tail_class = class_with_room(rng, [(group_seven, range(232, 240), 2)])
+    for half in range(2):
+        for inner in range(232 + 4 * half, 236 + 4 * half):
+            load.in_inner(inner, 2, group_seven & (MAP["class"] == tail_class))
+            load.in_inner(inner, 1, group_seven & (MAP["class"] != tail_class))
+    for round_class in rng.permutation(RX_MACROS):
+        if all(split_on_groups(load, range(216 + 4 * half, 220 + 4 * half), round_class,
+                               group_seven, group_three, 4) for half in range(2)):
+            break
+    else:
+        sys.exit("no class has room for the round 6 loads")
+    inner_tail(load, range(240, 256), 4, 7)
+    load.secure_pins()
+
+
+def scenario_worst_halves_lane(rng, pattern):
+    for block in blocks():
+        load = BlockLoad(rng, LOW_SINKS)
+        worst_halves(rng, load)
+        pattern.flip_payload(block, load.all_bits())
+
+
+def raw_flips(rng, words, rate):
+    """Independent bit errors at a raw rate."""
+    flips = []
+    chunk = 1 << 22
+    total = words * WORD_W
+    for start in range(0, total, chunk):
+        size = min(chunk, total - start)
+        count = rng.binomial(size, rate)
+        flips.append(start + np.unique(rng.integers(0, size, size=count)))
+    return np.concatenate(flips)
+
+
+def scenario_stress_random(rng, pattern):
+    # Random words in place of every block, frame alignment and MFAS
+    # bytes kept
+    first = FIRST_BLOCK * BLOCK_WORDS
+    for word in range(first, first + BLOCKS * BLOCK_WORDS):
+        mask = int.from_bytes(rng.bytes(WORD_W // 8), "big")
+        if word % FRAME_WORDS == 0:
+            mask &= (1 << (WORD_W - 56)) - 1
+        pattern.masks[word] = mask
+
+
+def scenario_stress_awgn_5e3(rng, pattern):
+    pattern.flip_stream(raw_flips(rng, STREAM_WORDS, 5e-3))
+
+
+def scenario_stress_awgn_1e2(rng, pattern):
+    pattern.flip_stream(raw_flips(rng, STREAM_WORDS, 1e-2))
+
+
+def scenario_stress_worst(rng, pattern):
+    scenario_worst_halves_lane(rng, pattern)
+
+
 def scenario_none(rng, pattern):
     del rng, pattern
 
@@ -1071,6 +1295,13 @@ SCENARIOS = {
     "flip_engine_tail": scenario_flip_engine_tail,
     "early_stop_relock": scenario_early_stop_relock,
     "miscorrect_restore": scenario_miscorrect_restore,
+    "flip_round_macro": scenario_flip_round_macro,
+    "group_burst_runs": scenario_group_burst_runs,
+    "worst_halves_lane": scenario_worst_halves_lane,
+    "stress_random": scenario_stress_random,
+    "stress_awgn_5e3": scenario_stress_awgn_5e3,
+    "stress_awgn_1e2": scenario_stress_awgn_1e2,
+    "stress_worst": scenario_stress_worst,
 }
 
 
@@ -1079,7 +1310,14 @@ def main():
     parser.add_argument("--scenario", required=True, choices=sorted(SCENARIOS))
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--blocks", type=int, help="errored blocks (default 12)")
     args = parser.parse_args()
+
+    # The stress scenarios run fewer blocks unless a count is given.
+    global BLOCKS, STREAM_WORDS
+    if args.blocks or args.scenario.startswith("stress_"):
+        BLOCKS = args.blocks or STRESS_CI_BLOCKS
+        STREAM_WORDS = (FIRST_BLOCK + BLOCKS + 2) * BLOCK_WORDS
 
     rng = np.random.default_rng(args.seed)
     pattern = Pattern()

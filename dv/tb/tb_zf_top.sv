@@ -46,6 +46,12 @@ module tb_zf_top;
   localparam int RESTORED_BITS = 3;
   localparam int PLAIN_FLIPS = 48;
 
+  // Full-rate worst cases and stress
+  localparam int ROUND_MACRO_FLIPS = 240;
+  localparam int BURST_RUN_FLIPS = 176;
+  localparam int WORST_HALVES_FLIPS = 248;
+  localparam int STRESS_CI_BLOCKS = 8;
+
   localparam logic [11:0] ADDR_ID = 12'h000;
   localparam logic [11:0] ADDR_CTRL = 12'h004;
   localparam logic [11:0] ADDR_LOF_TIME = 12'h008;
@@ -1102,9 +1108,38 @@ module tb_zf_top;
         end
         check_restored();
       end
+      "flip_round_macro": begin
+        for (longint block = FIRST_ERROR_BLOCK; block < FIRST_ERROR_BLOCK + blocks; block++) begin
+          expect_block(block, STOP_ITERATIONS, 2 * MAX_ITER, ROUND_MACRO_FLIPS);
+        end
+      end
+      "group_burst_runs": begin
+        for (longint block = FIRST_ERROR_BLOCK; block < FIRST_ERROR_BLOCK + blocks; block++) begin
+          expect_block(block, STOP_CLEAN, 2, BURST_RUN_FLIPS);
+        end
+      end
+      "worst_halves_lane", "stress_worst": begin
+        for (longint block = FIRST_ERROR_BLOCK; block < FIRST_ERROR_BLOCK + blocks; block++) begin
+          expect_block(block, STOP_ITERATIONS, 2 * MAX_ITER, WORST_HALVES_FLIPS);
+        end
+      end
+      "stress_random", "stress_awgn_5e3", "stress_awgn_1e2": begin
+        if (full < blocks) fail($sformatf("%0d of %0d blocks ran all halves", full, blocks));
+      end
       default: ;
     endcase
   endtask
+
+  // The scheduler keeps, in simulation only, the most cycles by which a
+  // lane step came after its slot boundary.
+  function automatic void report_step_late();
+    int unsigned latest;
+    latest = dut.u_sched.g_lane[0].u_lane.step_late_max;
+    if (dut.u_sched.g_lane[1].u_lane.step_late_max > latest) begin
+      latest = dut.u_sched.g_lane[1].u_lane.step_late_max;
+    end
+    $display("latest lane step after its boundary: %0d cycles", latest);
+  endfunction
 
   // ==========================================================================
   // Register checks
@@ -1269,6 +1304,15 @@ module tb_zf_top;
         hamming_on = 1'b0;
         blocks     = 12;
       end
+      "flip_round_macro", "group_burst_runs", "worst_halves_lane": begin
+        blocks = 12;
+      end
+      "stress_random", "stress_awgn_5e3", "stress_awgn_1e2", "stress_worst": begin
+        // Random words hide the frame from the Hamming check's frame search.
+        hamming_on = test_name != "stress_random";
+        blocks     = STRESS_CI_BLOCKS;
+        void'($value$plusargs("blocks=%d", blocks));
+      end
       "nonconverge_full_rate": begin
         blocks = 12;
       end
@@ -1364,6 +1408,7 @@ module tb_zf_top;
       traffic();
       drain_and_check();
       check_outcome();
+      report_step_late();
       $display("offset %0d: %0d output words and %0d line words compared", offset, compared_rx,
                compared_tx);
     end
