@@ -278,6 +278,45 @@ $(RESULT_DIR)/top.%.verilator.res: $(TB_VLT) $(CHANNEL_DIR)/%.txt
 	  +test=$* +seed=$(call test_seed,$*) +channel=$(CHANNEL_DIR)/$*.txt)
 
 # ============================================================================
+# Stress
+# ============================================================================
+
+# The stress scenarios of tests.txt run 8 errored blocks in make test and
+# STRESS_BLOCKS here, in both simulators. Each log ends with the latest lane
+# step after its boundary, which the summary repeats.
+STRESS_BLOCKS  ?= 24
+STRESS_TESTS   := $(shell awk '!/^\#/ && $$1 ~ /^stress_/ { print $$1 }' $(TOP_TESTS))
+STRESS_DIR     := $(BUILD)/stress/$(STRESS_BLOCKS)
+STRESS_RESULTS := $(foreach test,$(STRESS_TESTS),$(STRESS_DIR)/top.$(test).verilator.res \
+                    $(STRESS_DIR)/top.$(test).sim.res)
+
+.PHONY: stress stress-results
+stress: check-tools
+	@rm -f $(STRESS_RESULTS)
+	@$(MAKE) --no-print-directory -k stress-results || true
+	@grep -H "^latest lane step" $(STRESS_RESULTS:.res=.log) | sed 's:^$(STRESS_DIR)/::' || true
+	@sh dv/tests/summary.sh $(STRESS_DIR) dv/tests/known_failures.txt $(STRESS_RESULTS)
+
+stress-results: $(TB_VLT) $(STRESS_RESULTS)
+
+$(STRESS_DIR)/%.txt: dv/channel/zf_channel.py $(TOP_TESTS)
+	@mkdir -p $(@D)
+	$(PYTHON) dv/channel/zf_channel.py --scenario $* --seed $(call test_seed,$*) \
+	  --blocks $(STRESS_BLOCKS) --out $@
+
+.PRECIOUS: $(STRESS_DIR)/%.txt
+
+$(STRESS_DIR)/top.%.sim.res: $(TB_LIST) $(TB_SOURCES) $(STRESS_DIR)/%.txt
+	$(call record,$@,PASS tb_zf_top,$(call sim_run,$(TB_LIST),tb_zf_top,$(call test_seed,$*),\
+	  $(call sim_random_state,$(call test_seed,$*),$(TOP)) \
+	  +test=$* +seed=$(call test_seed,$*) +channel=$(STRESS_DIR)/$*.txt +blocks=$(STRESS_BLOCKS)))
+
+$(STRESS_DIR)/top.%.verilator.res: $(TB_VLT) $(STRESS_DIR)/%.txt
+	$(call record,$@,PASS tb_zf_top,$(TB_VLT) +verilator+seed+$(call test_seed,$*) \
+	  +verilator+rand+reset+2 +verilator+coverage+file+$(@:.res=.dat) +test=$* \
+	  +seed=$(call test_seed,$*) +channel=$(STRESS_DIR)/$*.txt +blocks=$(STRESS_BLOCKS))
+
+# ============================================================================
 # Model targets
 # ============================================================================
 
