@@ -322,7 +322,10 @@ module tb_zf_top;
   function automatic void fail(string message);
     failures++;
     $error("[%0d] %s", cycle, message);
-    if (failures >= 10) $fatal(1, "too many mismatches");
+    if (failures >= 10) begin
+      report_step_late();
+      $fatal(1, "too many mismatches");
+    end
   endfunction
 
   function automatic word_t channel_mask(longint index);
