@@ -143,6 +143,23 @@ the case they build. Outer group ``g`` is the outer codewords with index
                              in one inner codeword. Inner half 1 decodes it to the other
                              three, and the outer halves restore them. Odd blocks hold two
                              errors in each of 24 inner codewords
+   flip_round_macro          Every inner half accepts one issue group of round 6 (200 to 223)
+                             and one of round 7 (232 to 255, codewords 248 to 251 in inner
+                             half 5), each with 8 flips on the class of one macro, which is
+                             the round budget. Every outer half accepts two Chien decodes of
+                             its last round with 8 flips on the same macro
+   group_burst_runs          Inner half 1 accepts codewords 224 to 255 with three errors
+                             each, the 12 of codewords ``224 + 4g`` to ``227 + 4g`` on outer
+                             group ``g``, in eight consecutive result cycles. Outer half 1
+                             runs 16 Chien decodes, and the k-th of its last round carries
+                             eight errors on inner group k
+   worst_halves_lane         Both halves of every iteration at the worst case that the count
+                             rules allow. Inner halves 1 and 2 end with three-error decodes
+                             of 232 to 235 and 236 to 239, inner halves 3 to 6 with
+                             four-error decodes of 240 to 255, four a half, and each inner
+                             half puts 16 crossings on outer group 7. Every outer half runs
+                             16 Chien jobs and accepts two of its last round, 12 crossings
+                             on inner group 0
    ========================  ================================================================
 
 All 52 macro classes cannot reach their flip budget in one half. The
@@ -188,6 +205,20 @@ outer codewords 0 to 7 only, so no last Chien round can correct a bit of
 block words 0 to 10. In ``wait_last_iterations`` those corrections therefore
 come from the first Chien round of the block's last half.
 
+In ``flip_round_macro`` and ``worst_halves_lane`` the round budgets of the
+flip rule keep each inner load to its own half. The issue group that a half
+accepts fills the round budget of its class, and every codeword of the next
+group has a flip on that class, so the whole group is deferred to the next
+half. Their sinks are the twelve outer codewords of groups 3 and 7 below 48,
+which take the first 12 Chien jobs of every outer half, and the last Chien
+round takes four of 14 candidates at outer codewords 50 to 63, of which the
+group budget of inner group 0 accepts two. The class of ``flip_round_macro``
+moves by 24 from block to block, so that every block loads the same macro,
+except in a block where that class lacks the bits, which takes another.
+``group_burst_runs`` places the errors of each Chien decode four to an inner
+codeword, which the limit of iteration 1 refuses, so the block is clean after
+its first outer half.
+
 The largest loads that a half of each pattern reaches are given in the next
 table, from the model's block decoder run on every errored block of the
 pattern alone with the scenario's seed. The tool is
@@ -216,6 +247,9 @@ blocks.
    group_fifo_bursts     12      16          16, 0           7, 0
    flip_engine_tail      5       8           10, 0           20, 0
    miscorrect_restore    4       0           13, 12          5, 3
+   flip_round_macro      12      16          12, 12          16, 10
+   group_burst_runs      2       16          12, 12          6, 6
+   worst_halves_lane     12      16          16, 12          9, 4
    ====================  ======  ==========  ==============  ==============
 
 At the end of each of these scenarios the testbench reads the model's block
@@ -243,6 +277,9 @@ above and prints the accepted decodes of every half in decode order.
    early_stop_relock     7                Cut          1       At least 1
    miscorrect_restore    Even, 2 to 12    Clean        4       26
    miscorrect_restore    Odd, 3 to 13     Clean        1       48
+   flip_round_macro      2 to 13          Iterations   12      240
+   group_burst_runs      2 to 13          Clean        2       176
+   worst_halves_lane     2 to 13          Iterations   12      248
    ====================  ===============  ===========  ======  =====================
 
 In ``miscorrect_restore`` the testbench also checks that the Hamming check
@@ -255,7 +292,12 @@ The testbench drives and observes zf_top at its ports only. The half bounds
 (specification 8.3), the landing of every flip before its word is read and
 the flip margin (specification 9.2) are checked by the assertions of zf_sched
 and zf_bufctl, which end the run when they fire. The testbench measures no
-cycle count of a half and no flip margin itself.
+cycle count of a half and no flip margin itself. It reads one value inside
+the design: zf_sched keeps, in simulation only, the most cycles by which a
+lane step (retire, enter, advance) came after the slot boundary that it
+belongs to. At the end of every run, and before it stops on mismatches, the
+testbench prints the larger of the two lanes' values as "latest lane step
+after its boundary".
 
 The scenarios of the line side, the transmit path and the registers are
 ``tx_loopback_clean``, ``tx_loopback_gaps`` (OTU4-rate gaps), ``offsets``,
@@ -341,3 +383,62 @@ be read, or a unit without points, fail it. ``make ci`` runs the report on
 the counts of its own Verilator runs.
 
 No line or branch is excluded.
+
+6. Stress runs
+==============
+
+The stress scenarios run at full rate with every assertion on and are
+compared with the model bit for bit, as every scenario is. They are listed in
+the next table.
+
+.. table:: Stress scenarios
+
+   ==================  ==========================================================
+   Scenario            Load
+   ==================  ==========================================================
+   stress_random       Random words in place of every errored block, with the FAS
+                       and MFAS bytes kept, so every codeword is dirty in every
+                       half and the frame is held
+   stress_awgn_5e3     Independent bit errors at a raw rate of 5 x 10^-3 on the
+                       whole stream
+   stress_awgn_1e2     Independent bit errors at a raw rate of 10^-2 on the whole
+                       stream
+   stress_worst        The load of ``worst_halves_lane`` on every block, so both
+                       halves of each lane are at their worst case in all six
+                       iterations of consecutive blocks
+   ==================  ==========================================================
+
+In ``make test`` each stress scenario runs 8 errored blocks. ``make stress``
+runs the same scenarios over ``STRESS_BLOCKS`` = 24 errored blocks in both
+simulators, with their channel files in ``build/stress/24``, and lists the
+latest lane step of every run before its summary. Every errored block must
+run all twelve halves in ``stress_random`` and in both error-rate runs, and
+``stress_worst`` requires the block record of ``worst_halves_lane`` for every
+block. The Hamming check is off in ``stress_random``, because the testbench
+finds the frame of an output word by comparing its payload with the sent
+frames, and the random words match none of them.
+
+The run times of the new scenarios are given in the next table, measured one
+run at a time on a loaded machine shared with other jobs. A run that fails
+stops at its first mismatches, which shortens it.
+
+.. table:: Run times
+
+   ==================  ======  ================  =============
+   Scenario            Blocks  Event-driven (s)  Verilator (s)
+   ==================  ======  ================  =============
+   flip_round_macro    12      51                51
+   group_burst_runs    12      43                42
+   worst_halves_lane   12      28, fails         14, fails
+   stress_random       8       56                52
+   stress_awgn_5e3     8       34                42
+   stress_awgn_1e2     8       51                29
+   stress_worst        8       34, fails         10, fails
+   stress_random       24      40                76
+   stress_awgn_5e3     24      72                36
+   stress_awgn_1e2     24      62                40
+   stress_worst        24      19, fails         6, fails
+   ==================  ======  ================  =============
+
+The latest lane step of each run is given in the verification section of the
+scheduler's own document (doc/units/sched.rst).
