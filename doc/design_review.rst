@@ -486,3 +486,71 @@ scenarios that fail are listed in dv/tests/known_failures.txt.
        frame counter is reported and ignored (specification 10), so a
        client that moves its frame phase must reset the transmit path.
      - Not written
+
+8. Fourth revision review
+=========================
+
+The fourth revision of the plan (the lane bound by construction, flips off
+the lane chain and admission decided from slots) was reviewed in the same
+way. The findings that the full-rate scenarios of this section cover are
+listed in the next table. The results are those of the present build, which
+has neither the hold at acceptance nor the lane rework.
+
+.. list-table:: Fourth revision review
+   :header-rows: 1
+   :widths: 4 8 34 30 24
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix or reason for none
+     - Test or run
+   * - R21
+     - High
+     - With a hold at acceptance, inner round 6 (codewords 192 to 223) and
+       codewords 248 to 251 each put 8 flips on one macro, within the half
+       and round budgets. About four flips are still queued when 248 to 251
+       arrive, so the front waits for eight landings and codewords 252 to
+       255 reach the crossings late. Chien results 13 to 16 do the same in
+       an outer half, and the lane chain reaches about 301 cycles in every
+       iteration.
+     - Crossings leave at acceptance, and the flips of a result wait in a
+       narrow buffer per flip engine sized from the class and round
+       budgets, so no legal stream stalls a decoder. The decode holds stay
+       as guards. The present build holds nothing at acceptance and keeps
+       the flip stores of zf_xupd (specification 9.2).
+     - ``flip_round_macro``: every inner half accepts one issue group of
+       round 6 and one of round 7 with 8 flips each on one macro (codewords
+       248 to 251 in inner half 5), and every outer half two decodes of its
+       last Chien round with 8 flips on that macro. It passes in both
+       simulators, and the latest lane step comes 2 cycles after its
+       boundary.
+   * - R22
+     - High
+     - Group FIFOs of four entries serialize the ports. Codewords 224 to 255
+       with three errors each, the 12 errors of each run of four codewords
+       on one outer group, groups 0 to 7 in consecutive result cycles, hold
+       the front 8 cycles a burst while one port drains. The last burst
+       enters 56 cycles late and the chain reaches about 311 cycles.
+     - Each group FIFO is as deep as its group budget and takes a whole
+       cycle's crossings.
+     - ``group_burst_runs``: that pattern in inner half 1 and a last Chien
+       round of four eight-error decodes on inner groups 0 to 3 in outer
+       half 1 of every block. It passes in both simulators, and the latest
+       lane step comes 8 cycles after its boundary.
+   * - R24
+     - Medium
+     - Smaller groups and per-group readiness shorten no worst-case drain,
+       because the inner read follows index order and the last Chien round
+       can load inner group 0. Group budgets of 48 to 64 would need 5 to 7
+       power units a port.
+     - Drains are stated in power units a port, not tied to codewords,
+       readiness is left out of the bound, and the budgets stay at 16 and
+       12. In the present build both worst halves need 297 cycles of the
+       lane's 272 (specification 8.3), a listed miss.
+     - ``worst_halves_lane`` (12 blocks in ``make test``) and
+       ``stress_worst`` (24 blocks in ``make stress``): both worst halves in
+       every iteration of every block. Both fail in both simulators at the
+       admission of block 5 (``a_admit_has_lane``,
+       ``a_admit_lane_settled``), with the latest lane step 20 cycles after
+       its boundary by then. Listed as known failures.
