@@ -211,10 +211,14 @@ accepts fills the round budget of its class, and every codeword of the next
 group has a flip on that class, so the whole group is deferred to the next
 half. Their sinks are the twelve outer codewords of groups 3 and 7 below 48,
 which take the first 12 Chien jobs of every outer half, and the last Chien
-round takes four of 14 candidates at outer codewords 50 to 63, of which the
-group budget of inner group 0 accepts two. The class of ``flip_round_macro``
+round takes four of 14 candidates at outer codewords 50 to 63. Each candidate
+has six errors in one inner group (group 0 in ``worst_halves_lane``), whose
+budget of 12 accepts two of them a half. The class of ``flip_round_macro``
 moves by 24 from block to block, so that every block loads the same macro,
-except in a block where that class lacks the bits, which takes another.
+and its candidates sit in the first of inner groups 0, 1, 3, 4 and 5 that
+has room for 8 errors of the class in each pair that a half accepts. A
+block whose class lacks the bits would take another class, which does not
+happen with the scenario's seed.
 ``group_burst_runs`` places the errors of each Chien decode four to an inner
 codeword, which the limit of iteration 1 refuses, so the block is clean after
 its first outer half.
@@ -247,7 +251,7 @@ blocks.
    group_fifo_bursts     12      16          16, 0           7, 0
    flip_engine_tail      5       8           10, 0           20, 0
    miscorrect_restore    4       0           13, 12          5, 3
-   flip_round_macro      12      16          12, 12          16, 10
+   flip_round_macro      12      16          12, 12          16, 9
    group_burst_runs      2       16          12, 12          6, 6
    worst_halves_lane     12      16          16, 12          9, 4
    ====================  ======  ==========  ==============  ==============

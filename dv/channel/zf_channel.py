@@ -1050,10 +1050,10 @@ def spread_on_class(load, inners, total, where, target):
         load.in_inner(inner, count, where & (MAP["class"] == target))
 
 
-def chien_tail(load, filler_group, candidate_group, candidates, late_where=None):
-    """The outer halves of heavy_outer, with late_where choosing four of the
-    six errors of every late candidate. With the sinks of LOW_SINKS and 14
-    candidates, every outer half has four candidates in its last round."""
+def chien_tail(load, filler_group, candidate_group, candidates, late_where=None, late_counts=None):
+    """The outer halves of heavy_outer, with late_where choosing late_counts
+    of the six errors of each late candidate. With the sinks of LOW_SINKS and
+    14 candidates, every outer half has four candidates in its last round."""
     load.pin(inner_group_codewords(filler_group))
     load.pin(inner_group_codewords(candidate_group))
     free = load.free_outers()
@@ -1065,12 +1065,12 @@ def chien_tail(load, filler_group, candidate_group, candidates, late_where=None)
     load.held = list(held)
     outer_spread(load, filler, 3, inner_group_mask(filler_group))
     group = inner_group_mask(candidate_group)
-    for outer in late:
+    for index, outer in enumerate(late):
         if late_where is None:
             load.in_outer(outer, 6, group)
         else:
-            load.in_outer(outer, 4, group & late_where)
-            load.in_outer(outer, 2, group & ~late_where)
+            load.in_outer(outer, late_counts[index], group & late_where)
+            load.in_outer(outer, 6 - late_counts[index], group & ~late_where)
 
 
 def class_with_room(rng, needs):
@@ -1095,16 +1095,13 @@ def scenario_flip_round_macro(rng, pattern):
     # and 232 + 4(h-1) in round 7, each with 8 flips on the class of one
     # macro, which fills the round budget, so the next groups wait for the
     # next half. Half 5 ends with codewords 248 to 251. Every outer half
-    # accepts two Chien decodes of its last round with four of their six
-    # errors on the same macro. All inner loads sit on sinks.
+    # accepts two Chien decodes of its last round with 8 of their 12 errors
+    # on the same macro. All inner loads sit on sinks.
     sinks = np.isin(MAP["outer"], LOW_SINKS) & SAFE
     late = [j for j in range(OUT_CW) if j not in LOW_SINKS][-LATE_CANDIDATES:]
-    group = inner_group_mask(0) & SAFE
 
-    def fits(target):
+    def inner_fits(target):
         in_class = MAP["class"] == target
-        if any(np.count_nonzero((group & in_class)[OUTER_BITS[outer]]) < 4 for outer in late):
-            return False
         for first in list(range(200, 224, 4)) + list(range(232, 256, 4)):
             room = [min(3, int(np.count_nonzero((sinks & in_class)[INNER_BITS[inner]])))
                     for inner in range(first, first + 4)]
@@ -1112,15 +1109,39 @@ def scenario_flip_round_macro(rng, pattern):
                 return False
         return True
 
+    def outer_counts(target, group):
+        """Class errors of each late candidate, 8 for every pair that one
+        outer half accepts, or None."""
+        where = inner_group_mask(group) & SAFE & (MAP["class"] == target)
+        room = [min(6, int(np.count_nonzero(where[OUTER_BITS[outer]]))) for outer in late]
+        counts = []
+        for first, second in zip(room[0::2], room[1::2]):
+            count = min(first, max(4, 8 - second))
+            if 8 - count > second:
+                return None
+            counts += [count, 8 - count]
+        return counts
+
+    def place(target):
+        if not inner_fits(target):
+            return None
+        for group in (0, 1, 3, 4, 5):
+            counts = outer_counts(target, group)
+            if counts:
+                return group, counts
+        return None
+
     # One macro for as many blocks as it fits, another class where not
     bases = rng.permutation(RX_MACROS)
-    base = max(bases, key=lambda each: sum(fits(block_class(block, each)) for block in blocks()))
+    base = max(bases, key=lambda each: sum(place(block_class(block, each)) is not None
+                                           for block in blocks()))
     for block in blocks():
         target = block_class(block, int(base))
-        if not fits(target):
-            target = next(int(each) for each in bases if fits(each))
+        if place(target) is None:
+            target = next(int(each) for each in bases if place(each) is not None)
+        group, counts = place(target)
         load = BlockLoad(rng, LOW_SINKS)
-        chien_tail(load, 2, 0, LATE_CANDIDATES, late_where=MAP["class"] == target)
+        chien_tail(load, 2, group, LATE_CANDIDATES, MAP["class"] == target, counts)
         on_sinks = load.on_sinks()
         for half in range(ITERATIONS):
             spread_on_class(load, range(200 + 4 * half, 204 + 4 * half), 8, on_sinks, target)
