@@ -523,7 +523,7 @@ has neither the hold at acceptance nor the lane rework.
        round 6 and one of round 7 with 8 flips each on one macro (codewords
        248 to 251 in inner half 5), and every outer half two decodes of its
        last Chien round with 8 flips on that macro. It passes in both
-       simulators, and the latest lane step comes 2 cycles after its
+       simulators, and the latest lane step comes 3 cycles after its
        boundary.
    * - R22
      - High

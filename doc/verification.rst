@@ -431,7 +431,7 @@ stops at its first mismatches, which shortens it.
    ==================  ======  ================  =============
    Scenario            Blocks  Event-driven (s)  Verilator (s)
    ==================  ======  ================  =============
-   flip_round_macro    12      51                51
+   flip_round_macro    12      44                23
    group_burst_runs    12      43                42
    worst_halves_lane   12      28, fails         14, fails
    stress_random       8       56                52

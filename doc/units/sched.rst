@@ -571,7 +571,7 @@ none.
    stress_awgn_1e2     24         stress         0 cycles      0
    stress_worst        24         stress         20 cycles,    None,
                                                  fails         fails
-   flip_round_macro    12         test           2 cycles      2
+   flip_round_macro    12         test           3 cycles      3
    group_burst_runs    12         test           8 cycles      8
    worst_halves_lane   12         test           20 cycles,    None,
                                                  fails         fails
