@@ -519,12 +519,12 @@ has neither the hold at acceptance nor the lane rework.
        budgets, so no legal stream stalls a decoder. The decode holds stay
        as guards. The present build holds nothing at acceptance and keeps
        the flip stores of zf_xupd (specification 9.2).
-     - ``flip_round_macro``: every inner half accepts one issue group of
-       round 6 and one of round 7 with 8 flips each on one macro (codewords
-       248 to 251 in inner half 5), and every outer half two decodes of its
-       last Chien round with 8 flips on that macro. It passes in both
-       simulators, and the latest lane step comes 3 cycles after its
-       boundary.
+     - ``flip_round_macro``, in which every inner half accepts one issue
+       group of round 6 and one of round 7 with 8 flips each on one macro
+       (codewords 248 to 251 in inner half 5), and every outer half two
+       decodes of its last Chien round with 8 flips on that macro. It passes
+       in both simulators, and the latest lane step comes 3 cycles after
+       its boundary.
    * - R22
      - High
      - Group FIFOs of four entries serialize the ports. Codewords 224 to 255
@@ -533,11 +533,12 @@ has neither the hold at acceptance nor the lane rework.
        the front 8 cycles a burst while one port drains. The last burst
        enters 56 cycles late and the chain reaches about 311 cycles.
      - Each group FIFO is as deep as its group budget and takes a whole
-       cycle's crossings.
-     - ``group_burst_runs``: that pattern in inner half 1 and a last Chien
-       round of four eight-error decodes on inner groups 0 to 3 in outer
-       half 1 of every block. It passes in both simulators, and the latest
-       lane step comes 8 cycles after its boundary.
+       cycle's crossings. The present build has four-entry FIFOs and no
+       hold at acceptance (V4).
+     - ``group_burst_runs``, with that pattern in inner half 1 and a last
+       Chien round of four eight-error decodes on inner groups 0 to 3 in
+       outer half 1 of every block. It passes in both simulators, and the
+       latest lane step comes 8 cycles after its boundary.
    * - R24
      - Medium
      - Smaller groups and per-group readiness shorten no worst-case drain,
@@ -549,8 +550,9 @@ has neither the hold at acceptance nor the lane rework.
        12. In the present build both worst halves need 297 cycles of the
        lane's 272 (specification 8.3), a listed miss.
      - ``worst_halves_lane`` (12 blocks in ``make test``) and
-       ``stress_worst`` (24 blocks in ``make stress``): both worst halves in
-       every iteration of every block. Both fail in both simulators at the
-       admission of block 5 (``a_admit_has_lane``,
-       ``a_admit_lane_settled``), with the latest lane step 20 cycles after
-       its boundary by then. Listed as known failures.
+       ``stress_worst`` (24 blocks in ``make stress``), with both worst
+       halves in every iteration of every block. Both fail in both
+       simulators at the admission of block 5, which waits while the solver
+       read of its lane's last inner half is still open
+       (``a_admit_has_lane``, ``a_admit_lane_settled``). The latest lane
+       step is then 20 cycles after its boundary. Listed as known failures.

@@ -438,10 +438,10 @@ stops at its first mismatches, which shortens it.
    stress_awgn_5e3     8       34                42
    stress_awgn_1e2     8       51                29
    stress_worst        8       34, fails         10, fails
-   stress_random       24      40                76
-   stress_awgn_5e3     24      72                36
-   stress_awgn_1e2     24      62                40
-   stress_worst        24      19, fails         6, fails
+   stress_random       24      40                35
+   stress_awgn_5e3     24      72                40
+   stress_awgn_1e2     24      62                34
+   stress_worst        24      19, fails         7, fails
    ==================  ======  ================  =============
 
 The latest lane step of each run is given in the verification section of the
