@@ -1032,6 +1032,7 @@ ITERATIONS = 6
 LOW_SINKS = [j for j in sink_groups(3, 7) if j < 48]
 LATE_CANDIDATES = 14
 
+
 def spread_on_class(load, inners, total, where, target):
     """total errors on the class target over the inner codewords, at least
     one and at most three in each, all on bits of where."""
@@ -1160,8 +1161,7 @@ def scenario_group_burst_runs(rng, pattern):
     for block in blocks():
         load = BlockLoad(rng)
         for group in range(8):
-            runs = range(224 + 4 * group, 228 + 4 * group)
-            for inner in runs:
+            for inner in range(224 + 4 * group, 228 + 4 * group):
                 load.in_inner(inner, 3, outer_group(group))
         outers = np.sort(rng.choice(OUT_CW, size=16, replace=False))
         first = [32 * g + int(k) for g in (4, 5, 6) for k in rng.choice(32, size=3, replace=False)]
