@@ -26,6 +26,20 @@ sim_run = $(POPPY) sim -f $(1) --top $(2) --seed $(3) $(4)
 sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 
 # ============================================================================
+# Netlist simulation
+# ============================================================================
+
+# Functional cell models of the kit, read as libraries
+NETLIST_CELL_HDL = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+NETLIST_THREADS ?= 2
+
+# $(call netlist_sim_run,FILELIST,TOP,SEED,EXTRA): timing is off and no
+# start state is given, so every flop and macro word starts at x.
+netlist_sim_run = $(POPPY) sim -f $(1) $(addprefix -v ,$(NETLIST_CELL_HDL)) --top $(2) \
+                  --seed $(3) -nospecify --threads $(NETLIST_THREADS) \
+                  --build-threads $(NETLIST_THREADS) $(4)
+
+# ============================================================================
 # Synthesis lint and synthesis
 # ============================================================================
 
