@@ -278,6 +278,57 @@ $(RESULT_DIR)/top.%.verilator.res: $(TB_VLT) $(CHANNEL_DIR)/%.txt
 	  +test=$* +seed=$(call test_seed,$*) +channel=$(CHANNEL_DIR)/$*.txt)
 
 # ============================================================================
+# Netlist simulation
+# ============================================================================
+
+# The full-size netlist of make synth runs in the top-level testbench from x
+# in every flop and macro word, with the macro model and the known-output
+# checks of dv/gate. make gate runs one scenario bit exact against the model.
+# The x-start check runs a scenario with register reads under traffic and is
+# part of make ci.
+GATE_DIR      := $(BUILD)/gate
+GATE_LOG      := $(SYNTH_DIR)/$(TOP)/synth.log
+GATE_NETLIST  := $(SYNTH_DIR)/$(TOP)/$(TOP).v
+GATE_LIST     := $(GATE_DIR)/files.f
+GATE_TEST     ?= awgn
+XSTART_TEST   ?= apb_first_cycle
+GATE_RESULT   := $(GATE_DIR)/gate.$(GATE_TEST).res
+XSTART_RESULT := $(RESULT_DIR)/xstart.res
+RTL_PACKAGES  := $(filter %_pkg.sv,$(RTL_FILES))
+GATE_SOURCES  := $(GATE_LOG) $(RTL_PACKAGES) $(call list_sources,dv/gate/files.f) \
+                 $(call list_sources,dv/tb/files.f) $(MODEL_DPI_SRCS) $(MODEL_HDRS) $(MODEL_DPI_SVH)
+
+# The packages stand in for the RTL, and the netlist for its modules.
+$(GATE_LIST): $(RTL_LIST) dv/tb/files.f dv/gate/files.f $(wildcard dv/model/model.mk)
+	@mkdir -p $(@D)
+	@{ for package in $(RTL_PACKAGES); do echo "$$package"; done; \
+	   echo "+incdir+dv/model"; \
+	   for source in $(MODEL_DPI_SRCS); do echo "$$source"; done; \
+	   echo "$(GATE_NETLIST)"; cat dv/gate/files.f dv/tb/files.f; } > $@
+
+gate_run = $(call netlist_sim_run,$(GATE_LIST),tb_zf_top,$(call test_seed,$(1)),\
+             +test=$(1) +seed=$(call test_seed,$(1)) +channel=$(CHANNEL_DIR)/$(1).txt $(2))
+
+$(GATE_RESULT): $(GATE_LIST) $(GATE_SOURCES) $(CHANNEL_DIR)/$(GATE_TEST).txt
+	$(call need_file,$(GATE_NETLIST))
+	$(call record,$@,PASS tb_zf_top,$(call gate_run,$(GATE_TEST)))
+
+$(XSTART_RESULT): $(GATE_LIST) $(GATE_SOURCES) $(CHANNEL_DIR)/$(XSTART_TEST).txt
+	$(call need_file,$(GATE_NETLIST))
+	$(call record,$@,PASS tb_zf_top,$(call gate_run,$(XSTART_TEST),+status_reads))
+
+.PHONY: gate xstart
+gate: check-tools
+	@rm -f $(GATE_RESULT)
+	@$(MAKE) --no-print-directory $(GATE_RESULT)
+	@grep -qx PASS $(GATE_RESULT)
+
+xstart: check-tools
+	@rm -f $(XSTART_RESULT)
+	@$(MAKE) --no-print-directory $(XSTART_RESULT)
+	@grep -qx PASS $(XSTART_RESULT)
+
+# ============================================================================
 # Model targets
 # ============================================================================
 
@@ -360,11 +411,11 @@ ci: check-tools
 	@$(MAKE) --no-print-directory -k ci-results || true
 	@sh dv/tests/summary.sh $(RESULT_DIR) dv/tests/known_failures.txt \
 	  $(RESULT_DIR)/lint.res $(RESULT_DIR)/elab.res $(RESULT_DIR)/mutants.res $(FORMAL_RESULTS) \
-	  $(MUTANT_PROOFS) $(RESULTS) $(RESULT_DIR)/coverage.res
+	  $(MUTANT_PROOFS) $(RESULTS) $(XSTART_RESULT) $(RESULT_DIR)/coverage.res
 
 # The proofs come first, because each takes minutes on one core.
 ci-results: $(FORMAL_RESULTS) $(MUTANT_PROOFS) $(TB_VLT) $(RESULT_DIR)/lint.res $(RESULT_DIR)/elab.res \
-  $(RESULT_DIR)/mutants.res $(RESULTS) $(RESULT_DIR)/coverage.res
+  $(RESULT_DIR)/mutants.res $(RESULTS) $(XSTART_RESULT) $(RESULT_DIR)/coverage.res
 
 $(RESULT_DIR)/lint.res: $(call list_sources,$(RTL_LIST)) dv/lint/zf_waivers.vlt dv/lint/slang.f
 	$(call record,$@,,$(MAKE) --no-print-directory lint)

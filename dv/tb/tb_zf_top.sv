@@ -24,6 +24,7 @@ module tb_zf_top;
   localparam longint ROW_LENGTH = longint'(ROW_WORDS);
   localparam int QUIET_CYCLES = 400;
   localparam int HAMMING_LIMIT = 64;
+  localparam int STATUS_GAP = 37;  // prime, so that polls move through the slot
 
   // Relock scenarios: the block admitted before the relock slot, and the
   // distance between a block's stream word and its first aligned word
@@ -127,6 +128,7 @@ module tb_zf_top;
   bit gaps;
   bit hamming_on;
   bit cfg_every_slot;
+  bit status_reads;  // STATUS and IRQ_STATUS read under traffic (+status_reads)
   int blocks;
   int offsets[$];
   longint slip_word[$];
@@ -815,6 +817,17 @@ module tb_zf_top;
     end
   endtask
 
+  // Reads of the status registers while the line runs, for the known-output
+  // check of a netlist started from x
+  task automatic status_polls(longint words);
+    logic [31:0] value;
+    while (stream_words < words) begin
+      wait_cycles(STATUS_GAP);
+      apb_read(ADDR_STATUS, value);
+      apb_read(ADDR_IRQ_STATUS, value);
+    end
+  endtask
+
   task automatic traffic();
     longint words;
     words = (FIRST_ERROR_BLOCK + longint'(blocks) + 1) * TX_WORDS;
@@ -822,6 +835,11 @@ module tb_zf_top;
       fork
         run_until_stream(words);
         slot_writes(words);
+      join
+    end else if (status_reads) begin
+      fork
+        run_until_stream(words);
+        status_polls(words);
       join
     end else begin
       run_until_stream(words);
@@ -1344,6 +1362,7 @@ module tb_zf_top;
     errors.load(channel_file);
     scrambler_frame(scrambler);
     set_scenario();
+    status_reads = $test$plusargs("status_reads");
     $display("test %s, seed %0d, %0d channel flips", test_name, seed, errors.flips);
 
     foreach (offsets[epoch]) begin

@@ -1,0 +1,2 @@
+dv/gate/fakeram_256x64.sv
+dv/gate/zf_gate_xcheck.sv
