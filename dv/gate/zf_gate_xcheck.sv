@@ -23,17 +23,15 @@ module zf_gate_xcheck
   input logic         i_irq
 );
 
-  // Edges after the end of the first reset before the checks start
-  localparam int SETTLE_CYCLES = 3;
   localparam int CONTROL_W = 7;
 
   // ==========================================================================
-  // Arming
+  // State
   // ==========================================================================
 
   logic                   reset_seen;
   logic                   armed;
-  int                     settle;
+  logic                   checking;
   longint                 checked_cycles;
   longint                 rx_words;
   longint                 tx_words;
@@ -46,27 +44,27 @@ module zf_gate_xcheck
   initial begin
     reset_seen     = 1'b0;
     armed          = 1'b0;
-    settle         = 0;
     checked_cycles = 0;
     rx_words       = 0;
     tx_words       = 0;
     reads          = 0;
   end
 
+  // The first check is at the first edge with reset released, on the outputs
+  // that the last reset edge left. Later resets keep the checks on.
   always @(posedge i_clk) begin
     if (i_rst_n === 1'b0) reset_seen <= 1'b1;
-    if (reset_seen && i_rst_n === 1'b1 && !armed) begin
-      settle <= settle + 1;
-      if (settle + 1 >= SETTLE_CYCLES) armed <= 1'b1;
-    end
+    if (reset_seen && i_rst_n === 1'b1) armed <= 1'b1;
   end
+
+  assign checking = armed || (reset_seen && i_rst_n === 1'b1);
 
   // ==========================================================================
   // Counts
   // ==========================================================================
 
   always @(posedge i_clk) begin
-    if (armed) begin
+    if (checking) begin
       checked_cycles <= checked_cycles + 1;
       if (i_rx_valid === 1'b1) rx_words <= rx_words + 1;
       if (i_line_tx_valid === 1'b1) tx_words <= tx_words + 1;
@@ -91,19 +89,19 @@ module zf_gate_xcheck
   };
 
   a_control_known :
-  assert property (@(posedge i_clk) armed |-> !$isunknown(control))
+  assert property (@(posedge i_clk) checking |-> !$isunknown(control))
   else $error("x-check: unknown control output %b", control);
 
   a_rx_data_known :
-  assert property (@(posedge i_clk) armed && i_rx_valid |-> !$isunknown(i_rx_data))
+  assert property (@(posedge i_clk) checking && i_rx_valid |-> !$isunknown(i_rx_data))
   else $error("x-check: unknown bits in an output word");
 
   a_line_tx_data_known :
-  assert property (@(posedge i_clk) armed && i_line_tx_valid |-> !$isunknown(i_line_tx_data))
+  assert property (@(posedge i_clk) checking && i_line_tx_valid |-> !$isunknown(i_line_tx_data))
   else $error("x-check: unknown bits in a line word");
 
   a_prdata_known :
-  assert property (@(posedge i_clk) armed && read_done |-> !$isunknown(i_prdata))
+  assert property (@(posedge i_clk) checking && read_done |-> !$isunknown(i_prdata))
   else $error("x-check: unknown bits in read data");
 
 endmodule
