@@ -341,3 +341,62 @@ be read, or a unit without points, fail it. ``make ci`` runs the report on
 the counts of its own Verilator runs.
 
 No line or branch is excluded.
+
+6. Netlist runs
+===============
+
+The full-size netlist that ``make synth`` writes for zf_top, with every unit
+kept in place, runs in the top-level testbench in the event-driven simulator.
+The cells are the functional models of the ASAP7 library with timing off, and
+no start state is given, so every flop and every macro word starts at x. The
+macros use ``dv/gate/fakeram_256x64.sv``, which reads the addressed word in
+every enabled cycle and drives x on its output in every other cycle. An
+unknown enable, write enable or address sets every word and the output to x.
+It differs from the platform's model only in the write, which that model ORs
+into the old word. The testbench observes zf_top at its ports only, so it
+takes the netlist unchanged. The simulator's options are given in section 4
+of the tools README.
+
+A checker bound into the testbench (``dv/gate/zf_gate_xcheck.sv``) fails the
+run at any rising edge from the first one after the end of the first reset
+where one of the following is unknown:
+
+- o_rx_valid, o_rx_sof, o_rx_in_frame, o_line_tx_valid, o_irq, o_pready or
+  o_pslverr,
+- a bit of o_rx_data or o_line_tx_data while its valid is asserted,
+- a bit of o_prdata in a read that completes without an error.
+
+The checks stay on through later resets. The checker also fails the run when
+it has seen no output word, no line word or no register read. With
+``+status_reads`` the testbench reads STATUS and IRQ_STATUS while the line
+runs, a pair of reads after every 37 idle cycles.
+
+Both runs are listed in the next table. Each rebuilds the netlist when a
+source of zf_top, the constraints or the synthesis script changes, and writes
+PASS only when the testbench ends with its pass line and no error or failed
+assertion.
+
+.. table:: Netlist runs
+
+   ===========  ============================  =================================  ======
+   Target       Scenario                      Checked                            Result
+   ===========  ============================  =================================  ======
+   gate         ``awgn``, 12 errored blocks   15,640 output words, 17,476 line   PASS
+                at the operating point, full  words, both latencies and every
+                rate                          counter against the model, and
+                                              the known outputs over 18,760
+                                              cycles
+   xstart       ``apb_first_cycle`` with      Register checks from the first     PASS
+                ``+status_reads``             cycle after reset, three clean
+                                              blocks with 260 register reads,
+                                              a reset in mid-traffic and a
+                                              write in the first cycle after
+                                              it, against the model, and the
+                                              known outputs over 12,328 cycles
+   ===========  ============================  =================================  ======
+
+The x-start check is part of ``make ci`` (``build/test/results/xstart.res``).
+``make gate`` is not, and writes ``build/gate/gate.awgn.res``. The variables
+``GATE_TEST`` and ``XSTART_TEST`` choose other scenarios. The netlist had
+738,262 cells, and each run took under two minutes of CPU time and under
+2 GB.

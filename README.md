@@ -117,8 +117,8 @@ so the receive delay of 26 rows meets that target.
 
 `make ci` runs lint, synthesis lint, the model tests, the galois cross-check,
 every unit testbench and 46 top-level scenarios in both simulators, seven
-proofs, the mutants of the joined units, the equivalence proof of mutant m47
-and the coverage report. Every
+proofs, the mutants of the joined units, the equivalence proof of mutant m47,
+the x-start check of the netlist and the coverage report. Every
 top-level scenario starts from a random state of every flop and RAM model,
 with assertions on, and the reset cases assert reset in mid-decode, mid-APB
 transfer and mid-transmit block with an access in the first cycle after it
@@ -142,6 +142,15 @@ cycles at full size, and the evaluation of a half that runs past its slot
 (doc/formal.rst). The mutant table holds 48 rows, all of joined units. 47 are
 killed, and m47 is proved equivalent by the equivalence checker (`make
 build/proof/mutant.m47.res`).
+
+The full-size netlist of `make synth` runs scenario `awgn` from x in every
+flop and macro word, bit exact against the model (`make gate`, outside CI,
+PASS).
+
+The x-start check runs the netlist from x through `apb_first_cycle` with
+status reads under traffic, and every control output is known from the first
+edge after reset (`make xstart`, part of `make ci`, PASS, doc/verification.rst
+section 6).
 
 ## Known issues
 
@@ -169,7 +178,7 @@ build/proof/mutant.m47.res`).
 - zf_xupd shows -357 ps with an ideal clock (+79 ps by the layout estimate)
   in its count chain of four decodes, and the full-size design -480 ps
   (`make synth`). Layout has not been run (`make pnr` is not set up), nor the
-  equivalence check of a netlist and the gate-level top-level test.
+  equivalence check of a netlist.
 - The residual error target is missed (`make ber`, doc/model.rst, section
   7). At the operating point the model leaves 2,974,680 payload bit errors
   per 4 x 10^9 bits with the design budgets and 1,143,089 with group budgets
