@@ -298,7 +298,8 @@ RTL_PACKAGES  := $(filter %_pkg.sv,$(RTL_FILES))
 GATE_SOURCES  := $(GATE_LOG) $(RTL_PACKAGES) $(call list_sources,dv/gate/files.f) \
                  $(call list_sources,dv/tb/files.f) $(MODEL_DPI_SRCS) $(MODEL_HDRS) $(MODEL_DPI_SVH)
 
-# The packages stand in for the RTL, and the netlist for its modules.
+# The netlist takes the place of the RTL modules. The packages stay, for the
+# testbench.
 $(GATE_LIST): $(RTL_LIST) dv/tb/files.f dv/gate/files.f $(wildcard dv/model/model.mk)
 	@mkdir -p $(@D)
 	@{ for package in $(RTL_PACKAGES); do echo "$$package"; done; \
