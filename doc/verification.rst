@@ -396,7 +396,12 @@ assertion.
    ===========  ============================  =================================  ======
 
 The x-start check is part of ``make ci`` (``build/test/results/xstart.res``).
-``make gate`` is not, and writes ``build/gate/gate.awgn.res``. The variables
-``GATE_TEST`` and ``XSTART_TEST`` choose other scenarios. The netlist had
-738,262 cells, and each run took under two minutes of CPU time and under
-2 GB.
+``make gate`` is not, and writes ``build/gate/gate.awgn.res``. The netlist had
+738,262 cells, and each run of the table took under two minutes of CPU time
+and under 2 GB.
+
+The variables ``GATE_TEST`` and ``XSTART_TEST`` choose other scenarios. Every
+other top-level scenario was also run once on the same netlist with ``make
+gate GATE_TEST=<scenario>``. All passed but ``flip_engine_tail``, which fails
+only its case check, as it does on the RTL, with every output word and counter
+matching the model.
