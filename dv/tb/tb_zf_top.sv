@@ -1252,13 +1252,18 @@ module tb_zf_top;
 
   // The scheduler keeps, in simulation only, the most cycles by which a
   // lane step came after its slot boundary.
+  // A netlist has no such record, so its runs report none.
   function automatic void report_step_late();
+`ifndef ZF_NETLIST
     int unsigned latest;
     latest = dut.u_sched.g_lane[0].u_lane.step_late_max;
     if (dut.u_sched.g_lane[1].u_lane.step_late_max > latest) begin
       latest = dut.u_sched.g_lane[1].u_lane.step_late_max;
     end
     $display("latest lane step after its boundary: %0d cycles", latest);
+`else
+    $display("latest lane step after its boundary: not recorded in a netlist run");
+`endif
   endfunction
 
   // ==========================================================================
