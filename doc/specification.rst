@@ -455,6 +455,10 @@ decode setting is on. Its settings (decode enable and iteration count) are
 those in force in the cycle in which its last word is accepted at the line
 input. Every other block passes undecoded at the same delay and is counted.
 
+The admission slot of a block is the slot whose last word is the block's last
+word. Which lane an admitted block takes is decided from the slots of the
+lanes' halves alone (section 8.2), never from the cycle in which a half ends.
+
 8.2 Slots and lanes
 -------------------
 
@@ -468,20 +472,32 @@ the lane's inner slots and outer half in its outer slots. A half belongs to
 the slot in which it is due, even when it starts or ends after that slot's
 last cycle (section 8.3).
 
-At admission, the block enters the lane that has the inner unit in the first
+At admission, the block enters the lane that has the inner unit in the next
 slot, if that lane is free. Otherwise it waits one slot and enters the other
-lane, which is then due for the inner unit and free. The lane is free when it
-is empty, when its block runs the last half of its iterations, when a relock
-has cut its block, or when its block stops at an evaluation made in the
-admission cycle or before it. With blocks arriving every six slots, every
-other block waits one slot, and the last half of any block is due at most 13
-slots (1,768 words) after its last word.
+lane, which is then due for the inner unit, if that lane is free. With ``k``
+the admission slot, the lanes are free as follows:
 
-Whether a block stops early is known only when its half has been evaluated,
-and that can be after the slot's last cycle. An admission that meets a
-non-final outer half not yet evaluated in the due lane treats the lane as
-busy. The model frees the lane if that half ends clean, so the two differ in
-this case alone, and the assertion ``a_admit_lane_settled`` reports it.
+- The lane due in slot ``k + 1`` is free if it holds no block, or if its half
+  of slot ``k`` is its block's last half. A lane holds no block at the
+  admission when its block stopped at a half due before slot ``k``, even if
+  that half was evaluated in slot ``k``.
+- The other lane, due in slot ``k + 2``, is free if it holds no block, or if
+  its half of slot ``k + 1`` is its block's last half, or if a relock in
+  slot ``k`` cuts its block.
+
+A block's last half is the outer half of iteration ``ITERATIONS``, or the half
+of the slot in which a relock cuts it (section 8.4). A block that stops early
+at its half of slot ``k`` frees its lane from the next admission on, whether
+that half is evaluated before the admission cycle or after it. Every lane has
+taken the step of slot ``k`` before the admission cycle (section 8.3), so the
+rule reads only lane state that is settled then, and ``a_admit_lane_settled``
+checks that at every admission while blocks are in decode.
+
+With blocks arriving every six slots, every other block waits one slot, and
+the last half of any block is due at most 13 slots (1,768 words) after its
+last word. Every admitted block then finds a lane, which ``a_admit_has_lane``
+checks, because a block that takes a lane at slot ``k + 1`` or ``k + 2`` runs
+at most 12 halves, and the next block on the same lane comes 12 slots later.
 
 8.3 Timing within a slot
 ------------------------
@@ -577,14 +593,20 @@ admitted block.
 The next block's syndromes start to accumulate in the cycle after a block's
 last word, so all syndromes of an admitted block move in its admission cycle
 into the banks of the lane that will decode it. That lane is free for the
-move. Its previous block has stopped, or runs its last outer half, or, for a
-block that waits, runs its last inner half and has made its last solver
-read. A last half writes neither bank of its block, so the move can happen
-while it is still open. The block then enters the lane when the last half has
-been evaluated. The waiting block's syndromes are moved only when the other
-lane's solver read is over. An admission that finds that read still open
-is refused and counted as cut, and the assertion ``a_admit_has_lane``
-reports it.
+move. Its previous block holds no bank any more, or runs its last outer
+half, or, for a block that waits, runs the inner half of its last iteration
+and has made its last solver read. A last half writes neither bank of its
+block, so the move can happen while it is still open. The block then enters
+the lane when the last half has been evaluated.
+
+The solver read of the other lane's inner half of slot ``k`` is always over
+when a waiting block moves in. That half starts at most 7 cycles after its
+boundary and makes its last solver read at most 108 cycles after its start
+(section 8.3), so the read ends by cycle 115 of the slot, and the admission
+comes at cycle 135. The RTL still checks the read at the move and refuses
+an admission that would meet it open, counting the block as cut. No stream
+that keeps the bound of section 8.3 reaches that case, and
+``a_admit_has_lane`` fails if one does.
 
 The last half of a block is the outer half of iteration ``ITERATIONS``. Its
 accepted decodes flip their bits, but add nothing to the block's inner
