@@ -122,11 +122,9 @@ package zf_pkg;
   localparam int GROUP_BUDGET_IN  = 16;                    // crossings per outer group and inner half
   localparam int GROUP_BUDGET_OUT = 12;                    // crossings per inner group and outer half
   localparam int SCHED_GROUPS    = IN_CW / INNER_ENGINES;  // inner reads per half
-  localparam int KES_RATE        = 2;                      // outer codewords per solver read cycle
+  localparam int KES_RATE        = 4;                      // outer codewords per solver read cycle
   localparam int SCHED_KES_READS = OUT_CW / KES_RATE;      // solver reads per half
   localparam int SCHED_DONE_WAIT = 1;                      // zf_outer done to a settled busy
-  localparam int SCHED_INNER_BOUND = 136;                  // cycles, inner half start to evaluation, at most
-  localparam int SCHED_OUTER_BOUND = 160;                  // cycles, outer half start to evaluation, at most
 
   // Scheduler counter and index widths, at least one bit at reduced sizes
   localparam int SCHED_GROUP_W     = (SCHED_GROUPS > 1) ? $clog2(SCHED_GROUPS) : 1;
@@ -158,6 +156,20 @@ package zf_pkg;
   localparam int OUTER_ROUND_CYCLES = 31;                 // zf_outer, search cycles of a Chien round of CHIEN_ENGINES jobs
   localparam int OUTER_ROUND_DEC    = 6;                  // zf_outer, last search cycle of a round to its first decode, at most
   localparam int TX_LATENCY    = 4;                       // zf_tx, client word k+816 to line word k
+
+  // ==========================================================================
+  // Worst-case halves at full rate
+  // ==========================================================================
+
+  // Group port writes after the first one of a full group budget
+  localparam int SCHED_IN_DRAIN    = (GROUP_BUDGET_IN + GROUP_RATE - 1) / GROUP_RATE - 1;
+  localparam int SCHED_OUT_DRAIN   = (GROUP_BUDGET_OUT + GROUP_RATE - 1) / GROUP_RATE - 1;
+
+  // Cycles from a half's step to its evaluation, at most
+  localparam int SCHED_INNER_BOUND = 1 + SCHED_GROUPS + INNER_LATENCY + 1 + XUPD_INC_LATENCY
+                                   + SCHED_IN_DRAIN + 1 + SCHED_KES_READS + 1;         // 110
+  localparam int SCHED_OUTER_BOUND = OUTER_DONE_LATENCY + XUPD_INC_LATENCY + SCHED_OUT_DRAIN
+                                   + SCHED_DONE_WAIT + 1;                              // 141
 
   localparam int APB_ADDR_W = 12;
 

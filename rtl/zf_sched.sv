@@ -97,13 +97,14 @@ module zf_sched
   logic     [1:0][SCHED_GROUP_W-1:0] lane_offset;
   logic     [1:0]                    lane_kes_read;
   logic     [1:0]                    lane_kes_send;
-  logic     [1:0][ SCHED_KES_W-1:0] lane_pair;
+  logic     [1:0][ SCHED_KES_W-1:0] lane_kes_index;
   logic     [1:0]                    lane_occupied;
   logic     [1:0]                    lane_inner_half;
   logic     [1:0]                    lane_final_half;
   logic     [1:0]                    lane_last_iter;
   logic     [1:0]                    lane_stop;
-  logic     [1:0]                    lane_decided;
+  logic     [1:0]                    lane_cut;
+  logic     [1:0]                    lane_stepped;
   logic     [1:0]                    lane_read_done;
   iter_t    [1:0]                    lane_iter;
   rx_addr_t [1:0]                    lane_base;
@@ -129,9 +130,11 @@ module zf_sched
     .i_blk_base         (i_blk_base),
     .i_lane_occupied    (lane_occupied),
     .i_lane_inner_half  (lane_inner_half),
+    .i_lane_final_half  (lane_final_half),
     .i_lane_last_iter   (lane_last_iter),
     .i_lane_stop        (lane_stop),
-    .i_lane_decided     (lane_decided),
+    .i_lane_cut         (lane_cut),
+    .i_lane_stepped     (lane_stepped),
     .i_lane_read_done   (lane_read_done),
     .i_lane_report      (lane_report),
     .i_lane_report_cut  (lane_report_cut),
@@ -277,7 +280,7 @@ module zf_sched
   // ==========================================================================
 
   in_syn_t  [1:0][INNER_ENGINES-1:0] in_head;
-  out_syn_t [1:0][              1:0] kes_head;
+  out_syn_t [1:0][     KES_RATE-1:0] kes_head;
   logic     [1:0]                    in_zero;
   logic     [1:0]                    out_zero;
 
@@ -302,7 +305,7 @@ module zf_sched
     zf_syn_bank #(
       .NUM_CW(OUT_CW),
       .SYN_W ($bits(out_syn_t)),
-      .STEP  (2)
+      .STEP  (KES_RATE)
     ) u_outer (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -367,10 +370,10 @@ module zf_sched
   // Lanes
   // ==========================================================================
 
-  lane_t          kes_lane;
-  logic           kes_send;
-  out_syn_t [1:0] kes_syn;
-  logic     [1:0] kes_dirty;
+  lane_t                    kes_lane;
+  logic                     kes_send;
+  out_syn_t [KES_RATE-1:0] kes_syn;
+  logic     [KES_RATE-1:0] kes_dirty;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
     zf_sched_lane u_lane (
@@ -397,14 +400,15 @@ module zf_sched
       .o_in_group        (lane_group[lane]),
       .o_kes_read        (lane_kes_read[lane]),
       .o_kes_send        (lane_kes_send[lane]),
-      .o_kes_index        (lane_pair[lane]),
+      .o_kes_index       (lane_kes_index[lane]),
       .o_in_offset       (lane_offset[lane]),
       .o_occupied        (lane_occupied[lane]),
       .o_inner_half      (lane_inner_half[lane]),
       .o_final_half      (lane_final_half[lane]),
       .o_last_iter       (lane_last_iter[lane]),
       .o_stop            (lane_stop[lane]),
-      .o_decided         (lane_decided[lane]),
+      .o_cut             (lane_cut[lane]),
+      .o_stepped         (lane_stepped[lane]),
       .o_read_done       (lane_read_done[lane]),
       .o_iter            (lane_iter[lane]),
       .o_base            (lane_base[lane]),
@@ -429,18 +433,18 @@ module zf_sched
   assign kes_syn  = kes_head[kes_lane];
 
   always_comb begin
-    for (int e = 0; e < 2; e++) begin
-      kes_dirty[e] = |kes_syn[e];
+    for (int c = 0; c < KES_RATE; c++) begin
+      kes_dirty[c] = |kes_syn[c];
     end
   end
 
   assign o_kes_valid     = kes_send;
-  assign o_kes_cw_valid  = kes_dirty & {2{kes_send}};
+  assign o_kes_cw_valid  = kes_dirty & {KES_RATE{kes_send}};
   assign o_kes_lane      = kes_lane;
-  assign o_kes_index      = lane_pair[kes_lane];
+  assign o_kes_index     = lane_kes_index[kes_lane];
   assign o_kes_syn       = kes_syn;
-  assign o_kes_first     = kes_send && (lane_pair[kes_lane] == '0);
-  assign o_kes_last      = kes_send && (lane_pair[kes_lane] == SCHED_KES_W'(SCHED_KES_READS - 1));
+  assign o_kes_first     = kes_send && (lane_kes_index[kes_lane] == '0);
+  assign o_kes_last      = kes_send && (lane_kes_index[kes_lane] == SCHED_KES_W'(SCHED_KES_READS - 1));
 
   // ==========================================================================
   // Half control

@@ -21,9 +21,11 @@ module zf_sched_ctrl
   // Lane state
   input logic [1:0]                        i_lane_occupied,
   input logic [1:0]                        i_lane_inner_half,
+  input logic [1:0]                        i_lane_final_half,
   input logic [1:0]                        i_lane_last_iter,
   input logic [1:0]                        i_lane_stop,
-  input logic [1:0]                        i_lane_decided,
+  input logic [1:0]                        i_lane_cut,
+  input logic [1:0]                        i_lane_stepped,
   input logic [1:0]                        i_lane_read_done,
   input logic [1:0]                        i_lane_report,
   input logic [1:0]                        i_lane_report_cut,
@@ -102,10 +104,15 @@ module zf_sched_ctrl
   // Admission
   // ==========================================================================
 
-  // The block enters the lane due for the inner unit in the next slot if that
-  // lane is free by then. Otherwise it waits one slot and takes the other
-  // lane, whose block must then be in its last outer half. Its syndromes move
-  // into that lane's banks now, so the lane's solver read must be over.
+  // The block enters the lane due for the inner unit in the next slot if
+  // that lane runs no block or its last half now. Otherwise it waits one slot
+  // for the other lane, whose next half must be its last. Both are decided
+  // from the slot of each half, never from an early stop of this slot, so
+  // the outcome does not depend on when a half is evaluated.
+  //
+  // A waiting block's syndromes move into the other lane's banks now. That
+  // lane's solver read always ends before the slot end under the lane bound,
+  // and the read test below only guards the banks if it did not.
   lane_t due_lane;
   lane_t other_lane;
   logic  due_free;
@@ -121,10 +128,10 @@ module zf_sched_ctrl
 
   assign due_lane = running ? lane_t'(!slot_odd_r) : lane_t'(0);
   assign other_lane = !due_lane;
-  assign due_free = !i_lane_occupied[due_lane] || i_lane_stop[due_lane];
-  assign other_free = !i_lane_occupied[other_lane] || i_lane_stop[other_lane] ||
-                      (i_lane_inner_half[other_lane] && i_lane_last_iter[other_lane] &&
-                       i_lane_read_done[other_lane]);
+  assign due_free = !i_lane_occupied[due_lane] || i_lane_final_half[due_lane] || i_lane_cut[due_lane];
+  assign other_free = (!i_lane_occupied[other_lane] || i_lane_cut[other_lane] ||
+                       (i_lane_inner_half[other_lane] && i_lane_last_iter[other_lane])) &&
+                      i_lane_read_done[other_lane];
   assign hold_free = !hold_wait_r;
   assign direct = due_free;
   assign wait_slot = !due_free && other_free;
@@ -299,11 +306,15 @@ module zf_sched_ctrl
   a_drop_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_r |-> !drop_pend_r || take_drop);
 
-  // The due lane's stop is known at admission. A non-final outer half that
-  // has not been evaluated could still end clean, which would free the lane.
+  // Both lanes have taken the step of this slot's boundary at admission.
   a_admit_lane_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      admit && running |-> i_lane_decided[due_lane]);
+      admit && running |-> &i_lane_stepped);
+
+  // A lane that the admission frees by its last half stops at that half.
+  a_free_lane_stops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && direct && i_lane_occupied[due_lane] |-> i_lane_stop[due_lane]);
 
   a_admit_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) admit |-> i_blk_cfg.decode_en);

@@ -30,7 +30,7 @@ module zf_sched_lane
   input logic                                  i_inner_zero,
   input logic    [$clog2(INNER_ENGINES+1)-1:0] i_read_dirty,
   input logic    [$clog2(INNER_ENGINES+1)-1:0] i_in_clears,
-  input logic    [                        1:0] i_kes_dirty,
+  input logic    [               KES_RATE-1:0] i_kes_dirty,
   input logic                                  i_out_clear,
   input out_cw_t                               i_out_clear_cw,
 
@@ -48,7 +48,8 @@ module zf_sched_lane
   output logic     o_final_half,
   output logic     o_last_iter,
   output logic     o_stop,
-  output logic     o_decided,
+  output logic     o_cut,
+  output logic     o_stepped,
   output logic     o_read_done,
   output iter_t    o_iter,
   output rx_addr_t o_base,
@@ -71,7 +72,7 @@ module zf_sched_lane
   localparam int HALF_LIMIT = 2 * SCHED_OUTER_BOUND;
   localparam int HALF_W = $clog2(HALF_LIMIT + 1);
   localparam logic [SCHED_GROUP_W-1:0] LAST_GROUP = SCHED_GROUP_W'(SCHED_GROUPS - 1);
-  localparam logic [SCHED_KES_W-1:0] LAST_PAIR = SCHED_KES_W'(SCHED_KES_READS - 1);
+  localparam logic [SCHED_KES_W-1:0] LAST_READ = SCHED_KES_W'(SCHED_KES_READS - 1);
 
   typedef enum logic [3:0] {
     PH_IDLE,
@@ -103,11 +104,11 @@ module zf_sched_lane
   logic                         kes_send_r;
   logic                         stop_r;
   logic     [SCHED_GROUP_W-1:0] group_r;
-  logic     [ SCHED_KES_W-1:0] pair_r;
+  logic     [ SCHED_KES_W-1:0] kes_index_r;
   logic     [SCHED_GROUP_W-1:0] in_offset_r;
   logic     [      DRAIN_W-1:0] drain_r;
   logic     [       WAIT_W-1:0] wait_r;
-  logic     [        GAP_W-1:0] since_pair_r;
+  logic     [        GAP_W-1:0] since_read_r;
   logic     [       OUT_CW-1:0] pending_r;
   logic     [       OUT_CW-1:0] solved_r;
   logic     [   IN_COUNT_W-1:0] count_inner_r;
@@ -137,7 +138,7 @@ module zf_sched_lane
   assign landed      = !i_busy && !i_update;
   assign final_half  = occupied_r && !inner_half_r && (iter_r == iterations_r);
   assign in_last     = (phase_r == PH_IN_READ) && (group_r == LAST_GROUP);
-  assign kes_last    = (phase_r == PH_KES_READ) && (pair_r == LAST_PAIR);
+  assign kes_last    = (phase_r == PH_KES_READ) && (kes_index_r == LAST_READ);
   assign clean       = !final_half && i_inner_zero && (unsolved_sum == '0);
   assign evaluated   = (phase_r == PH_EVAL) || (phase_r == PH_DONE);
   assign eval_clean  = (phase_r == PH_EVAL) && clean;
@@ -159,7 +160,7 @@ module zf_sched_lane
   assign enter       = (i_boundary && i_enter) || (owed_r && enter_owed_r);
   assign stays       = enter || (occupied_r && !retire);
   assign commit_due  = occupied_r && inner_half_r && !retire;
-  assign gap_kept    = since_pair_r == GAP_W'(OUTER_COMMIT_GAP);
+  assign gap_kept    = since_read_r == GAP_W'(OUTER_COMMIT_GAP);
   assign resting     = (phase_r == PH_IDLE) || (phase_r == PH_DONE);
   assign settled     = resting && (!commit_due || (gap_kept && i_outer_idle));
   assign step        = settled && (i_boundary || owed_r);
@@ -201,11 +202,11 @@ module zf_sched_lane
       kes_send_r    <= 1'b0;
       stop_r        <= 1'b0;
       group_r       <= '0;
-      pair_r        <= '0;
+      kes_index_r   <= '0;
       in_offset_r   <= '0;
       drain_r       <= '0;
       wait_r        <= '0;
-      since_pair_r  <= '0;
+      since_read_r  <= '0;
       count_inner_r <= '0;
       live_inner_r  <= '0;
       count_outer_r <= '0;
@@ -218,8 +219,8 @@ module zf_sched_lane
       kes_send_r   <= 1'b0;
       stop_r       <= 1'b0;
       group_r      <= '0;
-      pair_r       <= '0;
-      since_pair_r <= '0;
+      kes_index_r  <= '0;
+      since_read_r <= '0;
       if (enter) begin
         occupied_r   <= 1'b1;
         iter_r       <= iter_t'(1);
@@ -263,14 +264,14 @@ module zf_sched_lane
         kes_send_r <= !(cut_r || relock_now);
       end
       if (phase_r == PH_KES_READ) begin
-        pair_r <= pair_r + SCHED_KES_W'(1);
+        kes_index_r <= kes_index_r + SCHED_KES_W'(1);
       end
 
-      // Age of the last solver pair, for the commit gap
+      // Age of the last solver read, for the commit gap
       if (kes_last && kes_send_r) begin
-        since_pair_r <= GAP_W'(1);
-      end else if (since_pair_r != '0 && !gap_kept) begin
-        since_pair_r <= since_pair_r + GAP_W'(1);
+        since_read_r <= GAP_W'(1);
+      end else if (since_read_r != '0 && !gap_kept) begin
+        since_read_r <= since_read_r + GAP_W'(1);
       end
 
       // Outer landing
@@ -306,7 +307,8 @@ module zf_sched_lane
   // Half length
   // ==========================================================================
 
-  // Cycles from the step to the evaluation, held once the half is done
+  // Cycles from the step to the evaluation, the evaluation cycle included,
+  // held once the half is done
   logic [HALF_W-1:0] half_cycles_r;
   logic              half_open;
   logic              half_in_bound;
@@ -318,7 +320,7 @@ module zf_sched_lane
     if (!i_rst_n) begin
       half_cycles_r <= '0;
     end else if (step) begin
-      half_cycles_r <= '0;
+      half_cycles_r <= HALF_W'(1);
     end else if (half_open && (half_cycles_r != HALF_W'(HALF_LIMIT))) begin
       half_cycles_r <= half_cycles_r + HALF_W'(1);
     end
@@ -337,9 +339,10 @@ module zf_sched_lane
       solved_r  <= '0;
     end else begin
       if (phase_r == PH_KES_READ) begin
-        pending_r[2*pair_r]   <= i_kes_dirty[0];
-        pending_r[2*pair_r+1] <= i_kes_dirty[1];
-        solved_r              <= '0;
+        for (int c = 0; c < KES_RATE; c++) begin
+          pending_r[KES_RATE*kes_index_r+c] <= i_kes_dirty[c];
+        end
+        solved_r <= '0;
       end else if (i_out_clear) begin
         solved_r[i_out_clear_cw] <= 1'b1;
       end
@@ -362,13 +365,14 @@ module zf_sched_lane
   assign o_in_offset    = in_offset_r;
   assign o_kes_read     = (phase_r == PH_KES_READ);
   assign o_kes_send     = kes_send_r;
-  assign o_kes_index     = pair_r;
+  assign o_kes_index    = kes_index_r;
   assign o_occupied     = occupied_r;
   assign o_inner_half   = inner_half_r;
   assign o_final_half   = final_half;
   assign o_last_iter    = occupied_r && (iter_r == iterations_r);
   assign o_stop         = occupied_r && stop_known;
-  assign o_decided      = !occupied_r || evaluated || o_stop;
+  assign o_cut          = occupied_r && (cut_r || relock_now);
+  assign o_stepped      = !owed_r;
   assign o_read_done    = !occupied_r || !inner_half_r || evaluated;
   assign o_iter         = iter_r;
   assign o_base         = base_r;
@@ -415,7 +419,7 @@ module zf_sched_lane
   a_half_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (phase_r == PH_EVAL) |-> half_in_bound);
 
-  // A commit keeps the outer decoder's gap after the last solver pair.
+  // A commit keeps the outer decoder's gap after the last solver read.
   a_commit_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_commit |-> gap_kept && kes_send_r && i_outer_idle);
