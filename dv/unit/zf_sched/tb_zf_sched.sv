@@ -5,8 +5,11 @@
 
 `include "zf_model_dpi.svh"
 
-module tb_zf_sched;
+module tb_zf_sched
   import zf_pkg::*;
+#(
+  parameter bit BOUND_ONLY = 1'b0
+);
 
   localparam int MAX_CYCLES = 400000;
   // Chien rounds of the stand-in outer decoder, placed so that the last of
@@ -37,10 +40,10 @@ module tb_zf_sched;
   in_tag_t                                                       in_tag;
   in_syn_t  [INNER_ENGINES-1:0]                                  in_syn;
   logic                                                          kes_valid;
-  logic     [              1:0]                                  kes_cw_valid;
+  logic     [     KES_RATE-1:0]                                  kes_cw_valid;
   lane_t                                                         kes_lane;
-  logic     [              4:0]                                  kes_pair;
-  out_syn_t [              1:0]                                  kes_syn;
+  logic     [  SCHED_KES_W-1:0]                                  kes_index;
+  out_syn_t [     KES_RATE-1:0]                                  kes_syn;
   logic                                                          kes_first;
   logic                                                          kes_last;
   logic                                                          commit_start;
@@ -96,7 +99,7 @@ module tb_zf_sched;
     .o_kes_valid      (kes_valid),
     .o_kes_cw_valid   (kes_cw_valid),
     .o_kes_lane       (kes_lane),
-    .o_kes_index       (kes_pair),
+    .o_kes_index      (kes_index),
     .o_kes_syn        (kes_syn),
     .o_kes_first      (kes_first),
     .o_kes_last       (kes_last),
@@ -288,7 +291,7 @@ module tb_zf_sched;
   int     hold_blk;
   int     hold_lane;
   int     groups_seen         [2];
-  int     pairs_seen          [2];
+  int     reads_seen          [2];
   bit     kes_seen            [2];
   bit     hold_drop_seen;
 
@@ -331,13 +334,24 @@ module tb_zf_sched;
   int     halves_outer;
   int     late_clears;
   int     outer_decodes;
-  int     last_kes_pair;
+  int     last_kes_read;
   int     min_commit_gap;
   int     outer_chien;
   int     inner_incs;
   int     outer_incs;
   int     busiest_port;
   bit     report_halves;
+
+  // Admission by slots: the due lane's block that kept a new block waiting,
+  // its early stops in that slot before and after the admission cycle, and
+  // the smallest gap from the other lane's last solver read to an admission
+  // that moves a waiting block into its banks
+  int     watch_blk;
+  int     admit_stops_before;
+  int     admit_stops_after;
+  int     last_read_at        [2];
+  int     min_read_margin;
+  int     commits_late;
 
   function automatic bit running();
     return lane_blk[0] != NONE || lane_blk[1] != NONE || hold_blk != NONE;
@@ -388,6 +402,12 @@ module tb_zf_sched;
   bit                kes_have      [2] [OUT_CW];
   bit         [95:0] kes_store     [2] [OUT_CW];
 
+  // Stand-ins at their worst latencies: the outer decoder's done at the
+  // bound after every commit, and each lane's busy held for the increment
+  // latency and the drain of a full group budget after its last result
+  bit                worst_timing;
+  int                busy_until    [2];
+
   task automatic push_update(upd_kind_t kind, int lane, int cw, bit [95:0] data);
     upd_t u;
     u.kind = kind;
@@ -422,6 +442,7 @@ module tb_zf_sched;
     end
     while (inner_jobs.size() != 0 && inner_jobs[0].due <= cycle) begin
       job = inner_jobs.pop_front();
+      if (worst_timing) busy_until[job.lane] = cycle + XUPD_INC_LATENCY + SCHED_IN_DRAIN;
       for (int e = 0; e < 4; e++) begin
         if (!job.valid[e]) continue;
         cw       = 4 * job.group + e;
@@ -487,7 +508,15 @@ module tb_zf_sched;
       last_delivery = dec.ready;
       outer_decs.push_back(dec);
     end
-    outer_done_at = (outer_decs.size() == 0) ? cycle + 1 : last_delivery;
+    if (worst_timing) begin
+      foreach (outer_decs[k]) begin
+        if (outer_decs[k].lane == lane) outer_decs[k].ready += cycle + OUTER_DONE_LATENCY - last_delivery;
+      end
+      last_delivery = cycle + OUTER_DONE_LATENCY;
+      outer_done_at = last_delivery;
+    end else begin
+      outer_done_at = (outer_decs.size() == 0) ? cycle + 1 : last_delivery;
+    end
     outer_decodes += closed_list.size() + chien_list.size();
     outer_chien += chien_list.size();
     if (report_halves && chien_list.size() != 0) begin
@@ -508,10 +537,10 @@ module tb_zf_sched;
     int                inner_degree;
     bit         [39:0] inc;
     if (kes_valid) begin
-      for (int e = 0; e < 2; e++) begin
+      for (int e = 0; e < KES_RATE; e++) begin
         if (kes_cw_valid[e]) begin
-          kes_have[kes_lane][2*kes_pair+e]  = 1'b1;
-          kes_store[kes_lane][2*kes_pair+e] = kes_syn[e];
+          kes_have[kes_lane][KES_RATE*kes_index+e]  = 1'b1;
+          kes_store[kes_lane][KES_RATE*kes_index+e] = kes_syn[e];
         end
       end
     end
@@ -519,7 +548,7 @@ module tb_zf_sched;
       for (int cw = 0; cw < OUT_CW; cw++) kes_have[discard_lane][cw] = 1'b0;
     end
     if (commit_start) begin
-      min_commit_gap = (cycle - last_kes_pair < min_commit_gap) ? cycle - last_kes_pair : min_commit_gap;
+      min_commit_gap = (cycle - last_kes_read < min_commit_gap) ? cycle - last_kes_read : min_commit_gap;
       outer_commit(int'(commit_lane));
     end
     outer_done      = 1'b0;
@@ -537,6 +566,7 @@ module tb_zf_sched;
       end
     end
     if (outer_done_at == cycle) begin
+      if (worst_timing) busy_until[outer_done_to] = cycle + XUPD_INC_LATENCY + SCHED_OUT_DRAIN;
       outer_done                = 1'b1;
       outer_done_lane           = lane_t'(outer_done_to);
       outer_wait[outer_done_to] = 1'b1;
@@ -630,20 +660,21 @@ module tb_zf_sched;
           out_clear_taken = 1'b1;
         end
         default: begin
-          // Group port and its sub-port by the codeword index within the group
-          if (u.kind == UPD_IN_INC) begin
-            group = u.cw / IN_GROUP_CW;
-            sub   = (u.cw % IN_GROUP_CW) % GROUP_RATE;
-          end else begin
-            group = u.cw % UPD_GROUPS;
-            sub   = (u.cw / UPD_GROUPS) % GROUP_RATE;
+          // Group port, and the sub-port that already carries the codeword
+          // this cycle or else the first free one
+          group = (u.kind == UPD_IN_INC) ? u.cw / IN_GROUP_CW : u.cw % UPD_GROUPS;
+          sub   = NONE;
+          for (int r = 0; r < GROUP_RATE; r++) begin
+            if (sub == NONE && port_cw[kind][group][r] == u.cw) sub = r;
           end
-          if (port_cw[kind][group][sub] == NONE) begin
-            port_cw[kind][group][sub] = u.cw;
-          end else if (port_cw[kind][group][sub] != u.cw) begin
+          for (int r = 0; r < GROUP_RATE; r++) begin
+            if (sub == NONE && port_cw[kind][group][r] == NONE) sub = r;
+          end
+          if (sub == NONE) begin
             keep.push_back(u);
             continue;
           end
+          port_cw[kind][group][sub] = u.cw;
           if (u.kind == UPD_IN_INC) begin
             in_inc_valid[group][sub] = 1'b1;
             in_inc_lane[group][sub]  = lane_t'(u.lane);
@@ -671,6 +702,9 @@ module tb_zf_sched;
     // Busy while anything of the lane is left or still in an engine
     xupd_busy = '0;
     foreach (updates[k]) xupd_busy[updates[k].lane] = 1'b1;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (worst_timing && cycle <= busy_until[lane]) xupd_busy[lane] = 1'b1;
+    end
 
     for (int lane = 0; lane < 2; lane++) begin
       if (outer_wait[lane] && !xupd_busy[lane] && outer_decs.size() == 0) begin
@@ -721,22 +755,23 @@ module tb_zf_sched;
         $fatal(1, "cycle %0d: lane %0d KES read in its outer slot", cycle, lane);
       if (groups_seen[lane] != SCHED_GROUPS)
         $fatal(1, "cycle %0d: KES before the inner half", cycle);
-      if (pairs_seen[lane] == 0 && (pend[lane] ? pend_cut[lane] : slot_cut))
+      if (reads_seen[lane] == 0 && (pend[lane] ? pend_cut[lane] : slot_cut))
         $fatal(1, "cycle %0d: KES read after a relock", cycle);
-      if (int'(kes_pair) != pairs_seen[lane]) $fatal(1, "cycle %0d: KES pair %0d", cycle, kes_pair);
-      if (kes_first != (pairs_seen[lane] == 0) || kes_last != (pairs_seen[lane] == SCHED_KES_READS - 1)) begin
+      if (int'(kes_index) != reads_seen[lane]) $fatal(1, "cycle %0d: KES read %0d", cycle, kes_index);
+      if (kes_first != (reads_seen[lane] == 0) || kes_last != (reads_seen[lane] == SCHED_KES_READS - 1)) begin
         $fatal(1, "cycle %0d: KES first or last flag", cycle);
       end
       b = blocks[lane_blk[lane]];
-      for (int e = 0; e < 2; e++) begin
-        cw = 2 * pairs_seen[lane] + e;
+      for (int e = 0; e < KES_RATE; e++) begin
+        cw = KES_RATE * reads_seen[lane] + e;
         if (kes_syn[e] !== b.outer[cw] || kes_cw_valid[e] !== (b.outer[cw] != '0)) begin
           $fatal(1, "cycle %0d: block %0d outer codeword %0d read %h valid %b, expected %h", cycle,
                  b.id, cw, kes_syn[e], kes_cw_valid[e], b.outer[cw]);
         end
       end
-      pairs_seen[lane]++;
-      last_kes_pair   = cycle;
+      reads_seen[lane]++;
+      last_kes_read      = cycle;
+      last_read_at[lane] = cycle;
       kes_seen[lane]  = 1'b1;
       inner_end[lane] = cycle - due_start[lane];
     end
@@ -793,22 +828,6 @@ module tb_zf_sched;
     seen_uncorr_outer += longint'(uncorr_outer);
   endtask
 
-  // Inner half complete in the testbench's view: all reads done and nothing
-  // of the lane left in the stand-ins
-  function automatic bit lane_quiet(int lane);
-    foreach (updates[k]) if (updates[k].lane == lane) return 1'b0;
-    foreach (inner_jobs[k]) if (inner_jobs[k].lane == lane) return 1'b0;
-    return 1'b1;
-  endfunction
-
-  function automatic bit half_landed(int lane);
-    if (lane_inner[lane]) begin
-      return groups_seen[lane] == SCHED_GROUPS && lane_quiet(lane) &&
-        (pairs_seen[lane] == SCHED_KES_READS || pairs_seen[lane] == 0);
-    end
-    return !outer_wait[lane] && outer_land[lane] != NONE;
-  endfunction
-
   // The step that a lane owes: evaluate its half, retire or go on, enter
   task automatic lane_step(int lane);
     block_c b;
@@ -818,7 +837,7 @@ module tb_zf_sched;
       if (lane_inner[lane]) begin
         if (groups_seen[lane] != SCHED_GROUPS)
           $fatal(1, "cycle %0d: lane %0d inner half short", cycle, lane);
-        if (pairs_seen[lane] != SCHED_KES_READS && !(pairs_seen[lane] == 0 && pend_cut[lane])) begin
+        if (reads_seen[lane] != SCHED_KES_READS && !(reads_seen[lane] == 0 && pend_cut[lane])) begin
           $fatal(1, "cycle %0d: lane %0d KES read short", cycle, lane);
         end
         max_inner_half = (inner_end[lane] > max_inner_half) ? inner_end[lane] : max_inner_half;
@@ -835,6 +854,10 @@ module tb_zf_sched;
       end
       stop = pend_cut[lane] || block_clean(b) ||
         (!lane_inner[lane] && lane_iter_ref[lane] == b.iterations);
+      if (stop && !pend_cut[lane] && !lane_inner[lane] && block_clean(b) && b.id == watch_blk) begin
+        if (outer_land[lane] < pend_slot[lane] - 1 - due_start[lane]) admit_stops_before++;
+        else admit_stops_after++;
+      end
       if (stop) begin
         if (pend_cut[lane]) expect_cut++;
         else expect_decoded++;
@@ -844,13 +867,14 @@ module tb_zf_sched;
         lane_blk[lane]       = NONE;
       end else if (lane_inner[lane]) begin
         expect_commit[lane] = 1'b1;
-        if (cycle - last_kes_pair < OUTER_COMMIT_GAP)
+        if (cycle != pend_slot[lane]) commits_late++;
+        if (cycle - last_kes_read < OUTER_COMMIT_GAP)
           $fatal(
             1,
-            "cycle %0d: lane %0d commit %0d cycles after its last pair",
+            "cycle %0d: lane %0d commit %0d cycles after its last solver read",
             cycle,
             lane,
-            cycle - last_kes_pair
+            cycle - last_kes_read
           );
       end else begin
         lane_iter_ref[lane]++;
@@ -864,7 +888,7 @@ module tb_zf_sched;
     lane_inner[lane] = (int'(slot_odd) == lane);
     expect_half_start[lane] = lane_blk[lane] != NONE;
     groups_seen[lane] = 0;
-    pairs_seen[lane] = 0;
+    reads_seen[lane] = 0;
     kes_seen[lane] = 1'b0;
     inner_end[lane] = 0;
     outer_land[lane] = NONE;
@@ -906,14 +930,14 @@ module tb_zf_sched;
       if (pend[lane]) $fatal(1, "cycle %0d: lane %0d still owes the last step", cycle, lane);
     end
 
-    // A lane is free for the new block if it is empty or its block stops now,
-    // as far as that is known at the slot end
+    // Admission by slots: a lane is free if it is empty, or if the half of
+    // this slot (due lane) or of the next slot (other lane) is its block's
+    // last. An early stop in this slot counts from the next admission on.
     for (int lane = 0; lane < 2; lane++) begin
       free[lane] = 1'b1;
       if (lane_blk[lane] == NONE) continue;
       b = blocks[lane_blk[lane]];
-      free[lane] = slot_cut || (!lane_inner[lane] && lane_iter_ref[lane] == b.iterations) ||
-        (half_landed(lane) && block_clean(b));
+      free[lane] = slot_cut || (lane_iter_ref[lane] == b.iterations);
     end
 
     new_parity = restart ? 1'b0 : !slot_odd;
@@ -928,13 +952,22 @@ module tb_zf_sched;
       end else begin
         due   = restart ? 0 : int'(new_parity);
         other = 1 - due;
+        if (lane_blk[due] != NONE && lane_inner[due]) $fatal(1, "cycle %0d: due lane inner", cycle);
         if (free[due]) begin
           enter_lane = due;
         end else begin
-          other_ok = free[other] ||
-                     (lane_inner[other] && lane_iter_ref[other] == blocks[lane_blk[other]].iterations
-                      && pairs_seen[other] == SCHED_KES_READS);
+          watch_blk = lane_blk[due];
+          other_ok = free[other];
           if (!other_ok) $fatal(1, "cycle %0d: scenario leaves block %0d no lane", cycle, new_id);
+
+          // The other lane's solver read is over before its banks take the
+          // waiting block.
+          if (lane_blk[other] != NONE && !slot_cut) begin
+            if (reads_seen[other] != SCHED_KES_READS)
+              $fatal(1, "cycle %0d: lane %0d solver read open at admission", cycle, other);
+            min_read_margin = (cycle - last_read_at[other] < min_read_margin) ?
+              cycle - last_read_at[other] : min_read_margin;
+          end
         end
       end
     end
@@ -1001,7 +1034,7 @@ module tb_zf_sched;
       lane_inner[lane]        = 1'b0;
       lane_iter_ref[lane]     = 1;
       groups_seen[lane]       = 0;
-      pairs_seen[lane]        = 0;
+      reads_seen[lane]        = 0;
       kes_seen[lane]          = 1'b0;
       outer_wait[lane]        = 1'b0;
       outer_land[lane]        = NONE;
@@ -1014,6 +1047,7 @@ module tb_zf_sched;
       pend_enter[lane]        = NONE;
       pend_slot[lane]         = 0;
       due_start[lane]         = 0;
+      busy_until[lane]        = NONE;
       for (int cw = 0; cw < OUT_CW; cw++) kes_have[lane][cw] = 1'b0;
     end
     expect_decoded      = seen_decoded;
@@ -1298,7 +1332,7 @@ module tb_zf_sched;
       "R8 worst case, %0d%% idle: inner half ends by slot cycle %0d, outer half lands by %0d",
       gaps, max_inner_half, max_outer_half);
     $display(
-      "R8 worst case, %0d%% idle: smallest gap from the last KES pair to its commit %0d cycles",
+      "R8 worst case, %0d%% idle: smallest gap from the last KES read to its commit %0d cycles",
       gaps, min_commit_gap);
     $display("R8 worst case, %0d%% idle: latest lane step %0d cycles after its boundary", gaps,
              max_late);
@@ -1370,6 +1404,94 @@ module tb_zf_sched;
     $display("odd slot: done at cycle %0d", cycle);
   endtask
 
+
+  // Admission by slots (design review R25, T5): block A converges in the
+  // outer half of its third iteration with nine Chien decodes, and block B
+  // ends in that slot. Lane 0 is due for B and is not free, whatever the
+  // half's outcome, so B waits for lane 1, and a relock in the next slot
+  // drops it. With worst timing the half is evaluated after the admission
+  // cycle, otherwise before it.
+  task automatic scenario_admit_slots(bit worst);
+    block_c list    [$];
+    block_c b;
+    int     degrees [$];
+    int     outer_cw;
+    int     first;
+    gap_pct            = 0;
+    worst_timing       = worst;
+    admit_stops_before = 0;
+    admit_stops_after  = 0;
+    watch_blk          = NONE;
+
+    // Outer codeword 7a + 3 has four errors shared with inner codewords that
+    // carry four errors each, refused in iterations 1 and 2, and five on
+    // its own parity, so it decodes only after the third inner half.
+    b = new_block(MAX_ITER, 1'b1);
+    for (int a = 0; a < 9; a++) begin
+      outer_cw = (7 * a + 3) % OUT_CW;
+      for (int k = 0; k < 4; k++) begin
+        shared_bits(outer_cw, 20 * ((a + k) % 9) + 5, 1, degrees);
+        add_payload_error(b, outer_cw, degrees[0]);
+      end
+      for (int k = 0; k < 5; k++) add_outer_parity_error(b, outer_cw, 11 * k + a);
+    end
+    list.push_back(b);
+    b = new_block(MAX_ITER, 1'b1);
+    add_stuck_core(b, 17, 41);
+    list.push_back(b);
+    first = 70;
+    plan_blocks(first, list);
+    relock_at.push_back(first + 1 + SLOTS_PER_BLOCK * SLOT_WORDS + 10);
+    run_until_idle(1);
+    worst_timing = 1'b0;
+    if (admit_stops_before + admit_stops_after != 1) begin
+      $fatal(1, "admission by slots: %0d early stops met an admission, expected 1",
+             admit_stops_before + admit_stops_after);
+    end
+    if (worst ? admit_stops_after != 1 : admit_stops_before != 1) begin
+      $fatal(1, "admission by slots: the stop was evaluated on the wrong side of the admission");
+    end
+    $display("admission by slots, %s timing: early stop %s the admission cycle, done at cycle %0d",
+             worst ? "worst" : "stand-in", worst ? "after" : "before", cycle);
+  endtask
+
+  // Both worst-case halves back to back in every iteration: blocks that
+  // never converge, at full rate, with the stand-ins at their worst
+  // latencies. Every commit must come in its boundary cycle, and every
+  // inner step at most SCHED_OUTER_BOUND + 1 cycles after its outer half's
+  // commit.
+  task automatic scenario_bound();
+    block_c list[$];
+    block_c b;
+    int     late_limit;
+    gap_pct         = 0;
+    worst_timing    = 1'b1;
+    max_late        = 0;
+    commits_late    = 0;
+    min_read_margin = MAX_CYCLES;
+    min_commit_gap  = MAX_CYCLES;
+    for (int k = 0; k < 6; k++) begin
+      b = new_block(MAX_ITER, 1'b1);
+      add_stuck_core(b, (5 * k + 3) % OUT_CW, (11 * k + 7) % IN_CW);
+      add_random_errors(b, 30);
+      list.push_back(b);
+    end
+    plan_blocks(40, list);
+    run_until_idle(1);
+    worst_timing = 1'b0;
+    late_limit   = SCHED_OUTER_BOUND + 1 - SLOT_WORDS;
+    $display("worst halves back to back: latest lane step %0d cycles after its boundary (bound %0d)",
+             max_late, late_limit);
+    $display("worst halves back to back: %0d commits after their boundary cycle", commits_late);
+    $display("worst halves back to back: smallest gap from the last KES read to its commit %0d cycles",
+             min_commit_gap);
+    $display("worst halves back to back: admission %0d cycles after the other lane's last KES read",
+             min_read_margin);
+    if (commits_late != 0 || max_late > late_limit || min_read_margin == MAX_CYCLES) begin
+      $fatal(1, "worst halves back to back do not keep the lane bound");
+    end
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1395,11 +1517,23 @@ module tb_zf_sched;
     outer_incs        = 0;
     busiest_port      = 0;
     report_halves     = 1'b0;
-    last_kes_pair     = 0;
+    last_kes_read     = 0;
     max_late          = 0;
     min_commit_gap    = MAX_CYCLES;
+    worst_timing      = 1'b0;
+    busy_until        = '{NONE, NONE};
+    last_read_at      = '{0, 0};
+    watch_blk         = NONE;
+    min_read_margin   = MAX_CYCLES;
+    commits_late      = 0;
     rst_n             = 1'b0;
     apply_reset();
+
+    if (BOUND_ONLY) begin
+      scenario_bound();
+      $display("PASS tb_zf_sched_bound");
+      $finish;
+    end
 
     scenario_mixed(0);
     apply_reset();
@@ -1420,7 +1554,7 @@ module tb_zf_sched;
     $display(
       "outer decodes %0d (Chien %0d), increments %0d inner and %0d outer, up to %0d in one cycle",
       outer_decodes, outer_chien, inner_incs, outer_incs, busiest_port);
-    $display("smallest gap from the last KES pair to its commit: %0d cycles (zf_outer needs %0d)",
+    $display("smallest gap from the last KES read to its commit: %0d cycles (zf_outer needs %0d)",
              min_commit_gap, OUTER_COMMIT_GAP);
     $display("latest lane step: %0d cycles after its boundary", max_late);
     apply_reset();
@@ -1431,6 +1565,10 @@ module tb_zf_sched;
     scenario_r8(0);
     apply_reset();
     scenario_odd_slot();
+    apply_reset();
+    scenario_admit_slots(1'b0);
+    apply_reset();
+    scenario_admit_slots(1'b1);
     $display("PASS tb_zf_sched");
     $finish;
   end
