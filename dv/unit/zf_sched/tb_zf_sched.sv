@@ -1417,7 +1417,9 @@ module tb_zf_sched
     int     degrees [$];
     int     outer_cw;
     int     first;
+    int     chien_before;
     gap_pct            = 0;
+    chien_before       = outer_chien;
     worst_timing       = worst;
     admit_stops_before = 0;
     admit_stops_after  = 0;
@@ -1450,6 +1452,9 @@ module tb_zf_sched
     end
     if (worst ? admit_stops_after != 1 : admit_stops_before != 1) begin
       $fatal(1, "admission by slots: the stop was evaluated on the wrong side of the admission");
+    end
+    if (outer_chien - chien_before != 9) begin
+      $fatal(1, "admission by slots: %0d Chien decodes, expected 9", outer_chien - chien_before);
     end
     $display("admission by slots, %s timing: early stop %s the admission cycle, done at cycle %0d",
              worst ? "worst" : "stand-in", worst ? "after" : "before", cycle);
