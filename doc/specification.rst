@@ -512,7 +512,7 @@ A half ends when its last update has landed. The scheduler then evaluates it
 starts at the later of two events: the slot boundary at which it is due, and
 the evaluation of the lane's previous half. An outer half starts with its
 commit to the outer decoder, which also waits until the lane's last solver
-pair is ``OUTER_COMMIT_GAP`` = 16 cycles old and the outer decoder has
+read is ``OUTER_COMMIT_GAP`` = 16 cycles old and the outer decoder has
 delivered the other lane's half. A half that is still open at its slot's
 last cycle therefore carries on, and its lane takes the boundary's step
 (retire, enter, advance) once it has evaluated. There is no state in which an
@@ -523,58 +523,91 @@ that has not been evaluated by the next slot's end fails the assertion
 The inner half of a lane reads that lane's inner syndromes once all of the
 previous outer half's updates have landed. The key-equation solver of the
 lane's next outer half reads its outer syndromes once all of the inner half's
-updates have landed. Flips travel on their own path and are not waited for
-(section 9).
+updates have landed, ``KES_RATE`` = 4 codewords a cycle. Flips travel on
+their own path and are not waited for (section 9).
 
 The drain of a half is counted in codeword writes per group port and cycle.
-Every port writes one codeword a cycle (section 8.6), so a group that takes
-its whole budget from the last results of a half needs its budget in writes
-after ``XUPD_INC_LATENCY``. The worst case of each kind of half at full rate
-is given in the next table in cycles from the cycle ``S`` in which the half
+A port writes ``GROUP_RATE`` = 2 codewords of its group a cycle, any two
+(section 8.6). A group can take its whole budget from the last results of a
+half, so its port needs ``ceil(budget / GROUP_RATE)`` writes after
+``XUPD_INC_LATENCY``. The worst case of each kind of half at full rate is
+given in the next table, in cycles from the cycle ``S`` in which the half
 starts.
 
 .. table:: Worst case of a half
 
-   ==========================================  ==================  ==================
-   Step                                        Inner half          Outer half
-   ==========================================  ==================  ==================
-   Last result at the crossing update unit     S+77                S+127
-   Increment latency of the update unit        7                   7
-   Writes of one full group, less one          15                  11
-   Landing check                               1                   2
-   Solver read of the 64 outer codewords       32                  0
-   Evaluation                                  1                   1
-   End of the half                             S+133               S+148
-   Gap from the last pair to the commit        16                  0
-   Next half of the lane at the earliest       S+148               S+149
-   ==========================================  ==================  ==================
+   ==============================================  ============  ============  ==================================
+   Step                                            Inner half    Outer half    Rule
+   ==============================================  ============  ============  ==================================
+   Landing check of the previous half              1                           One cycle
+   Inner read of 256 codewords                     64                          ``IN_CW / INNER_ENGINES``
+   Last result after the last read or the commit   13            127           ``INNER_LATENCY`` + 1,
+                                                                               ``OUTER_DONE_LATENCY``
+   First increment of the last result              7             7             ``XUPD_INC_LATENCY``
+   Further writes of one full group                7             5             ``ceil(16 / 2) - 1``,
+                                                                               ``ceil(12 / 2) - 1``
+   Landing check                                   1             1             One cycle
+   Solver read of 64 codewords                     16                          ``OUT_CW / KES_RATE``
+   Evaluation                                      1             1             One cycle
+   Evaluation at the latest                        S+110         S+141         ``SCHED_INNER_BOUND``,
+                                                                               ``SCHED_OUTER_BOUND``
+   Next half of the lane at the earliest           S+125         S+142         Gap of 16 after the last read,
+                                                                               or the cycle after evaluation
+   ==============================================  ============  ============  ==================================
 
-The inner half takes its last result ``INNER_LATENCY`` + 1 cycles after its
-last read at S+64. The outer half takes its last result no later than
-``OUTER_DONE_LATENCY`` = 127 cycles after its commit. The bounds
-``SCHED_INNER_BOUND`` = 136 and ``SCHED_OUTER_BOUND`` = 160 from the start of
-a half to its evaluation are checked by assertions at every evaluation.
+An assertion checks the bounds ``SCHED_INNER_BOUND`` = 110 and
+``SCHED_OUTER_BOUND`` = 141 at every evaluation, counted from the step cycle
+``S``. Both are derived in the package from the rates and budgets above.
 
-One iteration of a lane has two slots, 272 cycles. With both worst cases one
-after the other the lane needs 149 + 148 = 297 cycles from commit to commit,
-25 more than the two slots and 33 more than the 264 cycles that would leave
-8 to spare. The fixed latencies alone (127, 64 reads, 13, two update
-latencies of 7, 32 pairs and the gap of 16) take 266 cycles, so the target
-needs the drains to overlap the reads (per-group readiness) as well as a port
-rate of several writes a cycle. Neither is built, because the rotating banks
-take no increment while they are read. The lane therefore falls 25 cycles behind
-the grid in each iteration in which both halves reach their worst case, and
-regains it in an iteration with lighter halves, since a half never starts
-before its own boundary. After about five such iterations in a row a step is
-still owed at the next slot end, which ``a_late_in_slot`` reports. This is a
-miss against the target and is listed in the known issues.
+One iteration of a lane has two slots, 272 cycles at full rate. With both
+worst cases one after the other the lane needs 125 + 142 = 267 cycles from
+commit to commit, which leaves 5 cycles to spare. That is 3 short of the 8
+that the target of 264 cycles would leave. The fixed latencies take 255 of
+the 267 cycles and the drains the other 12. A third write a port cycle would
+cut the drains to 8 cycles (263 in all), at the cost of a third power unit in
+every group port, and a cut of three cycles in ``INNER_LATENCY``,
+``XUPD_INC_LATENCY`` or the commit gap would do the same.
 
-At the operating point and in the directed scenarios the halves are far from
-both worst cases at once. The full-rate R8 case of the zf_sched unit test
-(256 dirty inner codewords and 16 Chien decodes in every outer half) lands its
-outer halves a few cycles after their slot end and keeps the commit gap by
-delaying the commit. The measured figures are given in
-doc/units/sched.rst.
+From this bound, no lane ever falls behind the grid. Let ``B`` be the
+boundary at which a lane's outer half is due and ``B - 136`` the one of its
+inner half before it.
+
+- If the inner half starts by ``B - 130`` (6 cycles after its boundary), it
+  is ready to commit by ``B - 5``.
+- The other lane's outer half was committed at ``B - 136`` and delivers its
+  last decode by ``B - 9``, so the outer decoder is idle at ``B``.
+- The commit therefore comes at ``B`` exactly, the outer half is evaluated by
+  ``B + 141``, and the lane's next inner half starts by ``B + 142``, 6 cycles
+  after its own boundary.
+
+A block enters a lane at a boundary, at most 6 cycles late when the previous
+block's last half is still open, so the chain starts within the same limit.
+Every commit thus comes in its boundary cycle and every inner half starts at
+most 6 cycles after its boundary. Every half is evaluated before the next
+slot's boundary or, for an outer half, at most 5 cycles after it, so
+``a_late_in_slot`` can never fail, and its margin is about 130 cycles. Gaps
+in the input make slots longer in cycles and the halves no longer, so full
+rate is the worst case.
+
+The same chain bounds the commit of a block's last half. That half is an
+outer half, and its commit waits only for the gap after its own solver read
+and for the other lane's outer half, both over before its boundary ``B``.
+Its latest commit is ``B + lambda_max`` with ``lambda_max`` = 0, and its
+last decode comes by ``B + 127``, which section 9.3 takes as its start.
+
+The two lanes never meet at a unit under this bound. An inner half ends its
+reads by cycle 115 of its slot, so the inner read port and the solver port
+are free when the other lane's inner half starts in the next slot. An inner
+half writes the outer banks' group ports and an outer half the inner banks'
+ports. The increments of an outer half end by cycle 139 after its commit, 3
+cycles into the next slot, while the next outer half's first increment comes
+``OUTER_FIRST_DEC + XUPD_INC_LATENCY`` = 27 cycles after its commit. Those of
+an inner half end by cycle 98 of its slot, while the next inner half's first
+increment comes no earlier than cycle 22 of the next slot.
+
+The full-rate worst case is driven in simulation with stand-ins for zf_outer
+and zf_xupd that hold every half at the latencies of the table. The measured
+figures are given in the zf_sched unit documentation.
 
 8.4 Relock cut
 --------------
@@ -600,8 +633,8 @@ block, so the move can happen while it is still open. The block then enters
 the lane when the last half has been evaluated.
 
 The solver read of the other lane's inner half of slot ``k`` is always over
-when a waiting block moves in. That half starts at most 7 cycles after its
-boundary and makes its last solver read at most 108 cycles after its start
+when a waiting block moves in. That half starts at most 6 cycles after its
+boundary and makes its last solver read at most 109 cycles after its start
 (section 8.3), so the read ends by cycle 115 of the slot, and the admission
 comes at cycle 135. The RTL still checks the read at the move and refuses
 an admission that would meet it open, counting the block as cut. No stream
