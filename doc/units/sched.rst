@@ -14,7 +14,7 @@ zf_sched microarchitecture
 zf_sched holds the syndromes of the blocks in decode and runs the two decode
 lanes. It takes a whole block's syndromes from zf_rx_map in one cycle, feeds
 the inner engines four codewords a cycle and the outer key-equation solver
-two codewords a cycle, applies the clears and increments that zf_xupd sends
+``KES_RATE`` = 4 codewords a cycle, applies the clears and increments that zf_xupd sends
 back, and decides at every half boundary whether a block goes on, stops early
 or is cut. It also counts blocks and their uncorrectable codewords.
 
@@ -70,13 +70,13 @@ ports pass the bank heads through a lane multiplexer without a register.
    o_in_cw_valid        out    4          Codeword not clean
    o_in_tag             out    13         Lane, iteration, group, last group
    o_in_syn             out    4x40       Syndromes of codewords ``4 group + e``
-   o_kes_valid          out    1          Pair of outer codewords for the solver
-   o_kes_cw_valid       out    2          Codeword not clean
-   o_kes_lane           out    1          Lane of the pair
-   o_kes_pair           out    5          Codewords ``2 pair`` and ``2 pair + 1``
-   o_kes_syn            out    2x96       Syndromes of the pair
-   o_kes_first          out    1          Pair 0
-   o_kes_last           out    1          Pair 31
+   o_kes_valid          out    1          Solver read of four outer codewords
+   o_kes_cw_valid       out    4          Codeword not clean
+   o_kes_lane           out    1          Lane of the read
+   o_kes_index          out    4          Read ``q``, codewords ``4 q + c``
+   o_kes_syn            out    4x96       Syndromes of codewords ``4 q + c``
+   o_kes_first          out    1          Read 0
+   o_kes_last           out    1          Read 15
    o_commit_start       out    1          Outer half of ``o_commit_lane`` begins
    o_commit_lane        out    1          Lane of the commit
    o_discard_valid      out    1          Drop the solver results of ``o_discard_lane``
@@ -131,7 +131,7 @@ clock with none of them selected.
    Inner         Outer half, except the last half    One increment per inner group a cycle
    Outer         Admission cycle                     Load of all 64 codewords from zf_rx_map
    Outer         Inner half, before the solver read  One increment per outer group a cycle
-   Outer         Inner half, solver read             Rotation by 2 codewords a pair
+   Outer         Inner half, solver read             Rotation by 4 codewords a read
    Outer         Outer half, except the last half    One clear a cycle
    ============  ==================================  ===============================================
 
@@ -162,19 +162,20 @@ After ``r`` steps, position ``p`` holds codeword ``p + 4r`` modulo 256, so a
 full read of 64 steps returns every codeword to its own position. An inner
 clear for codeword ``c`` is applied at position ``c - 4r``, with ``r`` the
 lane's step count in that cycle, and a clear during a step zeroes the
-codeword as it moves. The outer bank rotates by two codewords for each pair
-that it sends to the solver and is back in place after 32 steps. Increments
+codeword as it moves. The outer bank rotates by four codewords for each read
+that it sends to the solver and is back in place after 16 steps. Increments
 and outer clears always find the bank at rest and use codeword positions.
 
 3.4 Group ports
 ---------------
 
 Group port ``g`` of the outer kind carries outer codewords ``8 index + g``
-and port ``g`` of the inner kind inner codewords ``32 g + index``. With more
-than one sub-port, sub-port ``k`` carries only indices congruent to ``k``
-modulo ``GROUP_RATE``. Every bank bit therefore has a single increment
-source. Each port's data is gated by lane once, and its index is decoded to
-the codeword enables of each lane.
+and port ``g`` of the inner kind inner codewords ``32 g + index``. Any
+sub-port can carry any codeword of its group, and the sub-ports of one cycle
+name distinct codewords of a lane. Each port's data is gated by lane once,
+and each codeword takes the data of the sub-port whose index names it. With
+``GROUP_RATE`` = 2 that is one select a bank bit, about 32,768 cells for the
+lane banks.
 
 3.5 Handoff and the last half
 -----------------------------
@@ -218,7 +219,7 @@ A lane takes the step of a boundary (retire its block, take a new one,
 advance to the next half) in the boundary cycle if its half is settled then,
 and otherwise in the first cycle in which it is. The lane then owes the step
 and sets ``owed_r``. A half is settled when it has been evaluated and, for an
-inner half that goes on to an outer half, when the solver's last pair is
+inner half that goes on to an outer half, when the solver's last read is
 ``OUTER_COMMIT_GAP`` cycles old and the outer decoder has no half open. The
 half control outputs pulse in the step cycle. A block entry that arrives
 while the step is owed is kept in the lane until the step. A lane never owes
@@ -235,13 +236,14 @@ from the step cycle ``S`` at full rate.
    ===============  ===============================================================
    Cycle            Step
    ===============  ===============================================================
-   S                Updates of the lane checked landed
-   S+1 to S+64      Groups 0 to 63 on the inner read port, clean codewords with
+   S                Step
+   S+1              Updates of the lane checked landed
+   S+2 to S+65      Groups 0 to 63 on the inner read port, clean codewords with
                     ``o_in_cw_valid`` low
-   S+65 to S+77     Wait of ``INNER_LATENCY`` cycles for the last decode
-   from S+78        Landing check: ``i_xupd_busy`` of the lane low and no update
+   S+66 to S+78     Wait of ``INNER_LATENCY`` cycles for the last decode
+   from S+79        Landing check: ``i_xupd_busy`` of the lane low and no update
                     of the lane at the ports
-   next 32 cycles   Pairs 0 to 31 on the solver port
+   next 16 cycles   Reads 0 to 15 on the solver port
    next cycle       Evaluation: stop or go on
    ===============  ===============================================================
 
@@ -274,9 +276,11 @@ the number of pending outer codewords.
 
 The outer codewords pending are those that the solver read found dirty and
 that no clear has solved since. After an inner half this is the dirty count
-of the read, and after an outer half it is the count that is left. Every half
-must evaluate within ``SCHED_INNER_BOUND`` = 136 cycles of its start for an
-inner half or ``SCHED_OUTER_BOUND`` = 160 for an outer half.
+of the read, and after an outer half it is the count that is left. An inner
+half must evaluate by cycle ``S`` + ``SCHED_INNER_BOUND`` = S+110 and an
+outer half by ``S`` + ``SCHED_OUTER_BOUND`` = S+141. Both bounds are derived
+in zf_pkg from the rates and budgets of specification 8.3, so they follow
+``GROUP_RATE`` and ``KES_RATE``.
 
 5. Admission, cut and counters
 ==============================
@@ -288,14 +292,23 @@ In the end cycle in which ``i_blk_valid`` and ``i_blk_admit`` are high, the
 block is clean if all its syndromes are zero. A clean block is counted and
 enters no lane. Otherwise it enters the lane that has the inner unit in the
 next slot if that lane is free (specification 8.2). Else it waits one slot
-and enters the other lane, whose block must then be empty, stopping, or in
-the inner half of its last iteration with its solver read over. In either
-case its syndromes are loaded into the chosen lane's banks in this cycle
-(section 3.5). A block that finds no lane, or another block waiting, or the
-grid running while its last word is not a slot end, is refused and counted
-as cut. Each of these cases fails an assertion. ``a_admit_lane_settled``
-fails when the due lane runs a non-final outer half that has not been
-evaluated.
+and enters the other lane. Both lanes have taken the step of the slot's
+boundary by the admission cycle, so the rule reads lane state alone:
+
+- The due lane is free if it is empty, or runs the outer half of its last
+  iteration, or its block is cut in this slot.
+- The other lane is free if it is empty, or runs the inner half of its last
+  iteration, or its block is cut in this slot, and in every case its solver
+  read is over.
+
+An early stop evaluated in the admission slot does not free the lane for
+this admission. In either case the block's syndromes are loaded into the
+chosen lane's banks in this cycle (section 3.5). A block that finds no lane,
+or another block waiting, or the grid running while its last word is not a
+slot end, is refused and counted as cut. Each of these cases fails an
+assertion, and none is reached within the lane bound of specification 8.3.
+The solver read test guards the banks only, since the other lane's read
+ends by cycle 115 of the slot under that bound.
 
 5.2 Relock cut
 --------------
@@ -352,7 +365,7 @@ table.
                                    the ports
    Landing of an outer half        ``i_xupd_busy`` low from one cycle after
                                    ``i_outer_done``, with no update at the ports
-   Last pair to commit             ``OUTER_COMMIT_GAP`` cycles at least
+   Last solver read to commit      ``OUTER_COMMIT_GAP`` cycles at least
    Commit to the other lane        After ``i_outer_done`` of the open half
    ==============================  ==================================================
 
@@ -375,7 +388,7 @@ The concurrent assertions are listed in the next table.
    a_half_bound                  zf_sched_lane       Every half is evaluated within the bound of
                                                      its kind
    a_commit_gap                  zf_sched_lane       A commit comes ``OUTER_COMMIT_GAP`` cycles
-                                                     after the last solver pair at least, with the
+                                                     after the last solver read at least, with the
                                                      outer decoder idle
    a_no_boundary_owed            zf_sched_lane       A lane never owes two steps
    a_live_inner_range            zf_sched_lane       The inner count never runs below zero
@@ -394,8 +407,10 @@ The concurrent assertions are listed in the next table.
    a_report_kept                 zf_sched_ctrl       A stop report never meets a waiting report of
                                                      the same lane
    a_drop_kept                   zf_sched_ctrl       A drop report never meets a waiting one
-   a_admit_lane_settled          zf_sched_ctrl       At admission the due lane's stop is known
-                                                     (specification 8.2)
+   a_admit_lane_settled          zf_sched_ctrl       At admission while the grid runs, both lanes
+                                                     have taken the step of the slot's boundary
+   a_free_lane_stops             zf_sched_ctrl       A lane that admission frees by its last half
+                                                     stops at that half
    a_admit_enabled               zf_sched_ctrl       Admitted blocks have decoding enabled
    a_iterations_set              zf_sched_ctrl       Iteration setting 1 to 6 at admission
    a_one_inner_reader            zf_sched            One lane reads its inner bank at a time
@@ -404,8 +419,10 @@ The concurrent assertions are listed in the next table.
    a_out_inc_half                zf_sched            Outer increments only in a lane's inner half
    a_in_clear_half               zf_sched            Inner clears only in a lane's inner half
    a_out_clear_half              zf_sched            Outer clears only in a lane's outer half
-   a_in_port_residue             zf_sched            A sub-port carries only its own indices
-   a_out_port_residue            zf_sched            A sub-port carries only its own indices
+   a_in_port_distinct            zf_sched            The sub-ports of a group name distinct
+                                                     codewords of a lane in a cycle
+   a_out_port_distinct           zf_sched            The sub-ports of a group name distinct
+                                                     codewords of a lane in a cycle
    a_no_update_without_block     zf_sched            No update for a lane without a block
    a_inner_read_not_busy         zf_sched            ``i_xupd_busy`` low for the lane at read start
    a_one_commit                  zf_sched            One lane commits at a time
@@ -421,9 +438,10 @@ The concurrent assertions are listed in the next table.
 8. Area and timing
 ==================
 
-The structures were estimated before the RTL at three cells a bank bit, with
-the figures in the next table beside the result of
-``make SYNTH_THREADS=2 build/synth/zf_sched/synth.log`` at ``GROUP_RATE`` = 1.
+The structures were estimated before the RTL at three cells a bank bit. The
+figures are given in the next table for ``KES_RATE`` = 4 and
+``GROUP_RATE`` = 2, where each bank bit also takes the data of one of two
+sub-ports.
 
 .. table:: Estimate by structure
 
@@ -432,46 +450,56 @@ the figures in the next table beside the result of
    ============================================  ===========================  ==========
    Inner lane banks                              2 x 256 x 40 bits            61,440
    Outer lane banks                              2 x 64 x 96 bits             36,864
+   Sub-port select of the increment data         32,768 bits                  32,768
    Clock gates, codeword enables and selects     640 codewords                1,920
    Group-port and clear decoding                                              2,500
-   Read heads                                    352 bits                     400
+   Read heads                                    544 bits                     600
    Inner zero flags                              2 x 10,240 inputs            7,000
    Handoff load term and fan-out                                              300
    Control                                                                    3,500
-   Total                                                                      113,924
+   Total                                                                      146,892
    ============================================  ===========================  ==========
 
 Rotation and gating were weighed by the same estimate. A rotating bank
 without clock gates needs a hold term besides rotation, increment and load,
 which is four cells a bit, or 131,072 cells for the lane bits. Gated banks
-that do not rotate keep three cells a bit but need 256-to-4 and 64-to-2 read
-multiplexers of about 20,000 cells. Banks that rotate behind clock gates need
+that do not rotate keep three cells a bit but need 256-to-4 and 64-to-4 read
+multiplexers of about 25,000 cells. Banks that rotate behind clock gates need
 neither, so both are used.
 
-The synthesis results are listed in the next table.
+The synthesis results of ``make SYNTH_THREADS=2
+build/synth/zf_sched/synth.log`` are listed in the next table. The
+``GROUP_RATE`` = 2 column was run on a local copy with that one constant
+changed, since the group-port rate is set with the update unit's ports.
 
 .. table:: Synthesis of zf_sched
 
-   ===========================  ==========
-   Figure                       Value
-   ===========================  ==========
-   Cells                        120,240
-   Registers                    33,274
-   Clock gates                  640
-   Worst slack                  +76 ps
-   Share of the unit            105,000
-   ===========================  ==========
+   ===========================  ===============  ===============  ===============
+   Figure                       ``KES_RATE`` 2,  ``KES_RATE`` 4,  ``KES_RATE`` 4,
+                                ``GROUP_RATE``   ``GROUP_RATE``   ``GROUP_RATE``
+                                1 (before)       1                2
+   ===========================  ===============  ===============  ===============
+   Cells                        153,635          153,287          154,880
+   Registers                    33,274           33,272           33,272
+   Clock gates                  640              640              640
+   Worst slack, ideal clock     +159 ps          +120 ps          +91 ps
+   Worst slack, layout estimate +66 ps           +95 ps           +115 ps
+   Share of the unit            94,000           94,000           94,000
+   ===========================  ===============  ===============  ===============
 
-The worst path runs from a lane's iteration register through the stop
-test and the admission to the clock gate enables of an inner bank.
+The worst path of the layout estimate runs from a lane's phase register to
+its inner count at ``GROUP_RATE`` = 1, and to the solver port's valid flags
+at ``GROUP_RATE`` = 2.
 
-A bank bit came out at exactly three cells (a flip-flop, an AO332 and an
-XNOR2): 98,304 cells for the 32,768 lane bits and 640 clock gates. The inner
-bank of one lane alone gave 34,503 cells, of which about 3,200 are its zero
-flag. Beyond the estimate, the clean test of an admitted block (an OR of its
-16,384 syndrome bits) takes about 4,000 cells. The unit stays about 15,000
-cells over its share. The lane bits alone take 98,304 of the 105,000, so the
-share can be met only with fewer bank bits or a bank bit below three cells.
+The second read of the solver cost nothing measurable, since the outer bank
+rotates by four instead of two with the same select per bit. At
+``GROUP_RATE`` = 2 a bank bit maps to a flip-flop, an AO332 for rotation,
+hold and load, an AO32 for the sub-port data and an XNOR2, which is the
+four cells of the estimate. At ``GROUP_RATE`` = 1 the present RTL comes out
+at about the same count, because the increment data of each codeword is
+gated by its own index match since any sub-port may carry any codeword.
+Earlier RTL with one source a bit gave three cells a bit and 120,240 cells.
+The unit is about 61,000 cells over its share at either rate.
 
 9. Verification
 ===============
@@ -484,9 +512,15 @@ decodes come from the reference model (``zfm_inner_decode``,
 ``zfm_outer_increment``). The stand-in outer decoder delivers one decode a
 cycle in specification order, the first ``OUTER_FIRST_DEC`` cycles after the
 commit and the last Chien decode at the ``OUTER_DONE_LATENCY`` bound. The
-stand-in update unit uses ``XUPD_CLEAR_LATENCY`` and ``XUPD_INC_LATENCY``,
-one group port per group and sub-port with the static sub-port rule, and
-merging per codeword.
+stand-in update unit uses ``XUPD_CLEAR_LATENCY`` and ``XUPD_INC_LATENCY``
+and one group port per group. An increment takes the sub-port that already
+carries its codeword in that cycle, or else the first free one, and
+increments to one codeword merge. In worst timing the outer stand-in
+delivers its last decode and ``i_outer_done`` exactly ``OUTER_DONE_LATENCY``
+cycles after every commit, and the update stand-in holds ``i_xupd_busy`` for
+``XUPD_INC_LATENCY`` and the drain of a full group budget
+(``SCHED_IN_DRAIN``, ``SCHED_OUT_DRAIN``) after a lane's last result,
+whatever the half carries.
 
 The testbench keeps its own copy of every block's syndromes and updates it
 with every clear and increment it sends, except the inner increments of a
@@ -526,29 +560,63 @@ totals with the expected schedule. The cases are listed in the next table.
                                          one while the grid runs enters lane 1 without
                                          a grid restart, and the next block waits for
                                          lane 0
+   Admission by slots (R25, T5), twice   A block that converges in the outer half of its
+                                         third iteration with nine Chien decodes, and the
+                                         next block ending in that slot: the next block
+                                         waits and a relock in the next slot drops it.
+                                         With stand-in timing the half is evaluated
+                                         before the admission cycle, with worst timing
+                                         after it.
+   Worst halves back to back             Six blocks that never converge, at full rate, in
+   (``tb_zf_sched_bound``)               worst timing: every commit in its boundary
+                                         cycle, every lane step at most
+                                         ``SCHED_OUTER_BOUND`` + 1 - 136 cycles after its
+                                         boundary, and every waiting block moved after the
+                                         other lane's last solver read
    ====================================  ==================================================
 
 The testbench takes each lane's step in the cycle in which the lane takes it,
 and checks then that the half was complete, that a commit keeps the gap of
-``OUTER_COMMIT_GAP`` cycles after the last pair, and that no step is still
-owed at the next slot end. The measured results of the R8 cases are listed in
-the next table for both simulators (``make
-build/test/results/unit.zf_sched.sim.res`` and ``.verilator.res``), which draw
-different random gaps and errors from seed 1. Slot cycles count from the start of the slot in which the
-half is due.
+``OUTER_COMMIT_GAP`` cycles after the last solver read, and that no step is
+still owed at the next slot end. At every admission it frees a lane by the
+slots of specification 8.2 alone and fails if a waiting block would meet an
+open solver read. The worst halves run as a test of their own
+(``dv/unit/zf_sched_bound``, the same testbench with ``BOUND_ONLY`` set),
+because the chain keeps the lane bound only at ``GROUP_RATE`` = 2.
+
+The measured results are listed in the next table for both simulators
+(``make build/test/results/unit.zf_sched.sim.res`` and ``.verilator.res``,
+and the same for ``unit.zf_sched_bound``), which draw different random gaps
+and errors from seed 1. The columns at ``GROUP_RATE`` = 2 were run on a local
+copy with that one constant changed. Slot cycles count from the start of the
+slot in which the half is due.
 
 .. table:: Measured results
 
-   ============================================  ===============  ===========
-   Result                                        Event-driven     Verilator
-   ============================================  ===============  ===========
-   Inner half, last solver pair, full rate       Slot cycle 119   119
-   Outer half, landed, full rate                 Slot cycle 141   140
-   Outer half, landed, 18 % idle                 Slot cycle 139   141
-   Smallest gap from last pair to commit         17 cycles        17
-   Latest lane step after its boundary           8 cycles         7
-   ============================================  ===============  ===========
+   ============================================  ==========  ==========  ==========  ==========
+   Result                                        Rate 1,     Rate 1,     Rate 2,     Rate 2,
+                                                 event-      Verilator   event-      Verilator
+                                                 driven                  driven
+   ============================================  ==========  ==========  ==========  ==========
+   R8, inner half, last solver read, full rate   102         103         101         101
+   R8, outer half landed, full rate              139         140         135         136
+   R8, outer half landed, 18 % idle              141         141         136         136
+   R8, latest lane step after its boundary       6           7           2           3
+   R8, smallest gap from last read to commit     34          33          35          35
+   Worst halves, latest lane step after its      Fails       Fails       6           6
+   boundary
+   Worst halves, commits after their boundary                            0           0
+   Worst halves, smallest gap from last read                             22          22
+   to commit
+   Worst halves, admission after the other                               21          21
+   lane's last solver read
+   ============================================  ==========  ==========  ==========  ==========
 
-Every case passes in both simulators. At full rate the R8 outer half lands
-up to six cycles past its slot end at cycle 135, and the lane's next inner
-half starts up to eight cycles after its boundary. Its commit keeps the gap.
+Every case of ``tb_zf_sched`` passes in both simulators at both rates, and
+``tb_zf_sched_bound`` passes at ``GROUP_RATE`` = 2. In worst timing the
+latest lane step comes 6 cycles after its boundary, the figure of
+specification 8.3, and every waiting block moves in 21 cycles after the other
+lane's last solver read. At ``GROUP_RATE`` = 1 the worst halves take 281
+cycles an iteration, the lane falls behind the grid, and a waiting block
+meets an open solver read at cycle 2,488, so ``tb_zf_sched_bound`` is listed
+as a known failure until the group ports take two writes a cycle.
