@@ -1011,9 +1011,14 @@ product costs about 190 cells. The estimates are given in the next table.
      - 32,768 bits
      - 100,200
    * - 
-     - Clean and zero tests, port decode, read heads, control
+     - Select of two group sub-ports for each bank bit
+     - 32,768 bits
+     - 32,768
+   * - 
+     - Clean and zero tests, port decode, read heads of four inner and four
+       outer codewords, control
      - 
-     - 17,700
+     - 17,900
    * - zf_inner
      - Four engines: Berlekamp-Massey, affine form, elimination, roots
      - 
@@ -1091,12 +1096,12 @@ product costs about 190 cells. The estimates are given in the next table.
    * - Sum
      - 
      - 
-     - 567,020
+     - 599,988
 
 14.2 Floor against the limit
 ----------------------------
 
-The sum of the estimates misses the limit by about 117,000 cells. The
+The sum of the estimates misses the limit by about 150,000 cells. The
 structures that set the floor are the syndrome state (the lane banks of
 zf_sched and the accumulators of zf_rx_map, about 141,000 together at three
 to four cells a bit), the Chien engines and the two-path key-equation solver
