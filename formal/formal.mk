@@ -19,6 +19,7 @@ SBY            ?= sby
 FORMAL_TIMEOUT_sched_window          ?= 1800
 FORMAL_TIMEOUT_sched_window_full     ?= 1800
 FORMAL_TIMEOUT_sched_outer_contract  ?= 1800
+FORMAL_TIMEOUT_sched_lane_bound      ?= 1800
 
 FORMAL_SCHED_RTL := rtl/zf_pkg.sv rtl/zf_sched_lane.sv rtl/zf_sched_ctrl.sv rtl/zf_sched.sv
 FORMAL_XUPD_RTL  := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_gf_pow_pkg.sv rtl/zf_xupd_map.sv \
@@ -32,18 +33,24 @@ FORMAL_XUPD_RTL  := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_gf_pow_pkg.sv rtl/zf
 FORMAL_XUPD_SMALL_SET := --set IN_QUEUE_ROWS=4 --set OUT_QUEUE_ROWS=2 --set GROUP_BUDGET_IN=4 \
                          --set GROUP_BUDGET_OUT=3 --set RX_MACROS=4
 
-# Reduced scheduler sizes: 4 inner and 2 outer codewords in one update group,
-# an inner latency of 1 and a 10-word slot, which leaves the same kind of
-# slack as the full slot budget. Both half bounds are the slot length, and
-# the commit gap is one cycle, since the full gap of 16 exceeds the slot.
-FORMAL_SMALL_SET := --set IN_CW=4 --set OUT_CW=2 --set INNER_LATENCY=1 --set SLOT_WORDS=10 \
-                    --set UPD_GROUPS=1 --set SCHED_INNER_BOUND=10 --set SCHED_OUTER_BOUND=10 \
-                    --set OUTER_COMMIT_GAP=1
+# Reduced scheduler sizes: 4 inner and 4 outer codewords in one update group,
+# one read of each, an inner latency of 1 and a 10-word slot, which leaves the
+# same kind of slack as the full slot budget. Both half bounds are the slot
+# length, and the commit gap is one cycle, since the full gap of 16 exceeds
+# the slot.
+FORMAL_SMALL_SET := --set IN_CW=4 --set OUT_CW=4 --set INNER_LATENCY=1 --set SLOT_WORDS=10 \
+                    --set UPD_GROUPS=1 --set GROUP_RATE=2 --set SCHED_INNER_BOUND=10 \
+                    --set SCHED_OUTER_BOUND=10 --set OUTER_COMMIT_GAP=1
 
-# Contract check: the slot, latencies and bounds of the full unit with 4 inner
-# and 2 outer codewords, so the reads are short and two slots are reached
-# within the depth.
-FORMAL_CONTRACT_SET := --set IN_CW=4 --set OUT_CW=2 --set UPD_GROUPS=1
+# Lane bound: the full slot, latencies, rates and bounds with 4 inner and 4
+# outer codewords. The inner latency takes the 63 inner reads that the small
+# bank leaves out, and the harness's busy tail the 15 solver reads, so every
+# half keeps the cycle count of the full unit and the chain of section 8.3.
+FORMAL_CONTRACT_SET := --set IN_CW=4 --set OUT_CW=4 --set UPD_GROUPS=1 --set GROUP_RATE=2 \
+                       --set INNER_LATENCY=75 --set SCHED_INNER_BOUND=110
+
+# Full size at two writes a group port cycle
+FORMAL_FULL_SET := --set GROUP_RATE=2
 
 # proof name, sby file, task
 FORMAL_PROOFS := \
@@ -53,7 +60,8 @@ FORMAL_PROOFS := \
   xupd_updates:formal/zf_xupd_updates.sby:full \
   sched_window:formal/zf_sched_window.sby:window \
   sched_window_full:formal/zf_sched_window.sby:full \
-  sched_outer_contract:formal/zf_sched_window.sby:late
+  sched_outer_contract:formal/zf_sched_window.sby:late \
+  sched_lane_bound:formal/zf_sched_window.sby:bound
 
 # $(call formal_run,PROOF): runs one proof and prints PASS or FAIL with its time
 define formal_run
@@ -107,5 +115,6 @@ $(FORMAL_STAMP): $(sort $(FORMAL_SCHED_RTL) $(FORMAL_XUPD_RTL)) formal/strip_sva
 formal-sources:
 	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip $(sort $(FORMAL_SCHED_RTL) $(FORMAL_XUPD_RTL)) > /dev/null
 	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip_contract $(FORMAL_CONTRACT_SET) $(FORMAL_SCHED_RTL) > /dev/null
+	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip_full $(FORMAL_FULL_SET) $(FORMAL_SCHED_RTL) > /dev/null
 	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip_small $(FORMAL_SMALL_SET) $(FORMAL_SCHED_RTL) > /dev/null
 	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip_xupd_small $(FORMAL_XUPD_SMALL_SET) $(FORMAL_XUPD_RTL) > /dev/null

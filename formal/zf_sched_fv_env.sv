@@ -50,6 +50,7 @@ module zf_sched_fv_env
   localparam int PAIR_MAX = OUTER_SPAN + OUTER_COMMIT_GAP - OUTER_FLOOR;
   localparam int SPAN_W = $clog2(((CREDIT && PAIR_MAX > OUTER_SPAN) ? PAIR_MAX : OUTER_SPAN) + 1);
   localparam int IN_TAIL = INNER_LATENCY + XUPD_IN_TAIL;
+  localparam int IN_QUIET = XUPD_IN_TAIL;
   localparam int TAIL_W = $clog2(IN_TAIL + XUPD_TAIL + 1);
 
   // ==========================================================================
@@ -164,7 +165,9 @@ module zf_sched_fv_env
   // Busy may be high while a lane has inner results to come or in flight,
   // up to XUPD_IN_TAIL cycles after its last result, and from a commit up to
   // XUPD_TAIL cycles after its done. Both default to the update unit's
-  // increment latency and the drain of a full group budget.
+  // increment latency and the drain of a full group budget. Once busy is low
+  // after the lane's last result, every update of the lane is out, so it
+  // stays low until the lane's next result.
   logic [1:0][TAIL_W-1:0] in_left_r;
   logic [1:0][TAIL_W-1:0] out_left_r;
 
@@ -176,11 +179,15 @@ module zf_sched_fv_env
       for (int lane = 0; lane < 2; lane++) begin
         if (i_in_valid && (i_in_lane == lane_t'(lane))) begin
           in_left_r[lane] <= TAIL_W'(IN_TAIL);
+        end else if (!o_xupd_busy[lane] && (in_left_r[lane] < TAIL_W'(IN_QUIET))) begin
+          in_left_r[lane] <= '0;
         end else if (in_left_r[lane] != '0) begin
           in_left_r[lane] <= in_left_r[lane] - TAIL_W'(1);
         end
         if (o_outer_done && (done_pick == lane_t'(lane))) begin
           out_left_r[lane] <= TAIL_W'(XUPD_TAIL);
+        end else if (!o_xupd_busy[lane]) begin
+          out_left_r[lane] <= '0;
         end else if (out_left_r[lane] != '0) begin
           out_left_r[lane] <= out_left_r[lane] - TAIL_W'(1);
         end

@@ -72,10 +72,10 @@ module zf_sched_fv_top
   in_tag_t                          in_tag;
   in_syn_t  [    INNER_ENGINES-1:0] in_syn;
   logic                             kes_valid;
-  logic     [                  1:0] kes_cw_valid;
+  logic     [         KES_RATE-1:0] kes_cw_valid;
   lane_t                            kes_lane;
-  logic     [     SCHED_KES_W-1:0] kes_pair;
-  out_syn_t [                  1:0] kes_syn;
+  logic     [      SCHED_KES_W-1:0] kes_index;
+  out_syn_t [         KES_RATE-1:0] kes_syn;
   logic                             kes_first;
   logic                             kes_last;
   logic                             commit_start;
@@ -155,7 +155,7 @@ module zf_sched_fv_top
     .o_kes_valid      (kes_valid),
     .o_kes_cw_valid   (kes_cw_valid),
     .o_kes_lane       (kes_lane),
-    .o_kes_index       (kes_pair),
+    .o_kes_index      (kes_index),
     .o_kes_syn        (kes_syn),
     .o_kes_first      (kes_first),
     .o_kes_last       (kes_last),
@@ -244,10 +244,10 @@ module zf_sched_fv_top
 
   // At full rate a lane's outer half starts in its boundary cycle, and its
   // last update lands at most OUTER_SPAN + XUPD_TAIL cycles after its commit.
-  // The lane then evaluates within three cycles and steps in the next, so the
-  // step that it owes comes that long after the following boundary. A lane
-  // that never evaluated its half would fail here.
-  localparam int OWED_LIMIT = OUTER_SPAN + XUPD_TAIL + 5 - SLOT_WORDS;
+  // The lane evaluates two cycles later and steps in the next, so the step
+  // that it owes comes that long after the following boundary. A lane that
+  // never evaluated its half, or that fell behind the grid, would fail here.
+  localparam int OWED_LIMIT = OUTER_SPAN + XUPD_TAIL + 3 - SLOT_WORDS;
   localparam int OWED_W = 8;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_owed
@@ -265,6 +265,14 @@ module zf_sched_fv_top
       if (FULL_RATE && i_rst_n) begin
         p_owed_bound : assert (32'(owed_cycles_r) <= ((OWED_LIMIT > 0) ? OWED_LIMIT : 0));
       end
+    end
+  end
+
+  // At full rate every commit comes in its boundary cycle, so the commit of
+  // a block's last half is never late.
+  always_ff @(posedge i_clk) begin
+    if (FULL_RATE && i_rst_n && commit_start) begin
+      p_commit_on_boundary : assert (u_dut.u_ctrl.boundary_r);
     end
   end
 

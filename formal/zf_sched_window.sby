@@ -7,23 +7,27 @@
 window
 full
 late
+bound
 
 [options]
 window: mode prove
 full: mode bmc
 full: depth 140
 late: mode bmc
-late: depth 290
+late: depth 600
+bound: mode prove
 
 [engines]
 window: abc pdr
 full: abc bmc3
 late: abc bmc3
+bound: abc pdr
 
 [script]
 window: read_slang -DZF_FORMAL -G OUTER_SPAN=5 -G XUPD_TAIL=1 -G XUPD_IN_TAIL=1 -f sources.f --top zf_sched_fv_top
-full: read_slang -DZF_FORMAL -G OUTER_SPAN=127 -G OUTER_FLOOR=84 -G XUPD_TAIL=18 -G XUPD_IN_TAIL=23 -f sources.f --top zf_sched_fv_top
-late: read_slang -DZF_FORMAL -G FULL_RATE=1 -G OUTER_SPAN=127 -G XUPD_TAIL=18 -G XUPD_IN_TAIL=23 -f sources.f --top zf_sched_fv_top
+full: read_slang -DZF_FORMAL -G OUTER_SPAN=127 -G OUTER_FLOOR=84 -G XUPD_TAIL=12 -G XUPD_IN_TAIL=15 -f sources.f --top zf_sched_fv_top
+late: read_slang -DZF_FORMAL -G FULL_RATE=1 -G OUTER_SPAN=127 -G XUPD_TAIL=12 -G XUPD_IN_TAIL=30 -f sources.f --top zf_sched_fv_top
+bound: read_slang -DZF_FORMAL -G FULL_RATE=1 -G OUTER_SPAN=127 -G XUPD_TAIL=12 -G XUPD_IN_TAIL=30 -f sources.f --top zf_sched_fv_top
 hierarchy -top zf_sched_fv_top
 setundef -undriven -anyseq
 prep -top zf_sched_fv_top
@@ -52,10 +56,14 @@ late: zf_pkg.sv build/formal/strip_contract/zf_pkg.sv
 late: zf_sched_lane.sv build/formal/strip_contract/zf_sched_lane.sv
 late: zf_sched_ctrl.sv build/formal/strip_contract/zf_sched_ctrl.sv
 late: zf_sched.sv build/formal/strip_contract/zf_sched.sv
-full: zf_pkg.sv build/formal/strip/zf_pkg.sv
-full: zf_sched_lane.sv build/formal/strip/zf_sched_lane.sv
-full: zf_sched_ctrl.sv build/formal/strip/zf_sched_ctrl.sv
-full: zf_sched.sv build/formal/strip/zf_sched.sv
+bound: zf_pkg.sv build/formal/strip_contract/zf_pkg.sv
+bound: zf_sched_lane.sv build/formal/strip_contract/zf_sched_lane.sv
+bound: zf_sched_ctrl.sv build/formal/strip_contract/zf_sched_ctrl.sv
+bound: zf_sched.sv build/formal/strip_contract/zf_sched.sv
+full: zf_pkg.sv build/formal/strip_full/zf_pkg.sv
+full: zf_sched_lane.sv build/formal/strip_full/zf_sched_lane.sv
+full: zf_sched_ctrl.sv build/formal/strip_full/zf_sched_ctrl.sv
+full: zf_sched.sv build/formal/strip_full/zf_sched.sv
 formal/zf_fv_macros.svh
 formal/zf_sched_stubs.sv
 formal/zf_sched_ctrl_props.sv

@@ -10,8 +10,9 @@ module tb_zf_formal_sva;
   localparam int SCHED_CYCLES = 24000;
   localparam int XUPD_CYCLES = 12000;
   localparam int MAX_CYCLES = 60000;
-  localparam int OUTER_SPAN = 120;
-  localparam int XUPD_TAIL = 12;
+  localparam int OUTER_SPAN = OUTER_DONE_LATENCY;
+  localparam int XUPD_TAIL = XUPD_INC_LATENCY + SCHED_OUT_DRAIN;
+  localparam int XUPD_IN_TAIL = 1 + XUPD_INC_LATENCY + SCHED_IN_DRAIN;
 
   logic clk;
   logic rst_n;
@@ -52,10 +53,10 @@ module tb_zf_formal_sva;
   in_tag_t                      in_tag;
   in_syn_t  [INNER_ENGINES-1:0] in_syn;
   logic                         kes_valid;
-  logic     [              1:0] kes_cw_valid;
+  logic     [     KES_RATE-1:0] kes_cw_valid;
   lane_t                        kes_lane;
-  logic     [              4:0] kes_pair;
-  out_syn_t [              1:0] kes_syn;
+  logic     [  SCHED_KES_W-1:0] kes_index;
+  out_syn_t [     KES_RATE-1:0] kes_syn;
   logic                         kes_first;
   logic                         kes_last;
   logic                         commit_start;
@@ -76,7 +77,7 @@ module tb_zf_formal_sva;
   zf_sched_fv_env #(
     .OUTER_SPAN  (OUTER_SPAN),
     .XUPD_TAIL   (XUPD_TAIL),
-    .XUPD_IN_TAIL(XUPD_TAIL)
+    .XUPD_IN_TAIL(XUPD_IN_TAIL)
   ) u_env (
     .i_clk            (clk),
     .i_rst_n          (rst_n),
@@ -129,7 +130,7 @@ module tb_zf_formal_sva;
     .o_kes_valid      (kes_valid),
     .o_kes_cw_valid   (kes_cw_valid),
     .o_kes_lane       (kes_lane),
-    .o_kes_index       (kes_pair),
+    .o_kes_index      (kes_index),
     .o_kes_syn        (kes_syn),
     .o_kes_first      (kes_first),
     .o_kes_last       (kes_last),
