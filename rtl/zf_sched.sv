@@ -444,7 +444,8 @@ module zf_sched
   assign o_kes_index     = lane_kes_index[kes_lane];
   assign o_kes_syn       = kes_syn;
   assign o_kes_first     = kes_send && (lane_kes_index[kes_lane] == '0);
-  assign o_kes_last      = kes_send && (lane_kes_index[kes_lane] == SCHED_KES_W'(SCHED_KES_READS - 1));
+  assign o_kes_last      = kes_send &&
+      (lane_kes_index[kes_lane] == SCHED_KES_W'(SCHED_KES_READS - 1));
 
   // ==========================================================================
   // Half control

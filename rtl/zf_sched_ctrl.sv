@@ -128,7 +128,8 @@ module zf_sched_ctrl
 
   assign due_lane = running ? lane_t'(!slot_odd_r) : lane_t'(0);
   assign other_lane = !due_lane;
-  assign due_free = !i_lane_occupied[due_lane] || i_lane_final_half[due_lane] || i_lane_cut[due_lane];
+  assign due_free = !i_lane_occupied[due_lane] || i_lane_final_half[due_lane] ||
+                    i_lane_cut[due_lane];
   assign other_free = (!i_lane_occupied[other_lane] || i_lane_cut[other_lane] ||
                        (i_lane_inner_half[other_lane] && i_lane_last_iter[other_lane])) &&
                       i_lane_read_done[other_lane];
