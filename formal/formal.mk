@@ -43,11 +43,11 @@ FORMAL_SMALL_SET := --set IN_CW=4 --set OUT_CW=4 --set INNER_LATENCY=1 --set SLO
                     --set SCHED_OUTER_BOUND=10 --set OUTER_COMMIT_GAP=1
 
 # Lane bound: the full slot, latencies, rates and bounds with 4 inner and 4
-# outer codewords. The inner latency takes the 63 inner reads that the small
-# bank leaves out, and the harness's busy tail the 15 solver reads, so every
-# half keeps the cycle count of the full unit and the chain of section 8.3.
+# outer codewords. The inner latency of 90 is zf_inner's 12 and the 63 inner
+# and 15 solver reads that the small banks leave out, so every half keeps the
+# cycle count of the full unit, and the half bounds derive as at full size.
 FORMAL_CONTRACT_SET := --set IN_CW=4 --set OUT_CW=4 --set UPD_GROUPS=1 --set GROUP_RATE=2 \
-                       --set INNER_LATENCY=75 --set SCHED_INNER_BOUND=110
+                       --set INNER_LATENCY=90
 
 # Full size at two writes a group port cycle
 FORMAL_FULL_SET := --set GROUP_RATE=2

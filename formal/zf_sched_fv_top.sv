@@ -8,8 +8,8 @@ module zf_sched_fv_top
 #(
   parameter int OUTER_SPAN   = OUTER_DONE_LATENCY,
   parameter int OUTER_FLOOR  = OUTER_SPAN,
-  parameter int XUPD_TAIL    = XUPD_INC_LATENCY + GROUP_BUDGET_OUT - 1,
-  parameter int XUPD_IN_TAIL = 1 + XUPD_INC_LATENCY + GROUP_BUDGET_IN - 1,
+  parameter int XUPD_TAIL    = XUPD_INC_LATENCY + SCHED_OUT_DRAIN,
+  parameter int XUPD_IN_TAIL = 1 + XUPD_INC_LATENCY + SCHED_IN_DRAIN,
   parameter bit FULL_RATE    = 1'b0
 ) (
   input logic           i_clk,

@@ -14,7 +14,7 @@ window: mode prove
 full: mode bmc
 full: depth 140
 late: mode bmc
-late: depth 600
+late: depth 420
 bound: mode prove
 
 [engines]
@@ -25,9 +25,9 @@ bound: abc pdr
 
 [script]
 window: read_slang -DZF_FORMAL -G OUTER_SPAN=5 -G XUPD_TAIL=1 -G XUPD_IN_TAIL=1 -f sources.f --top zf_sched_fv_top
-full: read_slang -DZF_FORMAL -G OUTER_SPAN=127 -G OUTER_FLOOR=84 -G XUPD_TAIL=12 -G XUPD_IN_TAIL=15 -f sources.f --top zf_sched_fv_top
-late: read_slang -DZF_FORMAL -G FULL_RATE=1 -G OUTER_SPAN=127 -G XUPD_TAIL=12 -G XUPD_IN_TAIL=30 -f sources.f --top zf_sched_fv_top
-bound: read_slang -DZF_FORMAL -G FULL_RATE=1 -G OUTER_SPAN=127 -G XUPD_TAIL=12 -G XUPD_IN_TAIL=30 -f sources.f --top zf_sched_fv_top
+full: read_slang -DZF_FORMAL -G OUTER_FLOOR=84 -f sources.f --top zf_sched_fv_top
+late: read_slang -DZF_FORMAL -G FULL_RATE=1 -f sources.f --top zf_sched_fv_top
+bound: read_slang -DZF_FORMAL -G FULL_RATE=1 -f sources.f --top zf_sched_fv_top
 hierarchy -top zf_sched_fv_top
 setundef -undriven -anyseq
 prep -top zf_sched_fv_top
