@@ -565,8 +565,8 @@ commit to commit, which leaves 5 cycles to spare. That is 3 short of the 8
 that the target of 264 cycles would leave. The fixed latencies take 255 of
 the 267 cycles and the drains the other 12. A third write a port cycle would
 cut the drains to 8 cycles (263 in all), at the cost of a third power unit in
-every group port, and a cut of three cycles in ``INNER_LATENCY``,
-``XUPD_INC_LATENCY`` or the commit gap would do the same.
+every group port, and three cycles cut from the latencies of the chain
+would do the same (``XUPD_INC_LATENCY`` counts twice).
 
 From this bound, no lane ever falls behind the grid. Let ``B`` be the
 boundary at which a lane's outer half is due and ``B - 136`` the one of its
