@@ -98,7 +98,9 @@ free choices. Its rules are listed in the next table.
    ``i_xupd_busy``         Free while the lane has inner results to come, up to
                            ``INNER_LATENCY + XUPD_IN_TAIL`` cycles after its
                            last group, and from a commit up to ``XUPD_TAIL``
-                           cycles after its done. Low otherwise.
+                           cycles after its done. Once low after the lane's
+                           last result, low until its next one. Low
+                           otherwise.
    Reset                   Asserted in the first cycle, free after it, or
                            released for good with ``FULL_RATE``, which also
                            admits a block in the first cycle after reset
@@ -112,9 +114,13 @@ start before the commit fall inside this bound, so the stand-in does not model
 them. The closed-form decodes of a half leave one a cycle from
 ``OUTER_FIRST_DEC`` = 20 cycles after the commit, which gives
 ``OUTER_FLOOR`` = 84 for 64 codewords. The update stand-in drains a full group
-budget after the last result of a half: ``XUPD_INC_LATENCY`` + 15 = 22 cycles
-after an inner result and ``XUPD_INC_LATENCY`` + 11 = 18 cycles after the
-outer done. The values of each task are given in section 4.
+budget at two writes a port cycle after the last result of a half, as the
+worst-case table of specification 8.3 does: ``XUPD_INC_LATENCY`` + 7 = 14
+cycles after an inner result (``XUPD_IN_TAIL`` 15, with the cycle of the
+result) and ``XUPD_INC_LATENCY`` + 5 = 12 after the outer done. The proofs
+at full latency read copies of the RTL with ``GROUP_RATE`` = 2, so the half
+bounds of the RTL are those of that table (``SCHED_INNER_BOUND`` 110,
+``SCHED_OUTER_BOUND`` 141). The values of each task are given in section 4.
 
 2.2 Properties
 --------------
@@ -150,12 +156,16 @@ when the lane reports it.
                                                wait
    =====================  ===================  ===============================================
 
-With ``FULL_RATE`` the harness also checks p_owed_bound: a lane owes its step
-at most ``OUTER_SPAN + XUPD_TAIL + 5 - SLOT_WORDS`` cycles (14 in
-sched_outer_contract). An outer half that starts in its boundary cycle lands
-within ``OUTER_SPAN + XUPD_TAIL`` cycles of its commit and evaluates three
-cycles later, so a lane that never evaluated its half fails this check
-within the depth.
+With ``FULL_RATE`` the harness also checks two properties of the lane bound:
+
+- p_owed_bound: a lane owes its step at most ``OUTER_SPAN + XUPD_TAIL + 3 -
+  SLOT_WORDS`` cycles (6 in sched_outer_contract and sched_lane_bound). An
+  outer half that starts in its boundary cycle lands within ``OUTER_SPAN +
+  XUPD_TAIL`` cycles of its commit, evaluates two cycles later and steps in
+  the next, so a lane that never evaluated its half, or fell behind the
+  grid, fails this check.
+- p_commit_on_boundary: every commit comes in a boundary cycle, so the
+  commit of a block's last half is never late (specification 8.3).
 
 The harness adds the lemmas of the next table. They are proved with the
 properties and only shorten the search.
@@ -178,22 +188,33 @@ properties and only shorten the search.
    l_outer_open       The scheduler's outer decoder state matches the stand-in
    =================  ===========================================================
 
-2.3 Late halves
----------------
+2.3 Lane bound
+--------------
 
 At full rate, a lane reads its first inner group two cycles after its step
-``S`` and its last at ``S+65``. The inner result comes 13 cycles after the
-group and its drain takes 22, so busy falls 36 cycles after the last group,
-and the solver read and the evaluation end at ``S+134``. The commit then
-waits until the last pair is ``OUTER_COMMIT_GAP`` cycles old.
+``S`` and its last at ``S+65``. The last inner result comes 13 cycles after
+the group and its drain takes 14, so busy falls at ``S+93``, the solver reads
+run from ``S+94`` to ``S+109`` and the half evaluates at ``S+110``. The
+commit then waits until the last read is ``OUTER_COMMIT_GAP`` cycles old,
+which is ``S+125``, and for the next boundary.
 
-In an outer half, the lane sees ``i_outer_done`` at ``S+d``, waits
-``SCHED_DONE_WAIT`` = 1 cycle and evaluates in the cycle after busy is low.
-With ``o_done`` at ``S+127`` and 18 cycles of drain, busy falls at ``S+146``
-and the half evaluates at ``S+147``, past the end cycle of its slot. The lane
-then owes the step of the boundary and takes it when the half is evaluated,
-and the next inner half starts there. p_late_in_slot checks that the step
-comes before the next slot ends.
+In an outer half, the lane sees ``i_outer_done`` at most 127 cycles after its
+commit, waits ``SCHED_DONE_WAIT`` = 1 cycle and evaluates in the cycle after
+busy is low. With 12 cycles of drain, busy falls at ``S+140``, the half
+evaluates at ``S+141``, 5 cycles past the end cycle of its slot, and the
+lane's next inner half starts at ``S+142``, 6 cycles after its boundary. That
+inner half is ready to commit 131 cycles after its boundary, so the chain
+closes with every commit on its boundary.
+
+sched_lane_bound proves this chain unbounded. It keeps the full slot,
+latencies, rates and bounds but only 4 inner and 4 outer codewords, so that
+the proof engine meets few counters. To keep the cycle count of every half,
+the copy sets ``INNER_LATENCY`` to 90, zf_inner's 12 and the 63 inner and 15
+solver reads that the small banks leave out. The half bounds then derive in
+the package to the full-size figures, and the last solver read of an inner
+half still comes at ``S+109`` at the latest. The outer latency and both drain
+tails come from the package, so the proof follows a change of any of them.
+sched_outer_contract runs the same copy as a bounded check.
 
 3. Update conservation
 ======================
@@ -269,7 +290,7 @@ of zf_xupd, as a sum per codeword.
 ==========
 
 ``make formal`` runs the proofs of the next table in turn, each under a limit
-of 600 seconds (``FORMAL_TIMEOUT``), the three scheduler proofs under 1,800
+of 600 seconds (``FORMAL_TIMEOUT``), the four scheduler proofs under 1,800
 seconds (``FORMAL_TIMEOUT_NAME``), and closes with a line
 ``N passed, N failed``. ``make formal-NAME`` runs one proof, and ``make ci``
 runs each as a test of its own, named ``formal.NAME``. A failure, an
@@ -284,21 +305,23 @@ sched_outer_contract 847 s, which sets their limit of 1,800 s.
    =====================  ===========  ==============================  ================  ==========  ========
    Proof                  Engine       Sizes                           Mode              Result      Time
    =====================  ===========  ==============================  ================  ==========  ========
-   sched_window           abc pdr      4 inner and 2 outer codewords   Unbounded         Pass        493 s
+   sched_window           abc pdr      4 inner and 4 outer codewords   Unbounded         Pass        218 s
                                        in one update group,
                                        INNER_LATENCY 1, slot of 10
                                        words, both half bounds 10
                                        cycles, commit gap 1,
                                        OUTER_SPAN 5, XUPD_TAIL 1,
                                        XUPD_IN_TAIL 1
-   sched_window_full      abc bmc3     Full, OUTER_SPAN 127,           Bounded, 140      Pass        245 s
-                                       OUTER_FLOOR 84, XUPD_TAIL 18,   cycles
-                                       XUPD_IN_TAIL 23
-   sched_outer_contract   abc bmc3     Full slot, latencies and        Bounded, 290      Pass        310 s
-                                       bounds, 4 inner and 2 outer     cycles
-                                       codewords in one update group,
-                                       FULL_RATE, OUTER_SPAN 127,
-                                       XUPD_TAIL 18, XUPD_IN_TAIL 23
+   sched_window_full      abc bmc3     Full, GROUP_RATE 2,             Bounded, 140      Pass        176 s
+                                       OUTER_FLOOR 84, outer latency   cycles
+                                       and drain tails of the package
+   sched_outer_contract   abc bmc3     As sched_lane_bound             Bounded, 420      Pass        374 s
+                                                                       cycles
+   sched_lane_bound       abc pdr      Full slot, latencies, rates     Unbounded         Undecided   1,800 s
+                                       and bounds, 4 inner and 4
+                                       outer codewords in one update
+                                       group, INNER_LATENCY 90,
+                                       GROUP_RATE 2, FULL_RATE
    xupd_group_outer       abc pdr      Outer-bank port, budget 4       Unbounded         Pass        24 s
    xupd_group_inner       abc pdr      Inner-bank port, budget 3       Unbounded         Pass        9 s
    xupd_group_outer_bmc   abc bmc3     As xupd_group_outer             Bounded, 24       Pass        36 s
@@ -312,7 +335,7 @@ sched_outer_contract 847 s, which sets their limit of 1,800 s.
                                                                        cycles
    =====================  ===========  ==============================  ================  ==========  ========
 
-The reduced sizes of sched_window keep one inner group and one solver pair
+The reduced sizes of sched_window keep one inner group and one solver read
 a half, and leave one cycle of slack in the inner slot as the full budget
 leaves some. The window and admission properties count slots and do not
 depend on the sizes. The unbounded result covers every gap pattern, relock,
@@ -321,26 +344,34 @@ p_half_bound is proved there with both half bounds at the slot length of 10
 cycles, and p_late_in_slot with a commit gap of one cycle.
 
 sched_window_full checks the full-size unit from reset for 140 cycles with
-the real slot, group, pair and latency counts and the update drain of a full
-group budget. A block admitted in the first cycle after reset reaches the end
-cycle of its first slot at step 137, so the bound covers the admission and
-the whole first inner slot at full rate, including p_half_bound (136 cycles)
-for the first inner half. No outer half is reached within the bound. With
-gaps in the stream the first slot ends later, and those runs are covered only
-up to step 139.
+the real slot, group, read and latency counts and the update drain of a full
+group budget at two writes a port cycle. A block admitted in the first cycle
+after reset reaches the end cycle of its first slot at step 137, so the
+bound covers the admission and the whole first inner half at full rate,
+including p_half_bound (110 cycles). No outer half is reached within the
+bound. With gaps in the stream the first slot ends later, and those runs are
+covered only up to step 139.
 
-sched_outer_contract checks the outer half against the port bounds of
-zf_outer and the drain of zf_xupd (section 2.1) at the full slot of 136
-cycles. Fewer codewords keep the inner half short, which moves the last
-solver pair far ahead of the commit, so the gap credit of the outer stand-in
-is not applied. ``FULL_RATE`` gives a word in every cycle, no relock and no
-reset after the first cycle, and admits the first block in the first cycle
-after reset, so the first outer half commits at step 138 and its slot ends
-at step 273. With ``o_done`` up to 127 cycles after the commit and 18 cycles
-of drain, the half evaluates after that end cycle, and the lane owes the
-step of the boundary at step 274. p_owed_bound bounds that step by 14 cycles,
-so a half that was never evaluated fails by step 289, within the depth of
-290. p_half_bound checks the evaluation itself.
+sched_outer_contract and sched_lane_bound check the chain of section 2.3
+with the cycle counts of the full unit. ``FULL_RATE`` gives a word in every
+cycle, no relock and no reset after the first cycle, and admits the first
+block in the first cycle after reset. The first inner half starts at step 2,
+its outer half commits at step 138 and the lane's second inner half starts by
+step 280, 6 cycles after its boundary, which p_owed_bound bounds. The depth
+of 420 reaches the commit of the second outer half at step 410, which
+p_commit_on_boundary checks. The second block of the stream is admitted at
+step 817, so only sched_lane_bound covers a waiting block and the other
+lane's solver read at admission.
+
+sched_lane_bound did not finish within its limit of 1,800 s. The engine
+proved 9 of its 27 assertions, the lemmas of owed steps and kept relocks,
+the grid, outer decoder and holding lemmas, and left the lane-bound
+properties (p_late_in_slot, p_half_bound, p_owed_bound,
+p_commit_on_boundary) and the admission and window properties open, with no
+counterexample up to frame 600 of its last pass. The run is listed as a
+known failure. At the full cycle counts ``a_late_in_slot`` therefore rests on
+the bounded check to 420 cycles, the unbounded proof of sched_window at the
+reduced slot, and the worst-timing case of the unit testbench.
 
 xupd_updates takes the whole unit with free inputs and checks the
 properties of section 3.2 to a depth of 10 cycles.
@@ -372,8 +403,9 @@ minutes. Results in the first two cycles, flip ports ready from the eighth and
 The testbench ``dv/unit/zf_formal_sva`` binds the same property modules, in
 their concurrent form, into the real zf_sched and zf_xupd with all their
 submodules. zf_sched is driven by ``zf_sched_fv_env`` with random choices at
-full size (``OUTER_SPAN`` 120, ``XUPD_TAIL`` and ``XUPD_IN_TAIL`` 12, which
-fit the slot), 90 % word rate and rare relocks. zf_xupd receives random inner groups and outer decodes that keep
+full size (``OUTER_SPAN`` 127, and ``XUPD_TAIL`` and ``XUPD_IN_TAIL`` from
+the drain of a full group budget at the package's ``GROUP_RATE``), 90 % word
+rate and rare relocks. zf_xupd receives random inner groups and outer decodes that keep
 the rules of section 3.1, including clean codewords, rejected decodes and
 budget deferrals. A reset in mid-traffic is applied. The assumption of a
 proof is an assertion in simulation. The results are listed in the next
