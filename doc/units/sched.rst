@@ -474,18 +474,18 @@ changed, since the group-port rate is set with the update unit's ports.
 
 .. table:: Synthesis of zf_sched
 
-   ===========================  ===============  ===============  ===============
-   Figure                       ``KES_RATE`` 2,  ``KES_RATE`` 4,  ``KES_RATE`` 4,
-                                ``GROUP_RATE``   ``GROUP_RATE``   ``GROUP_RATE``
-                                1 (before)       1                2
-   ===========================  ===============  ===============  ===============
-   Cells                        153,635          153,287          154,880
-   Registers                    33,274           33,272           33,272
-   Clock gates                  640              640              640
-   Worst slack, ideal clock     +159 ps          +120 ps          +91 ps
-   Worst slack, layout estimate +66 ps           +95 ps           +115 ps
-   Share of the unit            94,000           94,000           94,000
-   ===========================  ===============  ===============  ===============
+   ============================  ===============  ===============  ===============
+   Figure                        ``KES_RATE`` 2,  ``KES_RATE`` 4,  ``KES_RATE`` 4,
+                                 ``GROUP_RATE``   ``GROUP_RATE``   ``GROUP_RATE``
+                                 1 (before)       1                2
+   ============================  ===============  ===============  ===============
+   Cells                         153,635          153,287          154,880
+   Registers                     33,274           33,272           33,272
+   Clock gates                   640              640              640
+   Worst slack, ideal clock      +159 ps          +120 ps          +91 ps
+   Worst slack, layout estimate  +66 ps           +95 ps           +115 ps
+   Share of the unit             94,000           94,000           94,000
+   ============================  ===============  ===============  ===============
 
 The worst path of the layout estimate runs from a lane's phase register to
 its inner count at ``GROUP_RATE`` = 1, and to the solver port's valid flags
@@ -603,13 +603,10 @@ slot in which the half is due.
    R8, outer half landed, 18 % idle              141         141         136         136
    R8, latest lane step after its boundary       6           7           2           3
    R8, smallest gap from last read to commit     34          33          35          35
-   Worst halves, latest lane step after its      Fails       Fails       6           6
-   boundary
+   Worst halves, latest step after boundary      Fails       Fails       6           6
    Worst halves, commits after their boundary                            0           0
-   Worst halves, smallest gap from last read                             22          22
-   to commit
-   Worst halves, admission after the other                               21          21
-   lane's last solver read
+   Worst halves, gap from last read to commit                            22          22
+   Worst halves, admission after last read                               21          21
    ============================================  ==========  ==========  ==========  ==========
 
 Every case of ``tb_zf_sched`` passes in both simulators at both rates, and
