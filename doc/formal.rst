@@ -368,8 +368,10 @@ proved 9 of its 27 assertions, the lemmas of owed steps and kept relocks,
 the grid, outer decoder and holding lemmas, and left the lane-bound
 properties (p_late_in_slot, p_half_bound, p_owed_bound,
 p_commit_on_boundary) and the admission and window properties open, with no
-counterexample up to frame 600 of its last pass. The run is listed as a
-known failure. At the full cycle counts ``a_late_in_slot`` therefore rests on
+counterexample up to frame 600 of its last pass. A run of the same task by
+hand with a limit of 2,400 s proved 12, the slot lemmas and
+p_admit_on_grid besides, and left the same properties open. The run is
+listed as a known failure. At the full cycle counts ``a_late_in_slot`` therefore rests on
 the bounded check to 420 cycles, the unbounded proof of sched_window at the
 reduced slot, and the worst-timing case of the unit testbench.
 
