@@ -58,6 +58,7 @@ FORMAL_PROOFS := \
   xupd_group_inner:formal/zf_xupd_group.sby:inner \
   xupd_drain:formal/zf_xupd_updates.sby:drain \
   xupd_updates:formal/zf_xupd_updates.sby:full \
+  xupd_updates_short:formal/zf_xupd_updates.sby:full_short \
   sched_window:formal/zf_sched_window.sby:window \
   sched_window_full:formal/zf_sched_window.sby:full \
   sched_outer_contract:formal/zf_sched_window.sby:late \

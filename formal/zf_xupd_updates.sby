@@ -6,23 +6,26 @@
 # Task drain reads copies with small flip stores, group budgets and class
 # count, cuts the position maps, takes results in the first cycle after
 # reset only, and has the store ready for every flip from cycle 4, so decodes
-# settle within the depth. Task full is the whole unit with free inputs.
+# settle within the depth. Tasks full and full_short are the whole unit with
+# free inputs, to 10 and 9 cycles.
 
 [tasks]
 drain
-full
+full whole
+full_short whole
 
 [options]
 mode bmc
 drain: depth 20
 full: depth 10
+full_short: depth 9
 
 [engines]
 abc bmc3
 
 [script]
 drain: read_slang -DZF_FORMAL -DSYNTHESIS -DZF_MAPS_CUT -f sources_small.f --top zf_xupd_fv_top -G INPUT_CYCLES=1 -G READY_CYCLES=4
-full: read_slang -DZF_FORMAL -DSYNTHESIS -f sources.f --top zf_xupd_fv_top
+whole: read_slang -DZF_FORMAL -DSYNTHESIS -f sources.f --top zf_xupd_fv_top
 hierarchy -top zf_xupd_fv_top
 cutpoint t:zf_xupd_power*
 drain: cutpoint t:zf_xupd_map
