@@ -167,9 +167,9 @@ package zf_pkg;
 
   // Cycles from a half's step to its evaluation, at most
   localparam int SCHED_INNER_BOUND = 1 + SCHED_GROUPS + INNER_LATENCY + 1 + XUPD_INC_LATENCY
-                                   + SCHED_IN_DRAIN + 1 + SCHED_KES_READS + 1;         // 110
+                                   + SCHED_IN_DRAIN + 1 + SCHED_KES_READS + 1;         // 109
   localparam int SCHED_OUTER_BOUND = OUTER_DONE_LATENCY + XUPD_INC_LATENCY + SCHED_OUT_DRAIN
-                                   + SCHED_DONE_WAIT + 1;                              // 141
+                                   + SCHED_DONE_WAIT + 1;                              // 143
 
   localparam int APB_ADDR_W = 12;
 
