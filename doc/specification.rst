@@ -512,7 +512,7 @@ A half ends when its last update has landed. The scheduler then evaluates it
 starts at the later of two events: the slot boundary at which it is due, and
 the evaluation of the lane's previous half. An outer half starts with its
 commit to the outer decoder, which also waits until the lane's last solver
-read is ``OUTER_COMMIT_GAP`` = 16 cycles old and the outer decoder has
+read is ``OUTER_COMMIT_GAP`` = 14 cycles old and the outer decoder has
 delivered the other lane's half. A half that is still open at its slot's
 last cycle therefore carries on, and its lane takes the boundary's step
 (retire, enter, advance) once it has evaluated. There is no state in which an
@@ -541,50 +541,50 @@ starts.
    ==============================================  ============  ============  ==================================
    Landing check of the previous half              1                           One cycle
    Inner read of 256 codewords                     64                          ``IN_CW / INNER_ENGINES``
-   Last result after the last read or the commit   13            127           ``INNER_LATENCY`` + 1,
+   Last result after the last read or the commit   13            130           ``INNER_LATENCY`` + 1,
                                                                                ``OUTER_DONE_LATENCY``
-   First increment of the last result              7             7             ``XUPD_INC_LATENCY``
+   First increment of the last result              6             6             ``XUPD_INC_LATENCY``
    Further writes of one full group                7             5             ``ceil(16 / 2) - 1``,
                                                                                ``ceil(12 / 2) - 1``
    Landing check                                   1             1             One cycle
    Solver read of 64 codewords                     16                          ``OUT_CW / KES_RATE``
    Evaluation                                      1             1             One cycle
-   Evaluation at the latest                        S+110         S+141         ``SCHED_INNER_BOUND``,
+   Evaluation at the latest                        S+109         S+143         ``SCHED_INNER_BOUND``,
                                                                                ``SCHED_OUTER_BOUND``
-   Next half of the lane at the earliest           S+125         S+142         Gap of 16 after the last read,
+   Next half of the lane at the earliest           S+122         S+144         Gap of 14 after the last read,
                                                                                or the cycle after evaluation
    ==============================================  ============  ============  ==================================
 
-An assertion checks the bounds ``SCHED_INNER_BOUND`` = 110 and
-``SCHED_OUTER_BOUND`` = 141 at every evaluation, counted from the step cycle
+An assertion checks the bounds ``SCHED_INNER_BOUND`` = 109 and
+``SCHED_OUTER_BOUND`` = 143 at every evaluation, counted from the step cycle
 ``S``. Both are derived in the package from the rates and budgets above.
 
 One iteration of a lane has two slots, 272 cycles at full rate. With both
-worst cases one after the other the lane needs 125 + 142 = 267 cycles from
-commit to commit, which leaves 5 cycles to spare. That is 3 short of the 8
-that the target of 264 cycles would leave. The fixed latencies take 255 of
-the 267 cycles and the drains the other 12. A third write a port cycle would
-cut the drains to 8 cycles (263 in all), at the cost of a third power unit in
-every group port, and three cycles cut from the latencies of the chain
-would do the same (``XUPD_INC_LATENCY`` counts twice).
+worst cases one after the other the lane needs 122 + 144 = 266 cycles from
+commit to commit, which leaves 6 cycles to spare. That is 2 short of the 8
+that the target of 264 cycles would leave. The fixed latencies take 254 of
+the 266 cycles and the drains the other 12. A third write a port cycle would
+cut the drains to 8 cycles (262 in all), at the cost of a third power unit in
+every group port. One cycle cut from ``XUPD_INC_LATENCY``, which counts
+twice, would reach 264 as well.
 
 From this bound, no lane ever falls behind the grid. Let ``B`` be the
 boundary at which a lane's outer half is due and ``B - 136`` the one of its
 inner half before it.
 
-- If the inner half starts by ``B - 130`` (6 cycles after its boundary), it
-  is ready to commit by ``B - 5``.
+- If the inner half starts by ``B - 128`` (8 cycles after its boundary), it
+  is ready to commit by ``B - 6``.
 - The other lane's outer half was committed at ``B - 136`` and delivers its
-  last decode by ``B - 9``, so the outer decoder is idle at ``B``.
+  last decode by ``B - 6``, so the outer decoder is idle at ``B``.
 - The commit therefore comes at ``B`` exactly, the outer half is evaluated by
-  ``B + 141``, and the lane's next inner half starts by ``B + 142``, 6 cycles
+  ``B + 143``, and the lane's next inner half starts by ``B + 144``, 8 cycles
   after its own boundary.
 
-A block enters a lane at a boundary, at most 6 cycles late when the previous
+A block enters a lane at a boundary, at most 8 cycles late when the previous
 block's last half is still open, so the chain starts within the same limit.
 Every commit thus comes in its boundary cycle and every inner half starts at
-most 6 cycles after its boundary. Every half is evaluated before the next
-slot's boundary or, for an outer half, at most 5 cycles after it, so
+most 8 cycles after its boundary. Every half is evaluated before the next
+slot's boundary or, for an outer half, at most 7 cycles after it, so
 ``a_late_in_slot`` can never fail, and its margin is about 130 cycles. Gaps
 in the input make slots longer in cycles and the halves no longer, so full
 rate is the worst case.
@@ -593,17 +593,17 @@ The same chain bounds the commit of a block's last half. That half is an
 outer half, and its commit waits only for the gap after its own solver read
 and for the other lane's outer half, both over before its boundary ``B``.
 Its latest commit is ``B + lambda_max`` with ``lambda_max`` = 0, and its
-last decode comes by ``B + 127``, which section 9.3 takes as its start.
+last decode comes by ``B + 130``, which section 9.3 takes as its start.
 
 The two lanes never meet at a unit under this bound. An inner half ends its
-reads by cycle 115 of its slot, so the inner read port and the solver port
+reads by cycle 116 of its slot, so the inner read port and the solver port
 are free when the other lane's inner half starts in the next slot. An inner
 half writes the outer banks' group ports and an outer half the inner banks'
-ports. The increments of an outer half end by cycle 139 after its commit, 3
+ports. The increments of an outer half end by cycle 141 after its commit, 5
 cycles into the next slot, while the next outer half's first increment comes
-``OUTER_FIRST_DEC + XUPD_INC_LATENCY`` = 27 cycles after its commit. Those of
-an inner half end by cycle 98 of its slot, while the next inner half's first
-increment comes no earlier than cycle 22 of the next slot.
+``OUTER_FIRST_DEC + XUPD_INC_LATENCY`` = 26 cycles after its commit. Those of
+an inner half end by cycle 99 of its slot, while the next inner half's first
+increment comes no earlier than cycle 21 of the next slot.
 
 The full-rate worst case is driven in simulation with stand-ins for zf_outer
 and zf_xupd that hold every half at the latencies of the table. The measured
@@ -633,9 +633,9 @@ block, so the move can happen while it is still open. The block then enters
 the lane when the last half has been evaluated.
 
 The solver read of the other lane's inner half of slot ``k`` is always over
-when a waiting block moves in. That half starts at most 6 cycles after its
-boundary and makes its last solver read at most 109 cycles after its start
-(section 8.3), so the read ends by cycle 115 of the slot, and the admission
+when a waiting block moves in. That half starts at most 8 cycles after its
+boundary and makes its last solver read at most 108 cycles after its start
+(section 8.3), so the read ends by cycle 116 of the slot, and the admission
 comes at cycle 135. The RTL still checks the read at the move and refuses
 an admission that would meet it open, counting the block as cut. No stream
 that keeps the bound of section 8.3 reaches that case, and
@@ -683,7 +683,7 @@ four positions, or the last Chien decodes), so the drain after the last
 result is ``XUPD_INC_LATENCY`` plus ceil(budget / ``GROUP_RATE``) less one
 cycles, which is 6 + 7 = 13 cycles for an inner half and 6 + 5 = 11 for an
 outer half. A last Chien round that delivers its results up to
-``OUTER_DONE_LATENCY`` = 127 cycles after the commit with a full budget of 12
+``OUTER_DONE_LATENCY`` = 130 cycles after the commit with a full budget of 12
 corrections on inner group 0 is such a case.
 
 The ports serve both lanes and keep the order in which corrections arrive.
@@ -855,20 +855,20 @@ that macro, ``FLIP_ROUND_OUT + FLIP_ROUND_IN`` = 16 flips, behind at most
 ``FLIP_QUEUE_DEPTH`` queued ones.
 
 Deadline. The last result of the last half comes no later than
-``B + lambda_max + OUTER_DONE_LATENCY`` = B+127, and its flips are offered
+``B + lambda_max + OUTER_DONE_LATENCY`` = B+130, and its flips are offered
 ``XUPD_FLIP_LATENCY`` = 6 cycles later. Every flip of the block therefore
 lands by
 
-``B + lambda_max + max(L(37), 133 + L(20)) + C + 4``
+``B + lambda_max + max(L(37), 136 + L(20)) + C + 4``
 
-which is B+195 with the budgets of section 7.3 (``L(37)`` = 99, ``L(20)`` =
+which is B+198 with the budgets of section 7.3 (``L(37)`` = 99, ``L(20)`` =
 55). The slot of the last half ends at B+135, and the block's first word is
 read 71 cycles later, at B+206 (word 1,837 after the block's last word is
 presented 69 cycles after the slot ends, and the old word at its address is
-read two cycles later). The margin is 11 cycles. The flips of the block's
+read two cycles later). The margin is 8 cycles. The flips of the block's
 earlier halves and of the other lane in the same slots are counted in the 37
 flips and in the queue backlog. With the half budgets alone, without round
-budgets, the tail would be ``L(37)`` = 99 cycles after B+133, past the read.
+budgets, the tail would be ``L(37)`` = 99 cycles after B+136, past the read.
 
 A cycle-exact model of one macro (``scripts/flip_service.py``) checks ``S(L)``
 over all 52 stream phases and queues the tail of the deadline on one macro at
@@ -876,7 +876,7 @@ once: the 20 flips land within 52 cycles at every phase, against ``L(20)`` =
 55. It models neither the other macros of a pick slot, which ``C`` covers,
 nor the backlog of a whole half, which the closed form covers with
 ``L(37)``. With queues of eight entries and the same round budgets the bound
-reaches B+209, past the read.
+reaches B+212, past the read.
 
 The bound does not cover the flip path as built. A flip of the last half can
 wait in its flip store behind flips of earlier halves in the same bank, far
@@ -886,7 +886,8 @@ cycle, so ``C`` is no longer 3. For such buffers the cycle model gives a last
 write at B+204 for a tail stream (the last half's 13 flips on each macro of
 an engine in its last Chien decodes, beside the other lane's last three inner
 rounds), two cycles before the read, and that is one stream rather than a
-bound. In the RTL the deadline rests on the assertion
+bound. The script places the last outer result at 127 cycles after ``B``. A
+copy with 130 gives the same last write. In the RTL the deadline rests on the assertion
 ``a_no_pending_at_read`` of zf_bufctl in the top-level scenarios, and no proof
 covers it.
 
