@@ -424,15 +424,17 @@ script run on zf_xupd with ``SYNTH_KEEP`` naming zf_xupd_front,
 zf_xupd_group, zf_xupd_map, zf_xupd_power12 and zf_xupd_power10, which builds
 those modules in place and counts each apart (163,458 cells in all). The flip
 stores are the difference from a build with stores of three rows, the
-least that a result needs.
+least that a result needs. These builds were taken with ``GROUP_RATE`` = 1
+and ``XUPD_INC_LATENCY`` = 7, so with one power unit a port. The estimates
+are those of the present ports, which have two power units each.
 
 .. table:: Area of zf_xupd by structure
 
    ==================================================  ===========  ===========
    Structure                                           Estimate     Synthesis
    ==================================================  ===========  ===========
-   GF(2^12) power units, 8                             20,600       21,739
-   GF(2^10) power units, 8                             6,800        7,102
+   GF(2^12) power units, 16 (8 synthesized)            41,100       21,739
+   GF(2^10) power units, 16 (8 synthesized)            13,700       7,102
    Position maps, 24                                   6,000        6,304
    Group ports, 8 of 16 and 8 of 12 entries            3,200        46,100
    Count rules, map pipeline and placement, both       11,300       48,385
@@ -440,7 +442,7 @@ least that a result needs.
    Flip stores, 320 and 128 positions of 21 bits                    29,860
    Lane placement, flip choice, flip ports, counters                3,968
    and busy
-   Total                                               47,900       163,458
+   Total                                               75,300       163,458
    ==================================================  ===========  ===========
 
 Three structures are far above the estimate:
@@ -464,9 +466,9 @@ None of the three is reworked here. The stores stay because their
 replacement costs more, the count rules because the pair check is what meets
 the clock, and the group ports are not changed by this revision.
 
-The flat build (``make SYNTH_THREADS=2 build/synth/zf_xupd/synth.log``) gave
-168,610 cells and 24,138 registers, with a worst slack of -82 ps with an
-ideal clock. The worst paths run from the crossings of the inner front
+The flat build (``make SYNTH_THREADS=2 build/synth/zf_xupd/synth.log``),
+also at ``GROUP_RATE`` = 1, gave 168,610 cells and 24,138 registers, with a
+worst slack of -82 ps with an ideal clock. The worst paths run from the crossings of the inner front
 (``pend_data_r``) into the ring writes of the outer-bank group ports. The
 latest path into the rooms of the count rules has 201 ps to spare. Before the
 pair check, the in-order chain of the four decodes was the worst path at -357
