@@ -277,8 +277,8 @@ the number of pending outer codewords.
 The outer codewords pending are those that the solver read found dirty and
 that no clear has solved since. After an inner half this is the dirty count
 of the read, and after an outer half it is the count that is left. An inner
-half must evaluate by cycle ``S`` + ``SCHED_INNER_BOUND`` = S+110 and an
-outer half by ``S`` + ``SCHED_OUTER_BOUND`` = S+141. Both bounds are derived
+half must evaluate by cycle ``S`` + ``SCHED_INNER_BOUND`` = S+109 and an
+outer half by ``S`` + ``SCHED_OUTER_BOUND`` = S+143. Both bounds are derived
 in zf_pkg from the rates and budgets of specification 8.3, so they follow
 ``GROUP_RATE`` and ``KES_RATE``.
 
@@ -308,7 +308,7 @@ or another block waiting, or the grid running while its last word is not a
 slot end, is refused and counted as cut. Each of these cases fails an
 assertion, and none is reached within the lane bound of specification 8.3.
 The solver read test guards the banks only, since the other lane's read
-ends by cycle 115 of the slot under that bound.
+ends by cycle 116 of the slot under that bound.
 
 5.2 Relock cut
 --------------
@@ -611,12 +611,14 @@ slot in which the half is due.
 
 Every case of ``tb_zf_sched`` passes in both simulators at both rates, and
 ``tb_zf_sched_bound`` passes at ``GROUP_RATE`` = 2. In worst timing the
-latest lane step comes 6 cycles after its boundary, the figure of
-specification 8.3, and every waiting block moves in 21 cycles after the other
+latest lane step comes 6 cycles after its boundary, and every waiting block moves in 21 cycles after the other
 lane's last solver read. At ``GROUP_RATE`` = 1 the worst halves take 281
 cycles an iteration, the lane falls behind the grid, and a waiting block
 meets an open solver read at cycle 2,488, so ``tb_zf_sched_bound`` is listed
-as a known failure until the group ports take two writes a cycle.
+as a known failure until the group ports take two writes a cycle. These runs
+were taken with ``XUPD_INC_LATENCY`` = 7, ``OUTER_DONE_LATENCY`` = 127 and
+``OUTER_COMMIT_GAP`` = 16, where the bound of specification 8.3 was 6
+cycles. With the merged constants that bound is 8 cycles.
 
 Every case passes in both simulators. At full rate the R8 outer half lands
 up to six cycles past its slot end at cycle 135, and the lane's next inner
