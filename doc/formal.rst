@@ -107,20 +107,20 @@ free choices. Its rules are listed in the next table.
    ======================  ======================================================
 
 The outer stand-in follows the port timing of zf_outer: ``o_done`` at most
-``OUTER_DONE_LATENCY`` = 127 cycles after the commit when the last pair came
-``OUTER_COMMIT_GAP`` = 16 cycles before it, one cycle less for each cycle of
+``OUTER_DONE_LATENCY`` = 130 cycles after the commit when the last pair came
+``OUTER_COMMIT_GAP`` = 14 cycles before it, one cycle less for each cycle of
 extra gap, down to what the closed-form decodes need. The Chien rounds that
 start before the commit fall inside this bound, so the stand-in does not model
 them. The closed-form decodes of a half leave one a cycle from
 ``OUTER_FIRST_DEC`` = 20 cycles after the commit, which gives
 ``OUTER_FLOOR`` = 84 for 64 codewords. The update stand-in drains a full group
 budget at two writes a port cycle after the last result of a half, as the
-worst-case table of specification 8.3 does: ``XUPD_INC_LATENCY`` + 7 = 14
-cycles after an inner result (``XUPD_IN_TAIL`` 15, with the cycle of the
-result) and ``XUPD_INC_LATENCY`` + 5 = 12 after the outer done. The proofs
+worst-case table of specification 8.3 does: ``XUPD_INC_LATENCY`` + 7 = 13
+cycles after an inner result (``XUPD_IN_TAIL`` 14, with the cycle of the
+result) and ``XUPD_INC_LATENCY`` + 5 = 11 after the outer done. The proofs
 at full latency read copies of the RTL with ``GROUP_RATE`` = 2, so the half
-bounds of the RTL are those of that table (``SCHED_INNER_BOUND`` 110,
-``SCHED_OUTER_BOUND`` 141). The values of each task are given in section 4.
+bounds of the RTL are those of that table (``SCHED_INNER_BOUND`` 109,
+``SCHED_OUTER_BOUND`` 143). The values of each task are given in section 4.
 
 2.2 Properties
 --------------
@@ -193,17 +193,17 @@ properties and only shorten the search.
 
 At full rate, a lane reads its first inner group two cycles after its step
 ``S`` and its last at ``S+65``. The last inner result comes 13 cycles after
-the group and its drain takes 14, so busy falls at ``S+93``, the solver reads
-run from ``S+94`` to ``S+109`` and the half evaluates at ``S+110``. The
+the group and its drain takes 13, so busy falls at ``S+92``, the solver reads
+run from ``S+93`` to ``S+108`` and the half evaluates at ``S+109``. The
 commit then waits until the last read is ``OUTER_COMMIT_GAP`` cycles old,
-which is ``S+125``, and for the next boundary.
+which is ``S+122``, and for the next boundary.
 
-In an outer half, the lane sees ``i_outer_done`` at most 127 cycles after its
+In an outer half, the lane sees ``i_outer_done`` at most 130 cycles after its
 commit, waits ``SCHED_DONE_WAIT`` = 1 cycle and evaluates in the cycle after
-busy is low. With 12 cycles of drain, busy falls at ``S+140``, the half
-evaluates at ``S+141``, 5 cycles past the end cycle of its slot, and the
-lane's next inner half starts at ``S+142``, 6 cycles after its boundary. That
-inner half is ready to commit 131 cycles after its boundary, so the chain
+busy is low. With 11 cycles of drain, busy falls at ``S+142``, the half
+evaluates at ``S+143``, 7 cycles past the end cycle of its slot, and the
+lane's next inner half starts at ``S+144``, 8 cycles after its boundary. That
+inner half is ready to commit 130 cycles after its boundary, so the chain
 closes with every commit on its boundary.
 
 sched_lane_bound proves this chain unbounded. It keeps the full slot,
@@ -212,7 +212,7 @@ the proof engine meets few counters. To keep the cycle count of every half,
 the copy sets ``INNER_LATENCY`` to 90, zf_inner's 12 and the 63 inner and 15
 solver reads that the small banks leave out. The half bounds then derive in
 the package to the full-size figures, and the last solver read of an inner
-half still comes at ``S+109`` at the latest. The outer latency and both drain
+half still comes at ``S+108`` at the latest. The outer latency and both drain
 tails come from the package, so the proof follows a change of any of them.
 sched_outer_contract runs the same copy as a bounded check.
 
@@ -298,7 +298,9 @@ seconds (``FORMAL_TIMEOUT_NAME``), and closes with a line
 runs each as a test of its own, named ``formal.NAME``. A failure, an
 undecided result, an error or a time-out counts as failed. The times are wall
 times of ``make formal-NAME`` on an 8-core machine with other jobs running.
-The scheduler proofs ran at a load average of about 10. With every core
+The scheduler proofs ran at a load average of about 10, with
+``XUPD_INC_LATENCY`` = 7, ``OUTER_DONE_LATENCY`` = 127 and
+``OUTER_COMMIT_GAP`` = 16, and have not been run with the present constants. With every core
 busy (a load average of about 25) sched_window took 942 s and
 sched_outer_contract 847 s, which sets their limit of 1,800 s.
 
@@ -352,7 +354,7 @@ the real slot, group, read and latency counts and the update drain of a full
 group budget at two writes a port cycle. A block admitted in the first cycle
 after reset reaches the end cycle of its first slot at step 137, so the
 bound covers the admission and the whole first inner half at full rate,
-including p_half_bound (110 cycles). No outer half is reached within the
+including p_half_bound (109 cycles). No outer half is reached within the
 bound. With gaps in the stream the first slot ends later, and those runs are
 covered only up to step 139.
 
@@ -361,7 +363,7 @@ with the cycle counts of the full unit. ``FULL_RATE`` gives a word in every
 cycle, no relock and no reset after the first cycle, and admits the first
 block in the first cycle after reset. The first inner half starts at step 2,
 its outer half commits at step 138 and the lane's second inner half starts by
-step 280, 6 cycles after its boundary, which p_owed_bound bounds. The depth
+step 282, 8 cycles after its boundary, which p_owed_bound bounds. The depth
 of 420 reaches the commit of the second outer half at step 410, which
 p_commit_on_boundary checks. The second block of the stream is admitted at
 step 817, so only sched_lane_bound covers a waiting block and the other
@@ -427,7 +429,7 @@ the unit testbenches of zf_xupd cover it in simulation.
 The testbench ``dv/unit/zf_formal_sva`` binds the same property modules, in
 their concurrent form, into the real zf_sched and zf_xupd with all their
 submodules. zf_sched is driven by ``zf_sched_fv_env`` with random choices at
-full size (``OUTER_SPAN`` 127, and ``XUPD_TAIL`` and ``XUPD_IN_TAIL`` from
+full size (``OUTER_SPAN`` 130, and ``XUPD_TAIL`` and ``XUPD_IN_TAIL`` from
 the drain of a full group budget at the package's ``GROUP_RATE``), 90 % word
 rate and rare relocks. zf_xupd receives random inner groups and outer decodes that keep
 the rules of section 3.1, including clean codewords, rejected decodes and
