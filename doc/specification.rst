@@ -1051,7 +1051,7 @@ product costs about 190 cells. The estimates are given in the next table.
    * - zf_sched
      - Inner and outer lane banks, rotating behind a gate per codeword
      - 32,768 bits
-     - 100,200
+     - 100,224
    * - 
      - Select of two group sub-ports for each bank bit
      - 32,768 bits
@@ -1060,7 +1060,7 @@ product costs about 190 cells. The estimates are given in the next table.
      - Clean and zero tests, port decode, read heads of four inner and four
        outer codewords, control
      - 
-     - 17,900
+     - 13,900
    * - zf_inner
      - Four engines: Berlekamp-Massey, affine form, elimination, roots
      - 
@@ -1070,18 +1070,18 @@ product costs about 190 cells. The estimates are given in the next table.
      - 6,144 value bits
      - 76,800
    * - 
-     - Key-equation solver, two paths
-     - 282 products
-     - 53,900
+     - Key-equation solver, four paths
+     - 282 and 604 products
+     - 113,600
    * - 
      - Closed-form solver, locator stores behind gates on shared write ports,
        result store, control
      - 10,176 stored bits
-     - 41,700
+     - 43,000
    * - zf_xupd
-     - Power units, eight GF(2^12) and eight GF(2^10)
-     - 16 units
-     - 27,400
+     - Power units, two a group port, sixteen GF(2^12) and sixteen GF(2^10)
+     - 32 units
+     - 54,800
    * - 
      - Position maps of 16 inner and 8 outer positions
      - 24 maps
@@ -1138,7 +1138,7 @@ product costs about 190 cells. The estimates are given in the next table.
    * - Sum
      - 
      - 
-     - 599,988
+     - 684,412
 
 14.2 Floor against the limit
 ----------------------------
