@@ -428,15 +428,22 @@ module zf_sched
 
   // The read port comes straight from the bank heads, so the KES read ends
   // as early as possible before the commit at the slot boundary.
-  assign kes_lane = lane_t'(lane_kes_read[1]);
-  assign kes_send = |(lane_kes_read & lane_kes_send);
-  assign kes_syn  = kes_head[kes_lane];
+  // Each lane's dirty flags are formed ahead of the lane select, so the zero
+  // test of a head runs beside the select and not behind it.
+  logic [1:0][KES_RATE-1:0] head_dirty;
 
   always_comb begin
-    for (int c = 0; c < KES_RATE; c++) begin
-      kes_dirty[c] = |kes_syn[c];
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int c = 0; c < KES_RATE; c++) begin
+        head_dirty[lane][c] = |kes_head[lane][c];
+      end
     end
   end
+
+  assign kes_lane  = lane_t'(lane_kes_read[1]);
+  assign kes_send  = |(lane_kes_read & lane_kes_send);
+  assign kes_syn   = kes_head[kes_lane];
+  assign kes_dirty = head_dirty[kes_lane];
 
   assign o_kes_valid     = kes_send;
   assign o_kes_cw_valid  = kes_dirty & {KES_RATE{kes_send}};
