@@ -9,6 +9,7 @@ EQCHECK ?= eqcheck
 LAYPNR  ?= laypnr
 
 TOOL_COMMANDS := $(POPPY) $(GATESYN) $(EQCHECK)
+PNR_COMMANDS  := $(GATESYN) $(LAYPNR) $(EQCHECK)
 
 ASAP7_DIR  = $(FLOW_HOME)/platforms/asap7
 MACRO_HDL  = $(ASAP7_DIR)/verilog/fakeram_256x64.v
@@ -57,6 +58,34 @@ eq_run = $(EQCHECK) --config $(1)
 
 # The layout uses the stock flow with the router in place of openroad.
 PNR_EXE = $(shell command -v $(LAYPNR))
+
+# Slow RVT cells, with the macro last because its Liberty is in ns
+PNR_LIB_DIR = $(ASAP7_DIR)/lib/NLDM
+PNR_LIBS    = $(addprefix $(PNR_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                fakeram_256x64.lib)
+
+# $(call pnr_synth_run,TOP,FILELIST,SDC,OUTDIR): the layout netlist of one
+# unit, with registers kept in their own polarity and the stages that guide
+# the proof of the routed netlist
+pnr_synth_run = $(GATESYN) --top $(1) $(addprefix --lib ,$(PNR_LIBS)) --threads $(or $(SYNTH_THREADS),2) \
+                --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' \
+                --reset i_rst_n --same-polarity --sdc $(3) --stages $(4)/stages -o $(4)/netlist.v -f $(2)
+
+# $(call pnr_flow_run,TOP,NETLIST,WORKDIR,CORES): the stock flow from the
+# netlist to GDS
+pnr_flow_run = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+               DESIGN_NAME=$(1) SYNTH_NETLIST_FILES=$(abspath $(2)) WORK_HOME=$(abspath $(3)) \
+               OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(4) finish
+
+# $(call pnr_eq_run,TOP,FILELIST,ROUTED,STAGES,OUTDIR): proves the routed
+# netlist equal to the RTL
+pnr_eq_run = $(PYTHON) tools/eq_layout.py --top $(1) --list $(2) --netlist $(3) --stages $(4) \
+             --out $(5) $(addprefix --lib ,$(PNR_LIBS))
+
+# Files that a layout netlist and its proof depend on, beside the sources
+PNR_TOOL_SCRIPTS := tools/tools.mk tools/eq_layout.py
 
 # $(call eq_mutant_run,ID,TABLE,OUTDIR): proves that the mutant row ID of
 # TABLE equals its RTL, the mutant synthesized against the unmutated RTL.

@@ -1,0 +1,98 @@
+#!/usr/bin/env python3
+# ============================================================================
+# eq_layout.py
+# eqcheck proof of a routed netlist against its RTL
+# ============================================================================
+
+import argparse
+import os
+import shutil
+import subprocess
+import sys
+
+# Findings of the reference that would let an x hide a difference
+BAD_FINDINGS = ("x", "z", "undriven", "latch", "full_case", "parallel_case", "stop")
+
+
+def run(command, folder, log):
+    with open(log, "w") as handle:
+        return subprocess.run(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT).returncode
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--stages", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--lib", action="append", required=True)
+    parser.add_argument("--wall", default="3600")
+    args = parser.parse_args()
+
+    # ========================================================================
+    # Inputs
+    # ========================================================================
+
+    # eqcheck takes no input from its own folder and follows no link, so the
+    # designs are copied one folder below it.
+    work = os.path.realpath(args.out)
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(os.path.join(work, "ref"))
+    os.makedirs(os.path.join(work, "net"))
+    shutil.copy(args.netlist, os.path.join(work, "net", "net.v"))
+    shutil.copytree(args.stages, os.path.join(work, "net", "stages"))
+    libraries = [os.path.realpath(path) for path in args.lib]
+    lib_options = [word for path in libraries for word in ("--lib", path)]
+
+    # ========================================================================
+    # Reference
+    # ========================================================================
+
+    status = run(["gatesyn", "ref", "--top", args.top, *lib_options,
+                  "-o", os.path.join(work, "ref", "ref.v"),
+                  "--findings", os.path.join(work, "ref", "ref.findings"), "-f", args.list],
+                 os.getcwd(), os.path.join(work, "ref.log"))
+    if status != 0:
+        print(f"eq_layout: reference failed, see {work}/ref.log")
+        return 1
+    with open(os.path.join(work, "ref", "ref.findings")) as handle:
+        findings = [line.split()[0] for line in handle if line.strip()]
+    bad = sorted(set(kind for kind in findings if kind in BAD_FINDINGS))
+    if bad:
+        print(f"eq_layout: reference findings {bad}, see {work}/ref/ref.findings")
+        return 1
+
+    # ========================================================================
+    # Proof
+    # ========================================================================
+
+    quoted = ", ".join(f"'{path}'" for path in libraries)
+    with open(os.path.join(work, "job.yaml"), "w") as handle:
+        handle.write("input_paths:\n")
+        handle.write("  - ['ref/ref.v', 'ref/ref.v.boxes']\n")
+        handle.write("  - ['net/net.v', 'ref/ref.v.boxes']\n")
+        handle.write(f"verilog_design1_top: '{args.top}'\n")
+        handle.write(f"verilog_design2_top: '{args.top}'\n")
+        handle.write(f"liberty_files: [{quoted}]\n")
+        handle.write("mode: replace\n")
+        handle.write("golden_x: free\n")
+        handle.write("coarse_cells: true\n")
+        handle.write("clock: ['i_clk']\n")
+        handle.write("hints: ['net/stages']\n")
+        handle.write(f"budget_wall_s: {args.wall}\n")
+        handle.write("report_json: report.json\n")
+
+    status = run(["eqcheck", "--config", "job.yaml"], work, os.path.join(work, "eq.log"))
+    with open(os.path.join(work, "eq.log")) as handle:
+        verdicts = [line.strip() for line in handle if "Verdict:" in line]
+    print(verdicts[-1] if verdicts else "no verdict")
+    if status == 0:
+        print(f"EQUIVALENT {args.top}")
+    else:
+        print(f"eq_layout: eqcheck exit {status}, see {work}/eq.log")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
