@@ -3,9 +3,10 @@
 # Layout settings for the stock OpenROAD flow
 # ============================================================================
 
-# Make pnr sets DESIGN_NAME to one unit or to zf_top.
-export DESIGN_NICKNAME ?= zf
+# make pnr sets DESIGN_NAME to one unit and gives its netlist in
+# SYNTH_NETLIST_FILES.
 export DESIGN_NAME     ?= zf_top
+export DESIGN_NICKNAME  = $(DESIGN_NAME)
 export PLATFORM         = asap7
 
 ZF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
@@ -32,10 +33,22 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # ============================================================================
+# Constraints and reports
+# ============================================================================
+
+# The reset net is buffered in the layout, so the constraints time it there.
+export ZF_RESET_TIMED      = 1
+export POST_FINAL_REPORT_TCL = $(ZF_ROOT)/syn/corner_report.tcl
+
+# ============================================================================
 # Floorplan and placement
 # ============================================================================
 
-export CORE_UTILIZATION   ?= 40
-export PLACE_DENSITY      ?= 0.55
-export SYNTH_HIERARCHICAL  = 1
-export HOLD_SLACK_MARGIN   = 20
+# zf_regs is set by its 631 ports rather than by its cells, so its core is
+# drawn larger to give the pins room.
+UTILIZATION_zf_regs = 10
+
+export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),40)
+export PLACE_DENSITY    ?= 0.55
+export TNS_END_PERCENT   = 100
+export HOLD_SLACK_MARGIN = 20

@@ -13,7 +13,11 @@ set CLOCK_PORT      i_clk
 set RESET_PORT      i_rst_n
 
 create_clock -name core_clk -period $CLOCK_PERIOD [get_ports $CLOCK_PORT]
-set_clock_uncertainty 50 [get_clocks core_clk]
+set_clock_uncertainty -setup 50 [get_clocks core_clk]
+
+# Launch and capture of a hold check see the same edge, so the period jitter
+# is left out and only skew margin remains.
+set_clock_uncertainty -hold  20 [get_clocks core_clk]
 
 # ============================================================================
 # Gated clocks
@@ -30,9 +34,12 @@ set_clock_gating_check -setup 50 -hold 20 [get_clocks core_clk]
 # ============================================================================
 
 # Unit ports face registers or short glue in the neighbouring unit, so each
-# side gets a quarter of the period.
+# side gets a quarter of the period. The neighbouring register hangs on the
+# same clock tree as the unit's own, so its data leaves no earlier than part
+# of that tree's insertion delay plus its clock-to-output time. The minimum
+# input delay counts 100 ps of that, and the top level checks the rest.
 set INPUT_DELAY_MAX  [expr {0.25 * $CLOCK_PERIOD}]
-set INPUT_DELAY_MIN  20
+set INPUT_DELAY_MIN  100
 set OUTPUT_DELAY_MAX [expr {0.25 * $CLOCK_PERIOD}]
 set OUTPUT_DELAY_MIN 0
 
@@ -53,9 +60,16 @@ set_output_delay -min $OUTPUT_DELAY_MIN -clock core_clk [all_outputs]
 # Reset
 # ============================================================================
 
-# The reset net is unbuffered until placement, so only data pins are timed
-# before it. The layout times reset once its tree is built.
-set_false_path -from [get_ports $RESET_PORT]
+# The reset is synchronous and arrives from a register, like any data input.
+# Synthesis sees its net before it is buffered and would time one gate
+# driving every flop, so it is cut there and timed only in the layout, where
+# the buffer tree exists (ZF_RESET_TIMED, set by the layout settings).
+if {[info exists ::env(ZF_RESET_TIMED)] && $::env(ZF_RESET_TIMED)} {
+  set_input_delay -max $INPUT_DELAY_MAX -clock core_clk [get_ports $RESET_PORT]
+  set_input_delay -min $INPUT_DELAY_MIN -clock core_clk [get_ports $RESET_PORT]
+} else {
+  set_false_path -from [get_ports $RESET_PORT]
+}
 
 # ============================================================================
 # Drive and load
