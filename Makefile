@@ -304,9 +304,73 @@ mutants:
 	@echo "error: dv/mutants/mutants.mk is missing, so mutants cannot run" >&2; exit 1
 endif
 
-.PHONY: pnr
-pnr:
-	@echo "error: make $@ is not set up yet" >&2; exit 1
+# ============================================================================
+# Layout
+# ============================================================================
+
+# Each unit is laid out alone from syn/config.mk and syn/zf.sdc. The units
+# that the lane rework leaves alone come first, then zf_bufctl with the macros.
+PNR_DIR     := $(BUILD)/pnr
+PNR_UNITS   := zf_rx_out zf_regs zf_rx_align zf_inner zf_tx zf_rx_map zf_bufctl \
+               zf_sched zf_outer zf_xupd
+PNR_CORES   ?= 4
+PNR_INPUTS  := syn/config.mk syn/zf.sdc syn/corner_report.tcl
+PNR_REPORT  := scripts/pnr_report.py
+PNR_RESULTS := $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/pnr.res)
+PNR_DEPS    := $(foreach unit,$(PNR_UNITS),$(DEP_DIR)/pnr.$(unit).d)
+pnr_final    = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base/6_final.v
+
+.PHONY: pnr pnr-units pnr-check-tools
+pnr: pnr-check-tools
+	@$(MAKE) --no-print-directory -k pnr-units; \
+	  $(PYTHON) $(PNR_REPORT) $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/flow)
+
+pnr-units: $(PNR_RESULTS)
+
+pnr-check-tools:
+	@for command in $(PNR_COMMANDS) $(PYTHON); do \
+	  command -v $$command > /dev/null || { echo "error: $$command not found on PATH" >&2; exit 1; }; \
+	done
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }
+
+$(DEP_DIR)/pnr.%.d: $(RTL_LIST) $(RTL_FILES)
+	@mkdir -p $(@D)
+	@$(SLANG) --top $* -DSYNTHESIS -f $(RTL_LIST) --parse-only -q --depfile-trim --Mall $@ \
+	  --depfile-target $(PNR_DIR)/$*/netlist.v > /dev/null 2>&1 \
+	  || echo "$(PNR_DIR)/$*/netlist.v: $(RTL_FILES)" > $@
+
+ifneq ($(filter pnr pnr-units $(PNR_DIR)/%,$(MAKECMDGOALS)),)
+include $(PNR_DEPS)
+endif
+
+# Layout netlist of one unit, synthesized with the layout's constraints
+$(PNR_DIR)/%/netlist.v: $(RTL_LIST) $(SYNTH_SDC) $(PNR_TOOL_SCRIPTS)
+	@rm -rf $(@D)/stages
+	@mkdir -p $(@D)
+	$(call pnr_synth_run,$*,$(RTL_LIST),$(SYNTH_SDC),$(@D)) > $(@D)/netlist.log 2>&1 \
+	  || { tail -n 20 $(@D)/netlist.log; echo "error: synthesis of $* failed" >&2; rm -f $@; exit 1; }
+
+# Layout of one unit, from a fresh work folder, and its report. A layout that
+# stops or misses a limit writes FAIL, so that make pnr goes on to the others.
+$(PNR_DIR)/%/pnr.res: $(PNR_DIR)/%/netlist.v $(PNR_INPUTS) $(PNR_REPORT) $(PNR_TOOL_SCRIPTS)
+	@rm -rf $(@D)/flow $@
+	@echo "layout $*"
+	@$(call pnr_flow_run,$*,$<,$(@D)/flow,$(PNR_CORES)) > $(@D)/flow.log 2>&1 \
+	  || echo "error: the flow stopped, see $(@D)/flow.log" >&2
+	@if $(PYTHON) $(PNR_REPORT) $(@D)/flow > $(@D)/report.txt 2>&1; then \
+	  echo PASS > $@; else echo FAIL > $@; fi
+	@cat $(@D)/report.txt; echo "$$(cat $@) $*"
+
+# Proof that the routed netlist equals the RTL, outside CI
+$(PNR_DIR)/%/eq.res: $(PNR_DIR)/%/pnr.res $(PNR_TOOL_SCRIPTS)
+	@rm -f $@
+	@test -f $(call pnr_final,$*) || { echo "error: no routed netlist of $*" >&2; echo FAIL > $@; exit 1; }
+	@if $(call pnr_eq_run,$*,$(RTL_LIST),$(call pnr_final,$*),$(PNR_DIR)/$*/stages,$(PNR_DIR)/$*/eq) \
+	    > $(PNR_DIR)/$*/eq.log 2>&1 && grep -q '^EQUIVALENT' $(PNR_DIR)/$*/eq.log; then \
+	  echo PASS > $@; else echo FAIL > $@; fi
+	@cat $(PNR_DIR)/$*/eq.log; echo "$$(cat $@) $*"
+
+.PRECIOUS: $(PNR_DIR)/%/netlist.v
 
 # ============================================================================
 # Coverage
