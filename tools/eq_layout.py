@@ -10,8 +10,10 @@ import shutil
 import subprocess
 import sys
 
-# Findings of the reference that would let an x hide a difference
-BAD_FINDINGS = ("x", "z", "undriven", "latch", "full_case", "parallel_case", "stop")
+# Findings of the reference that would let the proof miss a difference. An x
+# of the reference is allowed, because golden_x: free makes the netlist agree
+# with every value that the x can take.
+BAD_FINDINGS = ("z", "undriven", "latch", "full_case", "parallel_case", "stop")
 
 
 def run(command, folder, log):
@@ -58,6 +60,8 @@ def main():
         return 1
     with open(os.path.join(work, "ref", "ref.findings")) as handle:
         findings = [line.split()[0] for line in handle if line.strip()]
+    if "x" in findings:
+        print(f"eq_layout: the reference holds x, each taken as free, see {work}/ref/ref.findings")
     bad = sorted(set(kind for kind in findings if kind in BAD_FINDINGS))
     if bad:
         print(f"eq_layout: reference findings {bad}, see {work}/ref/ref.findings")

@@ -85,7 +85,8 @@ pnr_eq_run = $(PYTHON) tools/eq_layout.py --top $(1) --list $(2) --netlist $(3) 
              --out $(5) $(addprefix --lib ,$(PNR_LIBS))
 
 # Files that a layout netlist and its proof depend on, beside the sources
-PNR_TOOL_SCRIPTS := tools/tools.mk tools/eq_layout.py
+PNR_TOOL_SCRIPTS := tools/tools.mk
+PNR_EQ_SCRIPTS   := tools/tools.mk tools/eq_layout.py
 
 # $(call eq_mutant_run,ID,TABLE,OUTDIR): proves that the mutant row ID of
 # TABLE equals its RTL, the mutant synthesized against the unmutated RTL.
