@@ -362,7 +362,7 @@ $(PNR_DIR)/%/pnr.res: $(PNR_DIR)/%/netlist.v $(PNR_INPUTS) $(PNR_REPORT) $(PNR_T
 	@cat $(@D)/report.txt; echo "$$(cat $@) $*"
 
 # Proof that the routed netlist equals the RTL, outside CI
-$(PNR_DIR)/%/eq.res: $(PNR_DIR)/%/pnr.res $(PNR_TOOL_SCRIPTS)
+$(PNR_DIR)/%/eq.res: $(PNR_DIR)/%/pnr.res $(PNR_EQ_SCRIPTS)
 	@rm -f $@
 	@test -f $(call pnr_final,$*) || { echo "error: no routed netlist of $*" >&2; echo FAIL > $@; exit 1; }
 	@if $(call pnr_eq_run,$*,$(RTL_LIST),$(call pnr_final,$*),$(PNR_DIR)/$*/stages,$(PNR_DIR)/$*/eq) \
