@@ -1,0 +1,118 @@
+..
+   ==========================================================================
+   layout.rst
+   Layout of the units and proofs of the routed netlists
+   ==========================================================================
+
+###################################
+Layout
+###################################
+
+1. Design
+=========
+
+The full-size design is far past 40,000 cells, so it is laid out unit by
+unit. Each unit is synthesized alone with the layout's constraints and taken
+through the stock OpenROAD flow on ASAP7, from its netlist to GDS, with a
+slow and a fast corner. Every unit reads the same settings
+(``syn/config.mk``) and the same constraints (``syn/zf.sdc``). zf_bufctl is
+the only unit with macros: its 52 RAMs come from the RAM wrapper as the
+platform's ``fakeram_256x64``, whose LEF and Liberty files the settings name.
+
+``make pnr`` lays out every unit in turn and prints the table of section 5.
+One unit is laid out by ``make build/pnr/<unit>/pnr.res``, which writes PASS
+or FAIL, and its routed netlist is proved equal to its RTL by ``make
+build/pnr/<unit>/eq.res``. The proofs are not part of ``make pnr`` or of CI.
+The tools and options behind these targets are listed in tools/README.rst.
+
+2. Settings
+===========
+
+The flow settings that differ from the platform's defaults are given in the
+next table.
+
+.. table:: Flow settings
+
+   =====================  ===========  ==============================================
+   Variable               Value        Reason
+   =====================  ===========  ==============================================
+   ``CORNERS``            WC BC        Slow (SS, 0.63 V, 100 C) and fast (FF, 0.77 V,
+                                       25 C) libraries, both timed after routing
+   ``CORE_UTILIZATION``   40           Room for hold buffers and the clock tree
+   ``CORE_UTILIZATION``   10           zf_regs only, whose 631 ports need the edge
+   ``PLACE_DENSITY``      0.55         Spreads the datapaths for routing
+   ``HOLD_SLACK_MARGIN``  20 ps        Hold repair aims past zero
+   ``TNS_END_PERCENT``    100          Setup repair works on every failing endpoint
+   ``MACRO_PLACE_HALO``   2 2 um       Channel around each RAM
+   =====================  ===========  ==============================================
+
+A report hook (``syn/corner_report.tcl``) runs after the flow's final report.
+It writes the worst setup and hold slack of each corner, the count of signal
+nets with two or more pins and no wire, and every input or output port that
+lacks a minimum or maximum delay.
+
+3. Constraints
+==============
+
+One clock, ``core_clk`` on ``i_clk``, runs at 425 MHz. The values of the
+constraints are given in the next table.
+
+.. table:: Constraints
+
+   =========================  ==========  ======================================
+   Constraint                 Value (ps)  Applies to
+   =========================  ==========  ======================================
+   Period                     2,353       ``core_clk``
+   Setup uncertainty          50          ``core_clk``
+   Hold uncertainty           20          ``core_clk``
+   Input delay, maximum       588         Every input but ``i_clk``
+   Input delay, minimum       100         Every input but ``i_clk``
+   Output delay, maximum      588         Every output
+   Output delay, minimum      0           Every output
+   Clock gating setup, hold   50, 20      Gate enables in zf_sched
+   =========================  ==========  ======================================
+
+Each side of a unit port gets a quarter of the period. The minimum input
+delay stands for a register of the neighbouring unit, which is clocked from
+the same tree and so launches after part of the tree's insertion delay. Hold
+uncertainty leaves out the period jitter, because launch and capture of a
+hold check see the same edge.
+
+The reset ``i_rst_n`` is synchronous and comes from a register, so the
+layout times it as a data input with the same delays. Synthesis sees the
+reset net before it is buffered, so there it is cut by a false path. The
+settings select the layout's treatment with ``ZF_RESET_TIMED``. There are no
+other timing exceptions.
+
+4. Pass rules
+=============
+
+A unit passes when all of these hold after routing:
+
+* every signal net is routed,
+* the router reports no DRC violation,
+* setup and hold slack are zero or positive at both corners,
+* every port but ``i_clk`` has a minimum and a maximum delay.
+
+``scripts/pnr_report.py`` reads the flow's metrics of the final stage, the
+router's DRC report and the hook's report. A missing report, a missing
+section or a line that it cannot parse fails the unit, as does any broken
+rule.
+
+A routed netlist passes its proof only when the equivalence checker ends
+with a proof. A run that ends without an answer, or past its time budget,
+fails.
+
+5. Results
+==========
+
+The results of the last run are given in the README, with the command that
+measured them.
+
+6. Limits
+=========
+
+The minimum input delay covers only part of the neighbour's clock insertion,
+so hold across a unit boundary must be checked again when the units are laid
+out together. The flow meets the rest with hold buffers at the inputs, which
+are counted in each unit's cells.
