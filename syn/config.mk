@@ -44,9 +44,10 @@ export POST_FINAL_REPORT_TCL = $(ZF_ROOT)/syn/corner_report.tcl
 # Floorplan and placement
 # ============================================================================
 
-# zf_regs is set by its 631 ports rather than by its cells, so its core is
-# drawn larger to give the pins room.
-UTILIZATION_zf_regs = 10
+# zf_regs and zf_rx_map are set by their ports (631 and 16,755) rather than
+# by their cells, so their cores are drawn larger to give the pins room.
+UTILIZATION_zf_regs   = 10
+UTILIZATION_zf_rx_map = 7
 
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),40)
 export PLACE_DENSITY    ?= 0.55
