@@ -40,6 +40,8 @@ next table.
                                        25 C) libraries, both timed after routing
    ``CORE_UTILIZATION``   40           Room for hold buffers and the clock tree
    ``CORE_UTILIZATION``   10           zf_regs only, whose 631 ports need the edge
+   ``CORE_UTILIZATION``   7            zf_rx_map only, whose 16,755 ports need the
+                                       edge
    ``PLACE_DENSITY``      0.55         Spreads the datapaths for routing
    ``HOLD_SLACK_MARGIN``  20 ps        Hold repair aims past zero
    ``TNS_END_PERCENT``    100          Setup repair works on every failing endpoint
@@ -116,3 +118,8 @@ The minimum input delay covers only part of the neighbour's clock insertion,
 so hold across a unit boundary must be checked again when the units are laid
 out together. The flow meets the rest with hold buffers at the inputs, which
 are counted in each unit's cells.
+
+zf_rx_map alone is set by its ports, so its core is mostly empty and its
+ports lie far from its logic. The buffers on those long wires are counted in
+its cells too. Laid out within the design, its syndrome outputs would run to
+zf_sched instead of to the die edge.
