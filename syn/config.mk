@@ -44,10 +44,12 @@ export POST_FINAL_REPORT_TCL = $(ZF_ROOT)/syn/corner_report.tcl
 # Floorplan and placement
 # ============================================================================
 
-# zf_regs and zf_rx_map are set by their ports (631 and 16,755) rather than
-# by their cells, so their cores are drawn larger to give the pins room.
+# zf_regs, zf_rx_map and zf_sched are set by their ports (631, 16,755 and
+# 18,076) rather than by their cells, so their cores are drawn larger to give
+# the pins room.
 UTILIZATION_zf_regs   = 10
 UTILIZATION_zf_rx_map = 7
+UTILIZATION_zf_sched  = 12
 
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),40)
 export PLACE_DENSITY    ?= 0.55
