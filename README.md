@@ -89,6 +89,52 @@ zf_outer, which maps to 194,492 cells in place (specification 14.2).
 Storage is 67 single-port macros of 256 by 64 bits, 1,097,728 bits, against
 the limit of 1.1 Mbit.
 
+With the constraints that the layout uses, `make synth` gives zero or
+positive slack with an ideal clock for zf_rx_align (+889 ps), zf_rx_map
+(+296 ps), zf_inner (+11 ps), zf_tx (+617 ps), zf_rx_out (+367 ps) and
+zf_regs (+611 ps).
+
+The layout runs unit by unit. Each unit is synthesized alone and taken from
+its netlist through the router under the stock OpenROAD flow, with the same
+flow settings and constraints for every unit, at 425 MHz and at the slow
+(WC) and fast (BC) corners (doc/layout.rst). All ten units ran, in the
+order of the table: first the units that the lane rework leaves alone, then
+zf_bufctl with its 52 macros, then zf_sched, zf_outer and zf_xupd. The next
+table is the one that `make pnr` printed. Cells are the standard cells of the routed unit
+without taps and fill. They include the buffers that the layout adds for
+hold, long wires and the reset, so they exceed the synthesis counts above.
+Slack is taken after routing, with parasitics extracted from the wires.
+
+| Unit | Cells | Macros | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| zf_rx_out | 10,134 | 0 | 1,266 | +479 | +34 | +1429 | +19 | 0 | 0 | met |
+| zf_regs | 1,223 | 0 | 131 | +700 | +71 | +921 | +22 | 0 | 0 | met |
+| zf_rx_align | 20,428 | 0 | 2,912 | +1150 | +45 | +1493 | +18 | 0 | 0 | met |
+| zf_inner | 52,788 | 0 | 6,700 | +537 | +62 | +1361 | +18 | 0 | 0 | met |
+| zf_tx | 69,629 | 15 | 11,806 | +1040 | +52 | +1416 | +7 | 0 | 0 | met |
+| zf_rx_map | 112,254 | 0 | 16,534 | +114 | +58 | +1025 | +20 | 0 | 0 | met |
+| zf_bufctl | 45,476 | 52 | 5,891 | +242 | +51 | +695 | +15 | 0 | 0 | met |
+| zf_sched | 292,970 | 0 | 37,991 | -19 | -506 | +889 | -265 | 0 | 0 | missed: setup WC, hold WC, hold BC |
+| zf_outer | 229,320 | 0 | 31,692 | +237 | +45 | +1040 | +15 | 0 | 0 | met |
+| zf_xupd | 189,256 | 0 | 24,815 | +104 | +45 | +989 | +17 | 0 | 0 | met |
+
+Every unit met but zf_sched. The results of zf_bufctl, zf_sched, zf_outer
+and zf_xupd are provisional, because those units are being changed. zf_sched
+ran once and misses hold by 506 ps at the slow corner and 265 ps at the fast
+one, and setup by 19 ps at the slow corner. Its 18,076 ports set a core of
+12% utilization, where the clock reaches the bank registers about 640 ps
+after the clock port at the slow corner, through their clock gates. The
+minimum input delay covers 100 ps of that, and hold repair stops at the
+flow's buffer limit.
+zf_regs, zf_rx_map and zf_sched have larger cores than the others for the
+same reason (doc/layout.rst, section 2).
+
+The equivalence checker proved the routed netlists of zf_rx_out, zf_regs,
+zf_rx_align, zf_inner, zf_tx, zf_rx_map, zf_bufctl and zf_outer equal to
+their RTL, with the macros of zf_tx and zf_bufctl compared at their pins
+(`make build/pnr/<unit>/eq.res`). The longest proof, of zf_outer, took
+156 s.
+
 The operating point is a raw bit error rate of 3.83 x 10^-3 (specification
 7.6). The next table gives the residual payload bit errors of the model with
 six iterations per 4 x 10^9 payload bits, as the mean over seeds of 16,345
