@@ -15,9 +15,10 @@ The full-size design is far past 40,000 cells, so it is laid out unit by
 unit. Each unit is synthesized alone with the layout's constraints and taken
 through the stock OpenROAD flow on ASAP7, from its netlist to GDS, with a
 slow and a fast corner. Every unit reads the same settings
-(``syn/config.mk``) and the same constraints (``syn/zf.sdc``). zf_bufctl is
-the only unit with macros: its 52 RAMs come from the RAM wrapper as the
-platform's ``fakeram_256x64``, whose LEF and Liberty files the settings name.
+(``syn/config.mk``) and the same constraints (``syn/zf.sdc``). zf_bufctl
+holds 52 RAMs and zf_tx 15. They come from the RAM wrapper as the platform's
+``fakeram_256x64``, whose LEF and Liberty files the settings name, and the
+flow places them.
 
 ``make pnr`` lays out every unit in turn and prints the table of section 5.
 One unit is laid out by ``make build/pnr/<unit>/pnr.res``, which writes PASS
