@@ -83,6 +83,9 @@ def main():
         handle.write("golden_x: free\n")
         handle.write("coarse_cells: true\n")
         handle.write("clock: ['i_clk']\n")
+        # Registers that layout merged or rebuilt only match from a reset state
+        handle.write("reset: {'i_rst_n': 0}\n")
+        handle.write("reset_cycles: 2\n")
         handle.write("hints: ['net/stages']\n")
         handle.write(f"budget_wall_s: {args.wall}\n")
         handle.write("report_json: report.json\n")
