@@ -102,9 +102,11 @@ router's DRC report and the hook's report. A missing report, a missing
 section or a line that it cannot parse fails the unit, as does any broken
 rule.
 
-A routed netlist passes its proof only when the equivalence checker ends
-with a proof. A run that ends without an answer, or past its time budget,
-fails.
+A routed netlist is compared with the RTL of its unit from a reset, with
+``i_rst_n`` held low for two cycles, because the layout merges and rebuilds
+registers that then match the RTL only from a reset state. It passes only
+when the equivalence checker ends with a proof. A run that ends without an
+answer, or past its budget of one hour, fails.
 
 5. Results
 ==========
