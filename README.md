@@ -131,9 +131,14 @@ same reason (doc/layout.rst, section 2).
 
 The equivalence checker proved the routed netlists of zf_rx_out, zf_regs,
 zf_rx_align, zf_inner, zf_tx, zf_rx_map, zf_bufctl and zf_outer equal to
-their RTL, with the macros of zf_tx and zf_bufctl compared at their pins
-(`make build/pnr/<unit>/eq.res`). The longest proof, of zf_outer, took
-156 s.
+their RTL from a reset, with the macros of zf_tx and zf_bufctl compared at
+their pins (`make build/pnr/<unit>/eq.res`). The longest of these proofs, of
+zf_outer, took 78 s.
+The proofs of zf_xupd and zf_sched count as failed. The proof of zf_xupd
+had found no answer after 34 minutes and was stopped, and without the reset
+it ended with no answer after about 2 minutes. The proof of zf_sched, whose
+layout misses timing, was stopped after a minute to keep within the
+machine's memory.
 
 The operating point is a raw bit error rate of 3.83 x 10^-3 (specification
 7.6). The next table gives the residual payload bit errors of the model with
