@@ -339,6 +339,8 @@ sched_outer_contract 847 s, which sets their limit of 1,800 s.
                                        classes, maps cut
    xupd_updates           abc bmc3     Full                            Bounded, 10       Time-out    1,500 s
                                                                        cycles
+   xupd_updates_short     abc bmc3     Full                            Bounded, 9        Pass        about
+                                                                       cycles                        4 min
    =====================  ===========  ==============================  ================  ==========  ========
 
 The reduced sizes of sched_window keep one inner group and one solver read
@@ -386,6 +388,9 @@ properties of section 3.2 to a depth of 10 cycles. Since the group ports
 have two sub-ports, its last frame is not decided within 1,500 s, while
 every earlier frame passes within seconds. The same check of the source with
 one sub-port per port passed in 84 s on the same machine at the same time.
+The same properties are therefore also checked to 9 cycles
+(xupd_updates_short), which passes, and the 10-cycle check stays in the
+list as a known failure.
 
 The group port proofs take one port of each kind with all crossings of a
 result at its input, free in every cycle, and assume only what the group
