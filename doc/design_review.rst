@@ -501,9 +501,12 @@ scenarios that fail are listed in dv/tests/known_failures.txt.
 
 The fourth revision of the plan (the lane bound by construction, flips off
 the lane chain and admission decided from slots) was reviewed in the same
-way. The findings that the full-rate scenarios of this section cover are
-listed in the next table. The results are those of the present build, which
-has neither the hold at acceptance nor the lane rework.
+way. Its findings are listed in the next table with the results of the
+build that has the solver at four codewords a cycle, group ports of two
+writes a cycle and admission by slots. Every scenario named in the table
+passes in both simulators, bit exact against the model with every assertion
+on, and prints the latest lane step after its boundary, which was 0 cycles
+in each (``make test``).
 
 .. list-table:: Fourth revision review
    :header-rows: 1
@@ -523,17 +526,17 @@ has neither the hold at acceptance nor the lane rework.
        255 reach the crossings late. Chien results 13 to 16 do the same in
        an outer half, and the lane chain reaches about 301 cycles in every
        iteration.
-     - Crossings leave at acceptance, and the flips of a result wait in a
-       narrow buffer per flip engine sized from the class and round
-       budgets, so no legal stream stalls a decoder. The decode holds stay
-       as guards. The present build holds nothing at acceptance and keeps
-       the flip stores of zf_xupd (specification 9.2).
-     - ``flip_round_macro``, in which every inner half accepts one issue
-       group of round 6 and one of round 7 with 8 flips each on one macro
+     - No hold at acceptance is built, so crossings leave at acceptance and
+       no legal stream stalls a decoder. The narrow flip buffer per engine
+       was sized from the class and round budgets at 205 to 231 entries with
+       up to 24 pushes a cycle, about 284,000 cells (specification 9.2), so
+       the flip stores of zf_xupd stay in its place. Their bound is not
+       proved, which is listed as a known issue. zf_outer's decode hold
+       stays tied low, with an assertion that it is never raised.
+     - ``flip_round_macro``: every inner half accepts one issue group of
+       round 6 and one of round 7 with 8 flips each on one macro
        (codewords 248 to 251 in inner half 5), and every outer half two
-       decodes of its last Chien round with 8 flips on that macro. It passes
-       in both simulators, and the latest lane step comes 3 cycles after
-       its boundary.
+       decodes of its last Chien round with 8 flips on that macro.
    * - R22
      - High
      - Group FIFOs of four entries serialize the ports. Codewords 224 to 255
@@ -541,43 +544,45 @@ has neither the hold at acceptance nor the lane rework.
        on one outer group, groups 0 to 7 in consecutive result cycles, hold
        the front 8 cycles a burst while one port drains. The last burst
        enters 56 cycles late and the chain reaches about 311 cycles.
-     - Each group FIFO is as deep as its group budget and takes a whole
-       cycle's crossings. The present build has four-entry FIFOs and no
-       hold at acceptance (V4).
-     - ``group_burst_runs``, with that pattern in inner half 1 and a last
-       Chien round of four eight-error decodes on inner groups 0 to 3 in
-       outer half 1 of every block. It passes in both simulators, and the
-       latest lane step comes 8 cycles after its boundary.
-   * - R24
-     - Medium
-     - Smaller groups and per-group readiness shorten no worst-case drain,
-       because the inner read follows index order and the last Chien round
-       can load inner group 0. Group budgets of 48 to 64 would need 5 to 7
-       power units a port.
-     - Drains are stated in power units a port, not tied to codewords,
-       readiness is left out of the bound, and the budgets stay at 16 and
-       12. In the present build both worst halves need 297 cycles of the
-       lane's 272 (specification 8.3), a listed miss.
-     - ``worst_halves_lane`` (12 blocks in ``make test``) and
-       ``stress_worst`` (24 blocks in ``make stress``), with both worst
-       halves in every iteration of every block. Both fail in both
-       simulators at the admission of block 5, which waits while the solver
-       read of its lane's last inner half is still open
-       (``a_admit_has_lane``, ``a_admit_lane_settled``). The latest lane
-       step is then 20 cycles after its boundary. Listed as known failures.
+     - Each group FIFO is as deep as its group budget, takes a whole
+       cycle's crossings and writes two codewords a cycle, any two of its
+       group, with crossings of one codeword joined into one write
+       (specification 8.6).
+     - ``group_burst_runs``: that pattern in inner half 1 and a last Chien
+       round of four eight-error decodes on inner groups 0 to 3 in outer
+       half 1 of every block. The group port proofs (unbounded at reduced
+       budgets) and the zf_xupd unit test, which measures drains of 13 and
+       11 cycles.
    * - R23
      - High
      - The flip deadline assumes that a block's last half commits at its
        boundary. With the group bursts of R22 in the block's last inner
        half, the commit waits about 48 cycles for that half's drain, and the
        last flips land after the first read of the block.
-     - The deadline is taken from the latest commit of the last half,
-       whose waits the deeper group FIFOs and the flip buffers remove, and
-       the commit waits only for free Chien engines (specification 9.3).
+     - Both worst-case halves fit the lane's 272 cycles (266, specification
+       8.3), so every commit comes in its boundary cycle and lambda_max is
+       0. The deadline of specification 9.3 is taken from that commit. It
+       covers the engine queues, not the flip stores of R21.
      - ``last_inner_bursts``: codewords 224 to 255 with three errors each,
        groups 0 to 7 in consecutive result cycles, deferred by the group
-       budget until inner half 6 of every block. It passes on the present
-       RTL with ``a_no_pending_at_read`` on.
+       budget until inner half 6 of every block, with
+       ``a_no_pending_at_read`` on. The proof that no flip is pending at a
+       block's first read is not built.
+   * - R24
+     - Medium
+     - Smaller groups and per-group readiness shorten no worst-case drain,
+       because the inner read follows index order and the last Chien round
+       can load inner group 0. Group budgets of 48 to 64 would need 5 to 7
+       power units a port.
+     - Drains are stated in power units a port, two a port, not tied to
+       codewords. Readiness is left out of the bound, and the budgets stay
+       at 16 and 12. With the solver at four codewords a cycle both worst
+       halves take 266 of the lane's 272 cycles.
+     - The worst-case table of specification 8.3, the zf_sched unit test
+       with both worst halves back to back at the latencies of the table
+       (``zf_sched_bound``), ``worst_halves_lane`` (12 blocks) and
+       ``stress_worst`` (24 blocks in ``make stress``), and the cells of
+       ``make synth`` (README).
    * - R25
      - Medium
      - An admission in the last cycle of a slot can meet the due lane's
@@ -585,10 +590,11 @@ has neither the hold at acceptance nor the lane rework.
        round ends after the slot. If that half ends clean, the design and
        the model choose different lanes, and a relock in the next slot
        then cuts the block in one of them only.
-     - Admission is decided from slots alone in the specification and the
-       model (specification 8.1, 8.2). A block that stops early at its half
-       of the admission slot frees its lane from the next admission on.
+     - Admission is decided from slots alone in the specification, the
+       model and the RTL (specification 8.1, 8.2). A block that stops early
+       at its half of the admission slot frees its lane from the next
+       admission on.
      - ``admit_nine_chien_relock`` (nine Chien jobs), ``early_stop_relock``
-       (16) and model test ``admission_slots``. Both scenarios fail on the
-       present RTL, which evaluates the half before the admission and starts
-       the block (known failures).
+       (16), ``admit_unsettled_clean``, ``admit_read_open``, the model test
+       ``admission_slots`` and the admission cases of the zf_sched unit
+       test.
