@@ -193,22 +193,20 @@ README's known issues.
        pair is ``OUTER_COMMIT_GAP`` cycles old, and a waiting block's
        syndromes move only once the other lane's solver read is over
        (specification 8.3, 8.5). Specification 8.5 now ends that read by
-       cycle 115 of the slot, so a waiting block never meets it. An RTL that
-       misses the bound refuses the block and counts it as cut, and
-       ``a_admit_has_lane`` reports it. Listed.
-     - ``wait_solver_read``, which passes in both simulators.
-       ``admit_read_open``, in which every half is at its worst case, fails
-       on the present RTL with blocks 5, 9 and 13 refused (known failure)
+       cycle 116 of the slot, so a waiting block never meets it, and
+       ``a_admit_has_lane`` is an assertion of that.
+     - ``wait_solver_read`` and ``admit_read_open``, in which every half is
+       at its worst case, pass in both simulators
    * - T3
      - High
      - An outer half that follows an inner half held past its slot has no
        stated start, and waiting would carry 17 cycles of slip into every
        iteration, so the last half of a block could end after its first
        word is read (specification 8.3, 9.2).
-     - Fixed in part. A half that is open at its slot end is evaluated when
-       it lands, and the lane takes its step then (specification 8.3). The
-       lane can still fall behind the grid when both halves of several
-       iterations reach their worst case (V3, V7), which stays listed.
+     - Fixed. A half that is open at its slot end is evaluated when it
+       lands, and the lane takes its step then. Both worst halves fit the
+       lane's 272 cycles (266), so the lane never falls behind the grid
+       (specification 8.3).
      - ``wait_worst_halves``, which passes in both simulators
    * - T4
      - High
@@ -220,10 +218,9 @@ README's known issues.
      - Fixed in the specification. Eight shared engines apply the flips in
        queue order, and the deadline of specification 9.3 is derived from
        the half and round budgets and the queue depth, with no assumption
-       about offer order. The hold at acceptance that this derivation needs
-       is not built, and zf_xupd still keeps flip stores ahead of its ports,
-       so the deadline of the RTL rests on the pending-flip assertion in
-       simulation. Listed.
+       about offer order. zf_xupd still keeps flip stores ahead of its
+       ports, which the derivation does not cover, so the deadline of the
+       RTL rests on the pending-flip assertion in simulation. Listed.
      - ``retire_class_burst``, which passes in both simulators
    * - T5
      - Medium
@@ -235,10 +232,10 @@ README's known issues.
        slots alone (specification 8.1, 8.2). A block that stops early at its
        half of the admission slot keeps its lane busy for that admission,
        whenever the half is evaluated, so the new block waits one slot.
-     - ``relock_lane_entry``, ``admit_unsettled_clean`` and model test
-       ``admission_slots``. ``early_stop_relock`` and
-       ``admit_nine_chien_relock`` fail on the present RTL, which still frees
-       the lane by evaluation (known failures)
+     - ``relock_lane_entry``, ``admit_unsettled_clean``,
+       ``early_stop_relock``, ``admit_nine_chien_relock`` and model test
+       ``admission_slots``, which pass. The RTL decides admission by slots
+       too
    * - T6
      - Medium
      - The drain of one lane's outer half can meet the first updates of the
@@ -387,21 +384,21 @@ scenarios that fail are listed in dv/tests/known_failures.txt.
        other lane's solver read is still open at admission is refused and
        counted as cut (specification 8.5, ``a_admit_has_lane``), and the
        staging of the arriving block's outer syndromes is not built.
-       Specification 8.5 now bounds the read to cycle 115 of the slot, which
-       the present RTL misses. Listed.
-     - ``wait_group0_read``, which passes in both simulators, and
-       ``admit_read_open``, which fails on the present RTL (known failure).
-       The proof that the last solver read ends before the move is not
-       written.
+       Specification 8.5 now bounds the read to cycle 116 of the slot, which
+       the lane bound of 8.3 gives.
+     - ``wait_group0_read`` and ``admit_read_open``, which pass in both
+       simulators. The unbounded lane-bound proof at full cycle counts,
+       which covers the move, is undecided (known failure).
    * - V3
      - High
      - A waiting block whose iterations 5 and 6 both reach the worst case
        commits its last half late, so its last flips can land after the
        first word of the block is read.
-     - Open. A late half is evaluated when it lands, but both worst cases
-       of one iteration need 297 cycles of the lane's 272, so a lane can
-       fall behind the grid, and with the lag of several worst iterations a
-       last half's flips could meet the first output read. Listed.
+     - Fixed for the lane. Both worst cases of one iteration take 266 of
+       the lane's 272 cycles, so every commit comes in its boundary cycle
+       (specification 8.3). The flip stores of zf_xupd have no proved bound,
+       so the deadline of the RTL still rests on the pending-flip assertion
+       (listed).
      - ``wait_last_iterations``, which passes in both simulators, with
        ``a_no_pending_at_read`` of zf_bufctl on in every test. The
        cycle-exact model run of the engines is not written.
@@ -410,10 +407,9 @@ scenarios that fail are listed in dv/tests/known_failures.txt.
      - Bursts of four-correction decodes that fill one outer group each
        stall the inner half at the four-entry group FIFOs, so the half runs
        past its bound.
-     - Open in the specification. The group FIFOs hold four entries, and
-       the hold at acceptance of specification 9.2 would stall the inner
-       half behind them. The hold is not built, and the half bounds of
-       section 8.3 do not yet count such a stall. Listed with the hold.
+     - Fixed. The group FIFOs are as deep as their budgets and write two
+       codewords a cycle, and no hold at acceptance is built, so nothing
+       stalls the inner half (R21, R22).
      - ``group_fifo_bursts``, which passes in both simulators, with the
        half bound assertions of zf_sched on. The zf_sched and zf_xupd unit
        scenario is not written.
@@ -422,41 +418,41 @@ scenarios that fail are listed in dv/tests/known_failures.txt.
      - The worst case of a half leaves out the hold after its last result
        while a flip engine's queue is full, so a half can end far past its
        bound.
-     - Open in the specification. Section 9.2 states that the worst case of
-       a half must count a hold of up to 62 cycles after its last result,
-       and section 8.3 does not yet. The RTL has no hold at acceptance, so
-       no half waits for a flip queue. The round budgets defer the tail
-       that the scenario builds. Listed.
+     - Fixed by leaving the hold out (R21). No half waits for a flip
+       queue, so the worst case of section 8.3 has no hold row. The round
+       budgets defer the tail that the scenario builds.
      - ``flip_engine_tail``, whose case check fails because the round
        budgets defer the tail it builds (known failure). No proof that every
        half is evaluated within its bound is written.
    * - V6
      - High
      - The structure estimates add up to far more cells than the limit.
-     - Open. ``make synth`` gives 705,044 cells for the full-size design
-       with the units kept in place, against 450,000. Each unit over its
+     - Open. ``make synth`` gives 848,924 cells for the full-size design
+       with the units kept in place, against 450,000, after the lane
+       rework added the four-path solver and the second power unit of
+       every group port. Each unit over its
        share is listed with the structure that sets it.
      - ``make synth``, per unit and at full size
    * - V7
      - Medium
      - A lane iteration at its worst case takes more than the 272 cycles of
        two slots, and the lag passes to the other lane and the next block.
-     - Open. The lane needs 297 cycles from commit to commit with both
-       worst cases (specification 8.3). Listed.
-     - Not written. No proof of a lag bound across lanes and blocks exists,
-       and the model has no timing to log a lag.
+     - Fixed. The lane needs 266 cycles from commit to commit with both
+       worst cases, so no lag arises (specification 8.3).
+     - The zf_sched unit test ``zf_sched_bound`` and the stress runs, which
+       print the latest lane step after its boundary. The unbounded proof
+       at full cycle counts is undecided (known failure).
    * - V8
      - Medium
      - A block that stops clean at an outer half with 16 Chien decodes is
        evaluated after the next block's last word, so the design makes that
        block wait while the model starts it. A relock in the next slot then
        cuts them differently.
-     - Fixed in the specification and the model, by the rule of T5. A
-       block that stops early at its half of the admission slot keeps the
-       lane busy for that admission (specification 8.2).
+     - Fixed in the specification, the model and the RTL, by the rule of
+       T5. A block that stops early at its half of the admission slot keeps
+       the lane busy for that admission (specification 8.2).
      - ``admit_unsettled_clean`` (16 Chien jobs in every early stop, no
-       relock), which passes, and ``early_stop_relock``, which fails on the
-       present RTL because it starts the block (known failure).
+       relock) and ``early_stop_relock``, which pass.
    * - V9
      - Medium
      - The storage total exceeds 1.1 Mbit, and the transmit delay is longer
