@@ -33,8 +33,11 @@ time. It is instantiated once per line port.
   a Chien budget of 16 outer searches per half, flip budgets per macro class
   for each half and each round of decodes, an inner correction cap and an
   update budget per codeword group, all applied as count rules in decode
-  order, so timing inside a half never changes a result. A half that runs past
-  its slot is evaluated when its last update lands.
+  order, so timing inside a half never changes a result. The key-equation
+  solver takes four outer codewords a cycle and every update group port two
+  crossings a cycle, so both worst-case halves of a lane fit its two slots.
+- Admission decided from slots alone, so the lane that a block takes never
+  depends on timing inside a half.
 - Fixed receive delay of 2,652 words (26 rows) and transmit delay of 816 words.
 - Correction, uncorrectable, deferral and block counters read through a
   snapshot, and level interrupts.
@@ -70,21 +73,23 @@ specification.
 |---|---|---|---|---|
 | zf_rx_align | 16,572 | 17,000 | +889 | +569 |
 | zf_rx_map | 66,009 | 45,000 | +296 | +241 |
-| zf_sched | 120,240 | 94,000 | +76 | +70 |
+| zf_sched | 154,675 | 94,000 | +80 | +41 |
 | zf_inner | 46,929 | 47,000 | +11 | +27 |
-| zf_outer | 172,409 | 135,000 | +74 | +108 |
-| zf_xupd | 160,912 | 40,000 | -357 | +79 |
-| zf_bufctl | 28,817 | 20,000 | +213 | +167 |
+| zf_outer | 231,471 | 135,000 | +57 | +71 |
+| zf_xupd | 205,454 | 40,000 | -41 | +7 |
+| zf_bufctl | 28,784 | 20,000 | +273 | +223 |
 | zf_rx_out and zf_regs | 7,138 | 7,000 | +367 | +426 |
 | zf_tx | 58,237 | 40,000 | +617 | +335 |
-| Sum of units | 677,263 | 445,000 | | |
-| Top level and wrappers | 27,781 | 4,000 | | |
-| zf_top, full size | 705,044 | 450,000 | -480 | +88 |
+| Sum of units | 815,269 | 445,000 | | |
+| Top level and wrappers | 33,588 | 4,000 | | |
+| zf_top, full size | 848,857 | 450,000 | -238 | +7 |
 
 The full-size design is synthesized with every unit kept in place. Its count
 less the sum of the units synthesized alone is given as the top level and
 wrappers. zf_top itself holds 14 cells, and most of the difference is
-zf_outer, which maps to 194,492 cells in place (specification 14.2).
+zf_outer, which maps to 257,534 cells in place (specification 14.2). The
+full-size design's worst path with an ideal clock lies in a Chien engine of
+zf_outer in place, which meets the clock with zf_outer synthesized alone.
 
 Storage is 67 single-port macros of 256 by 64 bits, 1,097,728 bits, against
 the limit of 1.1 Mbit.
@@ -99,7 +104,10 @@ its netlist through the router under the stock OpenROAD flow, with the same
 flow settings and constraints for every unit, at 425 MHz and at the slow
 (WC) and fast (BC) corners (doc/layout.rst). All ten units ran, in the
 order of the table: first the units that the lane rework leaves alone, then
-zf_bufctl with its 52 macros, then zf_sched, zf_outer and zf_xupd. The next
+zf_bufctl with its 52 macros, then zf_sched, zf_outer and zf_xupd. The last
+four were laid out from their RTL before the lane rework (solver at four
+codewords a cycle, group ports of two writes a cycle, admission by slots)
+was merged, and have not been laid out since. The next
 table is the one that `make pnr` printed. Cells are the standard cells of the routed unit
 without taps and fill. They include the buffers that the layout adds for
 hold, long wires and the reset, so they exceed the synthesis counts above.
@@ -119,7 +127,8 @@ Slack is taken after routing, with parasitics extracted from the wires.
 | zf_xupd | 189,256 | 0 | 24,815 | +104 | +45 | +989 | +17 | 0 | 0 | met |
 
 Every unit met but zf_sched. The results of zf_bufctl, zf_sched, zf_outer
-and zf_xupd are provisional, because those units are being changed. zf_sched
+and zf_xupd are provisional, because they are those of the RTL before the
+lane rework. zf_sched
 ran once and misses hold by 506 ps at the slow corner and 265 ps at the fast
 one, and setup by 19 ps at the slow corner. Its 18,076 ports set a core of
 12% utilization, where the clock reaches the bank registers about 640 ps
@@ -157,7 +166,9 @@ with `MODEL_SEED`, per-seed figures and commands in doc/model.rst, section
 At 4.96 x 10^-3 (Eb/N0 5.5 dB per payload bit) neither schedule converges:
 seed 1 leaves 14,545,678 errors with the design budgets and 13,850,989
 without budgets. The round budgets of the flip rule defer no decode at the
-operating point (seed 1 of `make ber`, budgeted count unchanged).
+operating point (seed 1 of `make ber`, budgeted count unchanged). These
+figures were measured before admission was decided from slots, and `make
+ber` was not run again after that change.
 
 The receive delay is 2,652 words (26 rows) plus 13 cycles, and the transmit
 delay 816 words plus 4 cycles (`make test`, scenario `tx_loopback_clean`). The
@@ -167,7 +178,7 @@ so the receive delay of 26 rows meets that target.
 ## Verification status
 
 `make ci` runs lint, synthesis lint, the model tests, the galois cross-check,
-every unit testbench and 46 top-level scenarios in both simulators, seven
+every unit testbench and 57 top-level scenarios in both simulators, nine
 proofs, the mutants of the joined units, the equivalence proof of mutant m47,
 the x-start check of the netlist and the coverage report. Every
 top-level scenario starts from a random state of every flop and RAM model,
@@ -177,22 +188,35 @@ transfer and mid-transmit block with an access in the first cycle after it
 `dv/tests/known_failures.txt` and reported as XFAIL.
 
 Every top-level scenario but `flip_engine_tail` passes in both simulators,
-bit exact against the model on every output word and counter. That includes
-the directed full-rate scenarios of the review findings (doc/design_review.rst):
-a waiting block during an open solver read, worst-case halves of a waiting
-block, relocks at lane entry and of a waiting block, outer drains meeting at
-a group port, Chien corrections on inner group 0, flip budgets on one macro
-and full flip queues. `flip_engine_tail` is bit exact too, but its check that
-the pattern reached its case fails, because the round budgets defer the flip
-tail that it builds. Over the passing Verilator runs, `make coverage` reports
-98.4% of lines and 97.7% of branches of the RTL, every unit at 90% or more,
-and 88 of 88 cover bins. `make formal` proves the group ports of zf_xupd
+bit exact against the model on every output word and counter (`make test`).
+That includes the directed full-rate scenarios of the review findings
+(doc/design_review.rst): both worst-case halves of a lane in every
+iteration, eight flips a round on one macro in every half, group bursts in
+the last inner half of a block, admissions that meet an early stop with nine
+or sixteen Chien jobs and a relock in the next slot, and waiting blocks
+while the other lane runs its last inner half. The stress scenarios (random
+data in frame, raw error rates of 5 x 10^-3 and 10^-2, and both worst
+halves of a lane in every iteration of every block) run 8 errored blocks in
+`make test` and 24 in `make stress`. Every run prints the latest lane step
+after its slot boundary, which was 0 cycles in each (doc/units/sched.rst).
+`flip_engine_tail` is bit exact too, but its check that the pattern reached
+its case fails, because the round budgets defer the flip tail that it
+builds.
+Over the passing Verilator runs of `make test`, `make coverage` reports 98.4%
+of lines and 97.2% of branches of the RTL, every unit at 90% or more, and 88
+of 88 cover bins.
+
+`make formal` proves the group ports of zf_xupd with two sub-ports
 unbounded at reduced budgets, the drain of the whole zf_xupd to 20 cycles at
-4 macro classes and its updates from free inputs to 10 cycles, the scheduler window unbounded at reduced sizes and to 140
-cycles at full size, and the evaluation of a half that runs past its slot
-(doc/formal.rst). The mutant table holds 48 rows, all of joined units. 47 are
-killed, and m47 is proved equivalent by the equivalence checker (`make
-build/proof/mutant.m47.res`).
+4 macro classes, its updates from free inputs to 9 cycles, the scheduler
+window unbounded at reduced sizes and to 140 cycles at full size, and the
+lane chain at full cycle counts to 420 cycles (doc/formal.rst). Two proofs
+are listed as known failures: the whole-unit updates to 10 cycles and the
+unbounded lane-bound proof at full cycle counts do not finish within their
+limits. The mutant table holds 44 rows, all of joined units. m47 is proved
+equivalent by the equivalence checker (`make build/proof/mutant.m47.res`),
+and the other rows were killed in the runs of the units' own branches (the
+full run is part of `make ci`).
 
 The full-size netlist of `make synth` runs scenario `awgn` from x in every
 flop and macro word, bit exact against the model (`make gate`, outside CI,
@@ -205,31 +229,64 @@ section 6).
 
 ## Known issues
 
-- The cell count is over the limit: 705,044 cells for the full-size design
-  and 677,263 for the units against 450,000 (`make synth`). Only zf_rx_align
-  and zf_inner are within their shares, and this was the last planned area
-  attempt. The structures that set each miss are these (specification 14):
-  - zf_sched (120,240 against 94,000): the lane banks of 32,768 syndrome bits
-    at about three cells a bit. The rework to two cells a bit was not done.
+- The cell count is over the limit: 848,857 cells for the full-size design
+  and 815,269 for the units against 450,000 (`make synth`). Only zf_rx_align
+  and zf_inner are within their shares. The lane rework added about 59,000
+  cells to zf_outer (four solver paths) and about 40,000 to zf_xupd (a second
+  power unit in every group port), which the lane bound needs. The
+  structures that set each miss are these (specification 14):
+  - zf_sched (154,675 against 94,000): the lane banks of 32,768 syndrome bits
+    at about four cells a bit, with the select between the two sub-ports of
+    a group port.
   - zf_rx_map (66,009 against 45,000): the inner syndrome ring, whose bits
     each need a step select, an increment select and an exclusive-or.
-  - zf_outer (172,409 against 135,000): four Chien engines of 128 positions
-    and the two-path key-equation solver, which the half bound needs at
+  - zf_outer (231,471 against 135,000): four Chien engines of 128 positions
+    and the four-path key-equation solver, which the lane bound needs at
     their rates.
-  - zf_xupd (160,912 against 40,000): the flip stores of 320 inner and 128
-    outer positions, which stay until the hold at acceptance is built, the
-    count rules of four decodes a cycle and the group FIFOs.
-  - zf_bufctl (28,817 against 20,000): the stream path and the write path of
+  - zf_xupd (205,454 against 40,000): the flip stores of 320 inner and 128
+    outer positions, the count rules of four decodes a cycle taken as two
+    pairs, the group FIFOs and the 32 power units of two writes a port.
+  - zf_bufctl (28,784 against 20,000): the stream path and the write path of
     each of the 52 single-port macros without a write mask.
   - zf_tx (58,237 against 40,000): the inner encoder states, whose bits
     change on every payload word.
-  - The top level and wrappers (27,781 against 4,000): zf_outer maps to
-    about 22,000 more cells in the full-size run than alone, for a reason not
+  - The top level and wrappers (33,588 against 4,000): zf_outer maps to
+    about 26,000 more cells in the full-size run than alone, for a reason not
     found.
-- zf_xupd shows -357 ps with an ideal clock (+79 ps by the layout estimate)
-  in its count chain of four decodes, and the full-size design -480 ps
-  (`make synth`). Layout has not been run (`make pnr` is not set up), nor the
-  equivalence check of a netlist.
+- Timing in `make synth` misses in two places with an ideal clock. zf_xupd
+  shows -41 ps (+7 ps by the layout estimate) from the power tables through
+  the two products of a power unit and the join of two sub-ports into the
+  port register. The full-size design shows -238 ps (+7 ps by the layout
+  estimate) in a Chien engine of zf_outer, which has +57 ps when zf_outer is
+  synthesized alone. Every other unit is at zero or positive slack.
+- The layout (`make pnr`) of zf_sched misses hold by 506 ps at the slow
+  corner and 265 ps at the fast one, and setup by 19 ps at the slow corner,
+  from the clock insertion delay through the bank clock gates in a core that
+  its 18,076 ports make sparse. zf_bufctl, zf_sched, zf_outer and zf_xupd
+  were laid out from their RTL before the lane rework and not since. The
+  equivalence proofs of the routed zf_xupd and zf_sched did not finish and
+  count as failed. Hold across unit boundaries is budgeted by the minimum
+  port delays and not checked at the top level.
+- The flip path keeps the flip stores of zf_xupd. A narrow buffer per flip
+  engine that no stream within the count rules can fill needs 205 to 231
+  entries with up to 24 pushes a cycle, about 284,000 cells by structure
+  (specification 9.2), so it was not built. The stores have no proved bound,
+  and the flip deadline of specification 9.3 (B+198 against the first read
+  at B+206) covers the engine queues only. The deadline of the RTL therefore
+  rests on `a_no_pending_at_read` and on the store's `a_no_overwrite`, which
+  have not fired in any scenario, the worst-case and stress runs included.
+  The proofs that no flip is pending at a block's first read and that no
+  buffer overflows are not built.
+- Both worst-case halves of a lane take 266 of the lane's 272 cycles, 6 to
+  spare against the 8 that the target of 264 would leave (specification
+  8.3). The group budgets stay at 16 and 12.
+- Two proofs do not finish within their limits and are listed as known
+  failures: the unbounded lane-bound proof at full cycle counts
+  (`sched_lane_bound`, 1,800 s) and the whole-unit update proof to 10 cycles
+  (`xupd_updates`, which passes to 9). At full cycle counts
+  `a_late_in_slot` therefore rests on the bounded proof to 420 cycles, the
+  unbounded proof at the reduced slot and simulation. The drain proof of
+  zf_xupd takes results in one cycle after reset only (doc/formal.rst).
 - The residual error target is missed (`make ber`, doc/model.rst, section
   7). At the operating point the model leaves 2,974,680 payload bit errors
   per 4 x 10^9 bits with the design budgets and 1,143,089 with group budgets
@@ -242,33 +299,7 @@ section 6).
   900 cells and leaves 393,812. The nearest rule (skip-unchanged with 32
   split tests, 517) needs group budgets of 64, no inner cap and about
   210,000 to 320,000 cells of split test pipelines. With group budgets of
-  64 the inner cap of 160 defers about 60 decodes a block. The group budgets
-  of 16 and 12 are the largest that the lane bound allows at one correction
-  a cycle per group port.
-- The two worst cases of a lane's halves do not fit the lane's 272 cycles
-  together: from commit to commit they need 297 cycles, against a target of
-  272 with 8 to spare (specification 8.3). zf_sched evaluates a late half when
-  it lands and takes the lane's next step then, so no half is left
-  unevaluated, but in that case the lane falls 25 cycles behind the grid per
-  iteration, and after about five such iterations in a row the assertion
-  `a_late_in_slot` fires. With the lag of several worst iterations, the last
-  flips of a block could meet the read of its first word (review finding
-  V3). The drains do not overlap the next half's reads (per-group
-  readiness), and a port writes one codeword a cycle.
-- The hold at acceptance of specification 9.2 is not built: zf_outer has its
-  decode hold, which is tied low, but zf_inner and the inner issue of
-  zf_sched have none. zf_xupd therefore keeps flip stores ahead of its flip
-  ports, the flip deadline of specification 9.3 does not cover them, and the
-  deadline of the RTL rests on the pending-flip assertion at every output
-  read, which has not fired in any scenario. The half bounds of
-  specification 8.3 do not yet count a hold (review findings V4 and V5).
-- A block admitted while the due lane runs a non-final outer half that has
-  not been evaluated finds that lane busy, where the model frees it if the
-  half ends clean (review findings T5 and V8, assertion
-  `a_admit_lane_settled`). A waiting block whose other lane's solver read is
-  still open at its admission is refused and counted as cut, where the model
-  decodes it (T2 and V2, assertion `a_admit_has_lane`). Neither assertion
-  has fired in any scenario.
+  64 the inner cap of 160 defers about 60 decodes a block.
 - The scenario `flip_engine_tail` fails its case check (see above).
 - The corrected-bit counters count payload bits only, and count a bit that is
   flipped twice (a miscorrection restored by a later decode) two times. An
