@@ -1143,20 +1143,20 @@ product costs about 190 cells. The estimates are given in the next table.
 14.2 Floor against the limit
 ----------------------------
 
-The sum of the estimates misses the limit by about 150,000 cells. The
+The sum of the estimates misses the limit by about 234,000 cells. The
 structures that set the floor are the syndrome state (the lane banks of
 zf_sched and the accumulators of zf_rx_map, about 141,000 together at three
-to four cells a bit), the Chien engines and the two-path key-equation solver
-of zf_outer (about 131,000), which the lane bound requires at this rate, and
-the power units of zf_xupd (about 27,000). Flip storage is about 1,200 cells
+to four cells a bit), the Chien engines and the four-path key-equation solver
+of zf_outer (about 190,000), which the lane bound requires at this rate, and
+the power units of zf_xupd (about 55,000). Flip storage is about 1,200 cells
 in the engine queues of zf_bufctl, whose estimate of 30,500 then misses its
 share of 20,000 through the stream path and the write path of each macro,
 which every single-port macro without a write mask needs. The zf_xupd rows
 estimate the flip path of section 9 without flip stores. The RTL still keeps
 flip stores of 320 inner and 128 outer positions (section 9.2) and takes the
-count rules on four decodes a cycle, and it synthesizes to 160,912 cells
-against the estimate of 47,900. That difference has not yet been broken down
-by structure. The synthesized figures of each unit and of the full-size design
+count rules on four decodes a cycle as two pairs, and it synthesizes to
+205,454 cells. Its breakdown by structure is given in the zf_xupd unit
+documentation. The synthesized figures of each unit and of the full-size design
 are given in the README with the make target that measured them.
 
 The full-size design is synthesized with every unit kept in place, so that
@@ -1170,18 +1170,18 @@ alone and in place (``make synth``, macros excluded).
    ===============  ==========  ==========  ==========
    Unit             Alone       In place    Difference
    ===============  ==========  ==========  ==========
-   zf_rx_align      16,572      17,249      +677
-   zf_rx_map        66,009      67,037      +1,028
-   zf_sched         120,240     120,153     -87
-   zf_inner         46,929      47,659      +730
-   zf_outer         172,409     194,492     +22,083
-   zf_xupd          160,912     161,115     +203
-   zf_bufctl        28,817      28,778      -39
-   zf_rx_out        6,582       6,682       +100
-   zf_regs          556         596         +40
-   zf_tx            58,237      61,269      +3,032
+   zf_rx_align      16,572      17,150      +578
+   zf_rx_map        66,009      67,185      +1,176
+   zf_sched         154,675     155,948     +1,273
+   zf_inner         46,929      47,744      +815
+   zf_outer         231,471     257,534     +26,063
+   zf_xupd          205,454     205,893     +439
+   zf_bufctl        28,784      28,865      +81
+   zf_rx_out        6,582       6,715       +133
+   zf_regs          556         564         +8
+   zf_tx            58,237      61,245      +3,008
    zf_top itself                14          +14
-   Total            677,263     705,044     +27,781
+   Total            815,269     848,857     +33,588
    ===============  ==========  ==========  ==========
 
 None of the difference is structure that the unit runs leave out. zf_top
@@ -1191,7 +1191,8 @@ units. The wrappers are instantiated inside the units and are counted there in
 both runs, so the 1,884 clock gates of ``zf_clock_gate`` and the 67 macros
 behind ``zf_ram_sp`` are the same in both. Buffers for fan-out are left to the
 layout in both runs. The difference is the same logic mapped to other cells,
-and about 80% of it lies in zf_outer. In place, its XOR trees take 19,109 fewer
+and most of it lies in zf_outer (26,063 of 33,588 in the present run, and
+about 80% of the difference before the four-path solver). In place, its XOR trees take 19,109 fewer
 full-adder cells and 32,847 more two-input XOR and XNOR cells than alone. Runs
 of zf_outer made by hand outside make showed that its mapping does not follow
 the port delays of the unit constraints (input delays of up to 70% of the
