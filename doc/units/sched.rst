@@ -628,9 +628,8 @@ The top-level testbench reads each lane's latest step after its boundary at
 the end of every run and prints the larger of the two. The figures of the
 stress runs are given in the next table (``make stress``, 24 errored blocks
 at full rate), with those of the directed worst-case scenarios of ``make
-test`` (12 errored blocks). A run that stops on mismatches prints the figure
-reached by then. Verilator stops at the first failed assertion and prints
-none.
+test`` (12 errored blocks), all with the solver at four codewords a cycle
+and two writes a group port cycle.
 
 .. table:: Latest lane step after its boundary, top level
 
@@ -640,17 +639,14 @@ none.
    stress_random       24         stress         0 cycles      0
    stress_awgn_5e3     24         stress         0 cycles      0
    stress_awgn_1e2     24         stress         0 cycles      0
-   stress_worst        24         stress         20 cycles,    None,
-                                                 fails         fails
-   flip_round_macro    12         test           3 cycles      3
-   group_burst_runs    12         test           8 cycles      8
-   worst_halves_lane   12         test           20 cycles,    None,
-                                                 fails         fails
+   stress_worst        24         stress         0 cycles      0
+   flip_round_macro    12         test           0 cycles      0
+   group_burst_runs    12         test           0 cycles      0
+   worst_halves_lane   12         test           0 cycles      0
    ==================  =========  =============  ============  =========
 
-Random data and the two error rates keep every lane step on its boundary,
-because few of their decodes are accepted and their drains are short. With
-both halves at their worst case in every iteration the lane falls behind the
-grid, as specification 8.3 states, and the runs fail at the admission of
-block 5, which waits for a lane while the other lane's solver read is still
-open (``a_admit_has_lane``, ``a_admit_lane_settled``).
+Every run passes bit exact. The worst halves that the count rules let a
+channel pattern build end a few cycles short of the table of specification
+8.3, because a codeword is corrected once only, so at the top level every
+half is evaluated by its boundary. The worst timing of the table is driven
+by the unit testbench with stand-ins (``zf_sched_bound``).
