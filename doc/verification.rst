@@ -423,8 +423,10 @@ finds the frame of an output word by comparing its payload with the sent
 frames, and the random words match none of them.
 
 The run times of the new scenarios are given in the next table, measured one
-run at a time on a loaded machine shared with other jobs. A run that fails
-stops at its first mismatches, which shortens it.
+run at a time on a loaded machine shared with other jobs. The times marked
+fails were taken on the RTL before the lane rework, where those runs stopped
+at their first mismatch. They pass with the rework, and their full times
+were not measured.
 
 .. table:: Run times
 
@@ -446,6 +448,7 @@ stops at its first mismatches, which shortens it.
 
 The latest lane step of each run is given in the verification section of the
 scheduler's own document (doc/units/sched.rst).
+
 7. Netlist runs
 ===============
 

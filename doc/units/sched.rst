@@ -610,15 +610,16 @@ slot in which the half is due.
    ============================================  ==========  ==========  ==========  ==========
 
 Every case of ``tb_zf_sched`` passes in both simulators at both rates, and
-``tb_zf_sched_bound`` passes at ``GROUP_RATE`` = 2. In worst timing the
-latest lane step comes 6 cycles after its boundary, and every waiting block moves in 21 cycles after the other
-lane's last solver read. At ``GROUP_RATE`` = 1 the worst halves take 281
-cycles an iteration, the lane falls behind the grid, and a waiting block
-meets an open solver read at cycle 2,488, so ``tb_zf_sched_bound`` is listed
-as a known failure until the group ports take two writes a cycle. These runs
-were taken with ``XUPD_INC_LATENCY`` = 7, ``OUTER_DONE_LATENCY`` = 127 and
-``OUTER_COMMIT_GAP`` = 16, where the bound of specification 8.3 was 6
-cycles. With the merged constants that bound is 8 cycles.
+``tb_zf_sched_bound`` passes at ``GROUP_RATE`` = 2. The measured columns of
+the table were taken with ``XUPD_INC_LATENCY`` = 7, ``OUTER_DONE_LATENCY`` =
+127 and ``OUTER_COMMIT_GAP`` = 16, where the bound of specification 8.3 was
+6 cycles. With the present constants (6, 130 and 14) ``tb_zf_sched_bound``
+gives a latest lane step of 8 cycles after its boundary, the bound of
+specification 8.3, a smallest gap of 21 cycles from the last solver read to
+its commit, and every waiting block moved 20 cycles after the other lane's
+last solver read, in both simulators (``make test``). At ``GROUP_RATE`` = 1
+the worst halves take 281 cycles an iteration, the lane falls behind the
+grid, and a waiting block meets an open solver read at cycle 2,488.
 
 Every case passes in both simulators. At full rate the R8 outer half lands
 up to six cycles past its slot end at cycle 135, and the lane's next inner
