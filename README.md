@@ -213,10 +213,9 @@ window unbounded at reduced sizes and to 140 cycles at full size, and the
 lane chain at full cycle counts to 420 cycles (doc/formal.rst). Two proofs
 are listed as known failures: the whole-unit updates to 10 cycles and the
 unbounded lane-bound proof at full cycle counts do not finish within their
-limits. The mutant table holds 44 rows, all of joined units. m47 is proved
-equivalent by the equivalence checker (`make build/proof/mutant.m47.res`),
-and the other rows were killed in the runs of the units' own branches (the
-full run is part of `make ci`).
+limits. The mutant table holds 44 rows, all of joined units. In the last `make
+ci` 43 were killed, and m47 is proved equivalent by the equivalence checker
+(`make build/proof/mutant.m47.res`).
 
 The full-size netlist of `make synth` runs scenario `awgn` from x in every
 flop and macro word, bit exact against the model (`make gate`, outside CI,
