@@ -26,19 +26,19 @@ module zf_sched
   output in_syn_t [INNER_ENGINES-1:0] o_in_syn,
 
   // Outer decoder
-  output logic                        o_kes_valid,
-  output logic     [    KES_RATE-1:0] o_kes_cw_valid,
-  output lane_t                       o_kes_lane,
+  output logic                       o_kes_valid,
+  output logic     [   KES_RATE-1:0] o_kes_cw_valid,
+  output lane_t                      o_kes_lane,
   output logic     [SCHED_KES_W-1:0] o_kes_index,
-  output out_syn_t [    KES_RATE-1:0] o_kes_syn,
-  output logic                        o_kes_first,
-  output logic                        o_kes_last,
-  output logic                        o_commit_start,
-  output lane_t                       o_commit_lane,
-  output logic                        o_discard_valid,
-  output lane_t                       o_discard_lane,
-  input  logic                        i_outer_done,
-  input  lane_t                       i_outer_done_lane,
+  output out_syn_t [   KES_RATE-1:0] o_kes_syn,
+  output logic                       o_kes_first,
+  output logic                       o_kes_last,
+  output logic                       o_commit_start,
+  output lane_t                      o_commit_lane,
+  output logic                       o_discard_valid,
+  output lane_t                      o_discard_lane,
+  input  logic                       i_outer_done,
+  input  lane_t                      i_outer_done_lane,
 
   // Updates from zf_xupd
   input logic     [INNER_ENGINES-1:0]                                           i_in_clear_valid,
@@ -97,7 +97,7 @@ module zf_sched
   logic     [1:0][SCHED_GROUP_W-1:0] lane_offset;
   logic     [1:0]                    lane_kes_read;
   logic     [1:0]                    lane_kes_send;
-  logic     [1:0][ SCHED_KES_W-1:0] lane_kes_index;
+  logic     [1:0][  SCHED_KES_W-1:0] lane_kes_index;
   logic     [1:0]                    lane_occupied;
   logic     [1:0]                    lane_inner_half;
   logic     [1:0]                    lane_final_half;
@@ -196,7 +196,7 @@ module zf_sched
     for (int lane = 0; lane < 2; lane++) begin
       for (int c = 0; c < IN_CW; c++) begin
         int group;
-        group = c / IN_GROUP_CW;
+        group               = c / IN_GROUP_CW;
         in_inc_syn[lane][c] = '0;
         in_inc_hit[lane][c] = 1'b0;
         for (int k = 0; k < GROUP_RATE; k++) begin
@@ -209,7 +209,7 @@ module zf_sched
       end
       for (int c = 0; c < OUT_CW; c++) begin
         int group;
-        group = c % UPD_GROUPS;
+        group                = c % UPD_GROUPS;
         out_inc_syn[lane][c] = '0;
         out_inc_hit[lane][c] = 1'b0;
         for (int k = 0; k < GROUP_RATE; k++) begin
@@ -370,8 +370,8 @@ module zf_sched
   // Lanes
   // ==========================================================================
 
-  lane_t                    kes_lane;
-  logic                     kes_send;
+  lane_t                   kes_lane;
+  logic                    kes_send;
   out_syn_t [KES_RATE-1:0] kes_syn;
   logic     [KES_RATE-1:0] kes_dirty;
 
@@ -440,32 +440,31 @@ module zf_sched
     end
   end
 
-  assign kes_lane  = lane_t'(lane_kes_read[1]);
-  assign kes_send  = |(lane_kes_read & lane_kes_send);
-  assign kes_syn   = kes_head[kes_lane];
+  assign kes_lane = lane_t'(lane_kes_read[1]);
+  assign kes_send = |(lane_kes_read & lane_kes_send);
+  assign kes_syn = kes_head[kes_lane];
   assign kes_dirty = head_dirty[kes_lane];
 
-  assign o_kes_valid     = kes_send;
-  assign o_kes_cw_valid  = kes_dirty & {KES_RATE{kes_send}};
-  assign o_kes_lane      = kes_lane;
-  assign o_kes_index     = lane_kes_index[kes_lane];
-  assign o_kes_syn       = kes_syn;
-  assign o_kes_first     = kes_send && (lane_kes_index[kes_lane] == '0);
-  assign o_kes_last      = kes_send &&
-      (lane_kes_index[kes_lane] == SCHED_KES_W'(SCHED_KES_READS - 1));
+  assign o_kes_valid = kes_send;
+  assign o_kes_cw_valid = kes_dirty & {KES_RATE{kes_send}};
+  assign o_kes_lane = kes_lane;
+  assign o_kes_index = lane_kes_index[kes_lane];
+  assign o_kes_syn = kes_syn;
+  assign o_kes_first = kes_send && (lane_kes_index[kes_lane] == '0);
+  assign o_kes_last = kes_send && (lane_kes_index[kes_lane] == SCHED_KES_W'(SCHED_KES_READS - 1));
 
   // ==========================================================================
   // Half control
   // ==========================================================================
 
-  assign o_commit_start  = |lane_commit;
-  assign o_commit_lane   = lane_t'(lane_commit[1]);
+  assign o_commit_start = |lane_commit;
+  assign o_commit_lane = lane_t'(lane_commit[1]);
   assign o_discard_valid = |lane_discard;
-  assign o_discard_lane  = lane_t'(lane_discard[1]);
-  assign o_lane_base     = lane_base;
-  assign o_lane_iter     = lane_iter;
-  assign o_half_start    = lane_half_start;
-  assign o_half_inner    = lane_half_start & slot_inner;
+  assign o_discard_lane = lane_t'(lane_discard[1]);
+  assign o_lane_base = lane_base;
+  assign o_lane_iter = lane_iter;
+  assign o_half_start = lane_half_start;
+  assign o_half_inner = lane_half_start & slot_inner;
 
   // ==========================================================================
   // Assertions

@@ -309,8 +309,7 @@ module zf_sched_ctrl
 
   // Both lanes have taken the step of this slot's boundary at admission.
   a_admit_lane_settled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      admit && running |-> &i_lane_stepped);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) admit && running |-> &i_lane_stepped);
 
   // A lane that the admission frees by its last half stops at that half.
   a_free_lane_stops :

@@ -39,7 +39,7 @@ module zf_sched_lane
   output logic [SCHED_GROUP_W-1:0] o_in_group,
   output logic                     o_kes_read,
   output logic                     o_kes_send,
-  output logic [ SCHED_KES_W-1:0] o_kes_index,
+  output logic [  SCHED_KES_W-1:0] o_kes_index,
   output logic [SCHED_GROUP_W-1:0] o_in_offset,
 
   // Block state
@@ -104,7 +104,7 @@ module zf_sched_lane
   logic                         kes_send_r;
   logic                         stop_r;
   logic     [SCHED_GROUP_W-1:0] group_r;
-  logic     [ SCHED_KES_W-1:0] kes_index_r;
+  logic     [  SCHED_KES_W-1:0] kes_index_r;
   logic     [SCHED_GROUP_W-1:0] in_offset_r;
   logic     [      DRAIN_W-1:0] drain_r;
   logic     [       WAIT_W-1:0] wait_r;

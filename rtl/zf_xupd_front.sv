@@ -439,30 +439,18 @@ module zf_xupd_front
   } pair_load_t;
 
   // Outcome of a pair, {second accepted, first accepted}
-  function automatic logic [1:0] pair_outcome(pair_load_t load, logic [1:0] valid,
-                                              logic round_rule, rooms_t rooms);
+  function automatic logic [1:0] pair_outcome(pair_load_t load, logic [1:0] valid, logic round_rule,
+                                              rooms_t rooms);
     logic first_fits;
     logic second_fits;
-    first_fits = fits(valid[0], load.first_class, load.first_group, load.first_items, round_rule,
-                      rooms);
+    first_fits =
+      fits(valid[0], load.first_class, load.first_group, load.first_items, round_rule, rooms);
     if (first_fits) begin
-      second_fits = fits(
-          valid[1],
-          load.joined_class,
-          load.joined_group,
-          load.joined_items,
-          round_rule,
-          rooms
-      );
+      second_fits =
+        fits(valid[1], load.joined_class, load.joined_group, load.joined_items, round_rule, rooms);
     end else begin
-      second_fits = fits(
-          valid[1],
-          load.second_class,
-          load.second_group,
-          load.second_items,
-          round_rule,
-          rooms
-      );
+      second_fits =
+        fits(valid[1], load.second_class, load.second_group, load.second_items, round_rule, rooms);
     end
     return {second_fits, first_fits};
   endfunction
@@ -517,12 +505,12 @@ module zf_xupd_front
   always_comb begin
     rooms_t rooms;
 
-    count_epoch_nxt = count_epoch_r;
-    class_room_nxt  = class_room_r;
-    round_room_nxt  = round_room_r;
-    group_room_nxt  = group_room_r;
-    cap_room_nxt    = cap_room_r;
-    round_id_nxt    = round_id_r;
+    count_epoch_nxt  = count_epoch_r;
+    class_room_nxt   = class_room_r;
+    round_room_nxt   = round_room_r;
+    group_room_nxt   = group_room_r;
+    cap_room_nxt     = cap_room_r;
+    round_id_nxt     = round_id_r;
 
     rooms.class_room = start_class_room_r;
     rooms.round_room = start_round_room_r;
@@ -536,21 +524,21 @@ module zf_xupd_front
           pair_choice[p][o] = pair_outcome(pair_load[p], pair_valid[p], start_round_rule_r, rooms);
         end else begin
           pair_rooms[p][o] =
-              pair_left(pair_load[p-1], 2'(o), start_round_rule_r, pair_rooms[p-1][o]);
+            pair_left(pair_load[p-1], 2'(o), start_round_rule_r, pair_rooms[p-1][o]);
           pair_choice[p][o] =
-              pair_outcome(pair_load[p], pair_valid[p], start_round_rule_r, pair_rooms[p][o]);
+            pair_outcome(pair_load[p], pair_valid[p], start_round_rule_r, pair_rooms[p][o]);
         end
       end
     end
 
     // With one pair every choice of the last pair is the same
     first_outcome = pair_choice[0][0];
-    last_outcome  = pair_choice[PAIRS-1][first_outcome];
+    last_outcome = pair_choice[PAIRS-1][first_outcome];
     rooms = pair_left(pair_load[PAIRS-1], last_outcome, start_round_rule_r,
                       pair_rooms[PAIRS-1][first_outcome]);
 
-    accept              = '0;
-    accept[0]           = first_outcome[0];
+    accept = '0;
+    accept[0] = first_outcome[0];
     accept[2*(PAIRS-1)] = last_outcome[0];
     if (DECODES > 1) begin
       accept[second(0)]       = first_outcome[1];
@@ -877,8 +865,9 @@ module zf_xupd_front
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_head_row
     a_head_row :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      head_row_r[bank] == store_row(flip_row_r[bank]))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) head_row_r[bank] == store_row(
+      flip_row_r[bank]
+    ))
     else $error("zf_xupd_front: head row of bank %0d differs from its pointer", bank);
   end
 
