@@ -184,8 +184,9 @@ RESULTS := $(foreach test,$(TOP_VLT),$(RESULT_DIR)/top.$(test).verilator.res) \
            $(foreach unit,$(UNIT_NAMES),$(RESULT_DIR)/unit.$(unit).sim.res $(RESULT_DIR)/unit.$(unit).verilator.res) \
            $(RESULT_DIR)/model.res $(RESULT_DIR)/model.galois.res
 
-# $(call record,RESULT,PASSWORD,COMMAND): runs COMMAND into the log beside
-# RESULT and writes PASS only if it exits 0 and prints the PASS line. Make
+# $(call record,RESULT,PASSWORD,COMMAND[,LIMIT]): runs COMMAND into the log
+# beside RESULT within LIMIT seconds (TEST_TIMEOUT if not given) and writes
+# PASS only if it exits 0 and prints the PASS line. Make
 # runs a recipe line that names $(MAKE) even under -n, -q or -t, so such a run
 # only prints the command and writes no result.
 DRY_RUN := $(strip $(foreach flag,n q t,$(findstring $(flag),$(firstword -$(MAKEFLAGS)))))
@@ -197,7 +198,7 @@ endef
 else
 define record
 	@mkdir -p $(dir $(1))
-	@if timeout $(TEST_TIMEOUT) bash -c '$(3)' > $(1:.res=.log) 2>&1 \
+	@if timeout $(or $(strip $(4)),$(TEST_TIMEOUT)) bash -c '$(3)' > $(1:.res=.log) 2>&1 \
 	    $(if $(2),&& grep -q '^$(2)' $(1:.res=.log)); then \
 	  echo PASS > $(1); echo "PASS $(notdir $(1:.res=))"; \
 	else \
@@ -526,7 +527,7 @@ $(RESULT_DIR)/formal.res:
 	$(call record,$@,,$(MAKE) --no-print-directory formal)
 
 $(RESULT_DIR)/formal.%.res: $$(call formal_inputs,$$*) | $(FORMAL_STAMP)
-	$(call record,$@,PASS $*,$(MAKE) --no-print-directory formal-$*)
+	$(call record,$@,PASS $*,$(MAKE) --no-print-directory formal-$*,$(call formal_record_limit,$*))
 
 $(RESULT_DIR)/elab.res: $(call list_sources,$(RTL_LIST))
 	$(call record,$@,,$(MAKE) --no-print-directory elab)

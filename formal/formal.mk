@@ -21,6 +21,11 @@ FORMAL_TIMEOUT_sched_window_full     ?= 1800
 FORMAL_TIMEOUT_sched_outer_contract  ?= 1800
 FORMAL_TIMEOUT_sched_lane_bound      ?= 1800
 
+# $(call formal_record_limit,PROOF): the limit of a proof's result in make ci,
+# a minute over the proof's own, so that the proof's limit decides and a
+# record never cuts a proof that is still within it.
+formal_record_limit = $(shell echo $$(( $(or $(FORMAL_TIMEOUT_$(1)),$(FORMAL_TIMEOUT)) + 60 )))
+
 FORMAL_SCHED_RTL := rtl/zf_pkg.sv rtl/zf_sched_lane.sv rtl/zf_sched_ctrl.sv rtl/zf_sched.sv
 FORMAL_XUPD_RTL  := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_gf_pow_pkg.sv rtl/zf_xupd_map.sv \
                     rtl/zf_xupd_front.sv rtl/zf_xupd_group.sv \
