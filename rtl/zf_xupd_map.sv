@@ -97,13 +97,36 @@ module zf_xupd_map
   // Piece index within the block is 510 r + (p >> 6), and 510 = 9 * 52 + 42,
   // so only 42 r + (p >> 6) goes through the division ladder.
 
+  logic      [CLASS_SUM_W-1:0] class_start;
   logic      [CLASS_SUM_W-1:0] class_sum;
   logic      [            3:0] class_quot;
   map_item_t                   item;
   map_item_t                   item_r;
 
+  if (!OUTER) begin : g_inner_class
+
+    assign class_start = CLASS_SUM_W'(ROW_CLASS_OFF) * CLASS_SUM_W'(row_r) +
+        CLASS_SUM_W'(p_r[ROW_P_W-1:6]);
+
+  end else begin : g_outer_class
+
+    // The outer row is a slice of the codeword, so the sum is formed in the
+    // first stage and the ladder starts from a register. The row register
+    // is shared by all maps of a decode, and its fan-out in front of the
+    // sum made this the slowest path of the unit.
+    logic [CLASS_SUM_W-1:0] class_start_r;
+
+    always_ff @(posedge i_clk) begin
+      class_start_r <= CLASS_SUM_W'(ROW_CLASS_OFF) * CLASS_SUM_W'(row) +
+          CLASS_SUM_W'(p[ROW_P_W-1:6]);
+    end
+
+    assign class_start = class_start_r;
+
+  end
+
   always_comb begin
-    class_sum = CLASS_SUM_W'(ROW_CLASS_OFF) * CLASS_SUM_W'(row_r) + CLASS_SUM_W'(p_r[ROW_P_W-1:6]);
+    class_sum = class_start;
     for (int k = 3; k >= 0; k--) begin
       class_quot[k] = (class_sum >= CLASS_SUM_W'(RX_MACROS << k));
       if (class_quot[k]) class_sum = class_sum - CLASS_SUM_W'(RX_MACROS << k);
