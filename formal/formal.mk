@@ -28,7 +28,7 @@ formal_record_limit = $(shell echo $$(( $(or $(FORMAL_TIMEOUT_$(1)),$(FORMAL_TIM
 
 FORMAL_SCHED_RTL := rtl/zf_pkg.sv rtl/zf_sched_lane.sv rtl/zf_sched_ctrl.sv rtl/zf_sched.sv
 FORMAL_XUPD_RTL  := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_gf_pow_pkg.sv rtl/zf_xupd_map.sv \
-                    rtl/zf_xupd_front.sv rtl/zf_xupd_group.sv \
+                    rtl/zf_xupd_alpha.sv rtl/zf_xupd_front.sv rtl/zf_xupd_group.sv \
                     rtl/zf_xupd_power12.sv rtl/zf_xupd_power10.sv rtl/zf_xupd.sv
 
 # Small update unit for the drain and group proofs: flip stores of 4 and 2

@@ -39,6 +39,7 @@ strip/zf_pkg.sv
 strip/zf_xupd_pkg.sv
 strip/zf_gf_pow_pkg.sv
 strip/zf_xupd_map.sv
+strip/zf_xupd_alpha.sv
 strip/zf_xupd_front.sv
 strip/zf_xupd_group.sv
 strip/zf_xupd_power12.sv
@@ -53,6 +54,7 @@ small/zf_pkg.sv
 small/zf_xupd_pkg.sv
 small/zf_gf_pow_pkg.sv
 small/zf_xupd_map.sv
+small/zf_xupd_alpha.sv
 small/zf_xupd_front.sv
 small/zf_xupd_group.sv
 small/zf_xupd_power12.sv
@@ -67,6 +69,7 @@ strip/zf_pkg.sv build/formal/strip/zf_pkg.sv
 strip/zf_xupd_pkg.sv build/formal/strip/zf_xupd_pkg.sv
 strip/zf_gf_pow_pkg.sv build/formal/strip/zf_gf_pow_pkg.sv
 strip/zf_xupd_map.sv build/formal/strip/zf_xupd_map.sv
+strip/zf_xupd_alpha.sv build/formal/strip/zf_xupd_alpha.sv
 strip/zf_xupd_front.sv build/formal/strip/zf_xupd_front.sv
 strip/zf_xupd_group.sv build/formal/strip/zf_xupd_group.sv
 strip/zf_xupd_power12.sv build/formal/strip/zf_xupd_power12.sv
@@ -76,6 +79,7 @@ small/zf_pkg.sv build/formal/strip_xupd_small/zf_pkg.sv
 small/zf_xupd_pkg.sv build/formal/strip_xupd_small/zf_xupd_pkg.sv
 small/zf_gf_pow_pkg.sv build/formal/strip_xupd_small/zf_gf_pow_pkg.sv
 small/zf_xupd_map.sv build/formal/strip_xupd_small/zf_xupd_map.sv
+small/zf_xupd_alpha.sv build/formal/strip_xupd_small/zf_xupd_alpha.sv
 small/zf_xupd_front.sv build/formal/strip_xupd_small/zf_xupd_front.sv
 small/zf_xupd_group.sv build/formal/strip_xupd_small/zf_xupd_group.sv
 small/zf_xupd_power12.sv build/formal/strip_xupd_small/zf_xupd_power12.sv

@@ -50,6 +50,7 @@ rtl/zf_tx_held.sv
 rtl/zf_tx_store.sv
 rtl/zf_tx.sv
 rtl/zf_xupd.sv
+rtl/zf_xupd_alpha.sv
 rtl/zf_xupd_front.sv
 rtl/zf_xupd_group.sv
 rtl/zf_xupd_map.sv

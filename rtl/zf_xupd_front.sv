@@ -53,6 +53,7 @@ module zf_xupd_front
 );
 
   localparam int MAP_CW_W = OUTER ? $bits(out_cw_t) : $bits(in_cw_t);
+  localparam int POWER_W = OUTER ? IN_M : OUT_M;  // field of the crossing codeword
   localparam int NEED_W = $clog2(OUT_POS + 1);  // one width for both front ends
   localparam int MATCH_W = NEED_W;
   localparam int CAP_W = $clog2(INNER_CAP + 1);
@@ -600,6 +601,8 @@ module zf_xupd_front
   logic        [DECODES-1:0][ MATCH_W-1:0] pend_items_r;
   logic        [  CAP_W-1:0]               pend_total;
   drain_item_t [  ITEMS-1:0]               pend_data_r;
+  logic        [  ITEMS-1:0][ POWER_W-1:0] cross_power;
+  logic        [  ITEMS-1:0][ POWER_W-1:0] pend_power_r;
   logic        [DECODES-1:0]               clear_valid_r;
   logic        [DECODES-1:0][TARGET_W-1:0] clear_cw_r;
   logic        [DECODES-1:0]               pend_defer_r;
@@ -624,11 +627,24 @@ module zf_xupd_front
     pend_iter_r  <= ctx3_r.iter;
     pend_cross_r <= cross_r;
     pend_data_r  <= place_item_r;
+    pend_power_r <= cross_power;
     pend_defer_r <= ctx3_r.dec_valid & ~accept;
     pend_items_r <= dec_items_r;
     for (int e = 0; e < DECODES; e++) begin
       clear_cw_r[e] <= ctx3_r.cw_base | TARGET_W'(e);
     end
+  end
+
+  // The power a^d of each crossing is formed here, where the degree comes
+  // from a register and the stage has time to spare, so that the group ports
+  // start from it.
+  for (genvar x = 0; x < ITEMS; x++) begin : g_alpha
+    zf_xupd_alpha #(
+      .OUTER_BANK(!OUTER)
+    ) u_alpha (
+      .i_degree(place_item_r[x].degree[POWER_W-1:0]),
+      .o_power (cross_power[x])
+    );
   end
 
   always_comb begin
@@ -648,10 +664,11 @@ module zf_xupd_front
 
   always_comb begin
     for (int x = 0; x < ITEMS; x++) begin
-      o_cross_valid[x]       = pend_item_r[x] && pend_cross_r[x];
-      o_cross_item[x].lane   = pend_lane_r;
-      o_cross_item[x].target = pend_data_r[x].target;
-      o_cross_item[x].degree = pend_data_r[x].degree;
+      o_cross_valid[x]                   = pend_item_r[x] && pend_cross_r[x];
+      o_cross_item[x].lane               = pend_lane_r;
+      o_cross_item[x].target             = pend_data_r[x].target;
+      o_cross_item[x].power              = '0;
+      o_cross_item[x].power[POWER_W-1:0] = pend_power_r[x];
     end
   end
 
@@ -922,6 +939,20 @@ module zf_xupd_front
       end
     end
     return 1'b1;
+  endfunction
+
+  for (genvar x = 0; x < ITEMS; x++) begin : g_power_check
+    a_cross_power :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cross_valid[x] |->
+      (int'(o_cross_item[x].power) == cross_alpha(
+      int'(pend_data_r[x].degree)
+    )))
+    else $error("zf_xupd_front: crossing %0d carries a wrong power", x);
+  end
+
+  function automatic int cross_alpha(int degree);
+    return OUTER ? int'(zf_gf_pow_pkg::gf10_alpha(degree)) :
+      int'(zf_gf_pow_pkg::gf12_alpha(degree));
   endfunction
 
   a_accept_in_order :

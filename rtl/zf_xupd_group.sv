@@ -12,7 +12,7 @@ module zf_xupd_group
   localparam int ITEMS      = OUTER_BANK ? IN_ITEMS : OUT_ITEMS,
   localparam int DEPTH      = OUTER_BANK ? GROUP_BUDGET_IN : GROUP_BUDGET_OUT,
   localparam int INDEX_W    = OUTER_BANK ? OUT_INDEX_W : IN_INDEX_W,
-  localparam int DEG_W      = OUTER_BANK ? $bits(out_deg_t) : $bits(in_deg_t),
+  localparam int POWER_W    = OUTER_BANK ? OUT_M : IN_M,
   localparam int SYN_W      = OUTER_BANK ? $bits(out_syn_t) : $bits(in_syn_t)
 ) (
   input  logic                                      i_clk,
@@ -38,7 +38,7 @@ module zf_xupd_group
   typedef struct packed {
     lane_t              lane;
     logic [INDEX_W-1:0] index;
-    logic [DEG_W-1:0]   degree;
+    logic [POWER_W-1:0] power;
   } entry_t;
 
   // ==========================================================================
@@ -52,8 +52,8 @@ module zf_xupd_group
 
   always_comb begin
     for (int x = 0; x < ITEMS; x++) begin
-      item[x].lane   = i_cross_item[x].lane;
-      item[x].degree = DEG_W'(i_cross_item[x].degree);
+      item[x].lane  = i_cross_item[x].lane;
+      item[x].power = POWER_W'(i_cross_item[x].power);
       if (OUTER_BANK) begin
         match[x]      = i_cross_valid[x] && (i_cross_item[x].target[2:0] == 3'(GROUP));
         item[x].index = INDEX_W'(i_cross_item[x].target[5:3]);
@@ -195,8 +195,8 @@ module zf_xupd_group
   // ==========================================================================
 
   // The lane and codeword of the RATE oldest entries are also kept in
-  // registers of their own, and their degrees go straight into the tables of
-  // the power units, whose registers stand in for the degree copies. After
+  // registers of their own, and their powers go straight into the power
+  // units, whose registers stand in for the power copies. After
   // the pops of a cycle, copy k takes the entry k places behind the new
   // head: a stored one while the ring holds it, otherwise the crossing of
   // the cycle whose rank follows the stored ones. Which rank that is depends
@@ -281,11 +281,13 @@ module zf_xupd_group
   lane_t [RATE-1:0]              inc_lane_r;
   logic  [RATE-1:0][INDEX_W-1:0] inc_index_r;
   logic  [RATE-1:0][  SYN_W-1:0] inc_r;
+  logic  [RATE-1:0][   RATE-1:0] join_r;
 
   // Copies of one codeword and lane leave in one write. A later copy joins
   // the first earlier copy of its codeword, which carries the sum of both
   // powers, and its own sub-port stays idle. The bank takes one increment
   // per codeword and cycle, so two sub-ports must never name the same one.
+  // The choice is made here and the sum after the port registers (below).
   always_comb begin
     head_join = '0;
     for (int k = 1; k < RATE; k++) begin
@@ -304,35 +306,28 @@ module zf_xupd_group
   for (genvar k = 0; k < RATE; k++) begin : g_rate
     if (OUTER_BANK) begin : g_power12
       zf_xupd_power12 u_power (
-        .i_clk   (i_clk),
-        .i_degree(out_deg_t'(head_nxt[k].degree)),
-        .o_inc   (power[k])
+        .i_clk (i_clk),
+        .i_beta(gf12_t'(head_nxt[k].power)),
+        .o_inc (power[k])
       );
     end else begin : g_power10
       zf_xupd_power10 u_power (
-        .i_clk   (i_clk),
-        .i_degree(in_deg_t'(head_nxt[k].degree)),
-        .o_inc   (power[k])
+        .i_clk  (i_clk),
+        .i_gamma(gf10_t'(head_nxt[k].power)),
+        .o_inc  (power[k])
       );
-    end
-  end
-
-  always_comb begin
-    for (int j = 0; j < RATE; j++) begin
-      inc_sum[j] = power[j];
-      for (int k = j + 1; k < RATE; k++) begin
-        if (head_join[k][j]) inc_sum[j] = inc_sum[j] ^ power[k];
-      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inc_valid_r <= '0;
+      join_r      <= '0;
     end else begin
       for (int k = 0; k < RATE; k++) begin
         inc_valid_r[k] <= (level_r > LEVEL_W'(k)) && (head_join[k] == '0);
       end
+      join_r <= head_join;
     end
   end
 
@@ -341,13 +336,25 @@ module zf_xupd_group
       inc_lane_r[k]  <= head_r[k].lane;
       inc_index_r[k] <= head_r[k].index;
     end
-    inc_r <= inc_sum;
+    inc_r <= power;
+  end
+
+  // The powers of a joined pair are added behind the port registers, because
+  // the products ahead of them fill their stage. The XOR takes a small part
+  // of the input budget that the constraints give the bank.
+  always_comb begin
+    for (int j = 0; j < RATE; j++) begin
+      inc_sum[j] = inc_r[j];
+      for (int k = j + 1; k < RATE; k++) begin
+        if (join_r[k][j]) inc_sum[j] = inc_sum[j] ^ inc_r[k];
+      end
+    end
   end
 
   assign o_inc_valid = inc_valid_r;
   assign o_inc_lane  = inc_lane_r;
   assign o_inc_index = inc_index_r;
-  assign o_inc       = inc_r;
+  assign o_inc       = inc_sum;
 
   // ==========================================================================
   // Lane activity
@@ -413,36 +420,36 @@ module zf_xupd_group
       else $error("zf_xupd_group: sub-ports %0d and %0d name one codeword", j, k);
     end
 
-    // A power unit gives a^d for the degree of its head copy first, and
+    // A power unit gives the power a^d of its head copy first, and
     // every further term is the previous one times the square of the first.
     // Both are checked ahead of the joins.
     if (OUTER_BANK) begin : g_outer_powers
       a_odd_powers :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (level_r > LEVEL_W'(k)) |-> outer_powers(
-        out_syn_t'(power[k]), int'(head_entry.degree)
+        out_syn_t'(power[k]), gf12_t'(head_entry.power)
       ))
       else $error("zf_xupd_group: power unit %0d gives wrong powers", k);
     end else begin : g_inner_powers
       a_odd_powers :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (level_r > LEVEL_W'(k)) |-> inner_powers(
-        in_syn_t'(power[k]), int'(head_entry.degree)
+        in_syn_t'(power[k]), gf10_t'(head_entry.power)
       ))
       else $error("zf_xupd_group: power unit %0d gives wrong powers", k);
     end
   end
 
-  function automatic logic outer_powers(out_syn_t terms, int degree);
-    if (terms[0] != zf_gf_pow_pkg::gf12_alpha(degree)) return 1'b0;
+  function automatic logic outer_powers(out_syn_t terms, gf12_t beta);
+    if (terms[0] != beta) return 1'b0;
     for (int s = 1; s < OUT_T; s++) begin
       if (terms[s] != gf12_mul(terms[s-1], gf12_mul(terms[0], terms[0]))) return 1'b0;
     end
     return 1'b1;
   endfunction
 
-  function automatic logic inner_powers(in_syn_t terms, int degree);
-    if (terms[0] != zf_gf_pow_pkg::gf10_alpha(degree)) return 1'b0;
+  function automatic logic inner_powers(in_syn_t terms, gf10_t gamma);
+    if (terms[0] != gamma) return 1'b0;
     for (int s = 1; s < IN_T; s++) begin
       if (terms[s] != gf10_mul(terms[s-1], gf10_mul(terms[0], terms[0]))) return 1'b0;
     end

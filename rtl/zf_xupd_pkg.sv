@@ -63,11 +63,12 @@ package zf_xupd_pkg;
     logic [DEGREE_W-1:0] degree;
   } drain_item_t;
 
-  // Accepted crossing on its way to a group port
+  // Accepted crossing on its way to a group port, with a^degree in the
+  // field of the crossing codeword
   typedef struct packed {
     lane_t               lane;
     logic [TARGET_W-1:0] target;
-    logic [DEGREE_W-1:0] degree;
+    logic [DEGREE_W-1:0] power;
   } cross_item_t;
 
   // Entry of a group FIFO, the codeword given by its index within the group

@@ -8,11 +8,9 @@ module zf_xupd_power10
   import zf_gf_pow_pkg::*;
 (
   input  logic    i_clk,
-  input  in_deg_t i_degree,
+  input  gf10_t   i_gamma,
   output in_syn_t o_inc
 );
-
-  localparam int LO_BITS = 5;
 
   // Squaring is linear, so it is written as a sum of constant columns
   // rather than as a multiplier with equal inputs.
@@ -25,59 +23,32 @@ module zf_xupd_power10
     return result;
   endfunction
 
-  // a^(scale k) for every value k of one digit of the degree
-  typedef gf10_t digit_table_t[1<<LO_BITS];
-
-  function automatic digit_table_t digit_table(int scale);
-    digit_table_t values;
-    for (int k = 0; k < (1 << LO_BITS); k++) values[k] = gf10_alpha(scale * k);
-    return values;
-  endfunction
-
-  localparam digit_table_t POW_LO = digit_table(1);
-  localparam digit_table_t POW_HI = digit_table(1 << LO_BITS);
-  localparam digit_table_t POW3_LO = digit_table(3);
-  localparam digit_table_t POW3_HI = digit_table(3 << LO_BITS);
-
   // ==========================================================================
-  // Tables
+  // gamma, gamma^3 and gamma^4
   // ==========================================================================
 
-  // The degree comes from the pick of the next head copy. The table reads
-  // finish that cycle and are registered, so the products start from flops.
-  gf10_t pow_hi_r;
-  gf10_t pow_lo_r;
-  gf10_t pow3_hi_r;
-  gf10_t pow3_lo_r;
+  // gamma = a^D arrives with the pick of the next head copy, formed from the
+  // degree by the front end. Its cube and its fourth power are registered
+  // beside it, so each odd power below is one product of two registers.
+  gf10_t gamma_r;
+  gf10_t gamma3_r;
+  gf10_t gamma4_r;
 
   always_ff @(posedge i_clk) begin
-    pow_hi_r  <= POW_HI[i_degree[IN_M-1:LO_BITS]];
-    pow_lo_r  <= POW_LO[i_degree[LO_BITS-1:0]];
-    pow3_hi_r <= POW3_HI[i_degree[IN_M-1:LO_BITS]];
-    pow3_lo_r <= POW3_LO[i_degree[LO_BITS-1:0]];
+    gamma_r  <= i_gamma;
+    gamma3_r <= gf10_mul(i_gamma, square(i_gamma));
+    gamma4_r <= square(square(i_gamma));
   end
-
-  // ==========================================================================
-  // gamma = a^D, gamma^3 and gamma^4
-  // ==========================================================================
-
-  gf10_t gamma;
-  gf10_t gamma3;
-  gf10_t gamma4;
-
-  assign gamma  = gf10_mul(pow_hi_r, pow_lo_r);
-  assign gamma3 = gf10_mul(pow3_hi_r, pow3_lo_r);
-  assign gamma4 = square(square(gamma));
 
   // ==========================================================================
   // gamma^5 and gamma^7
   // ==========================================================================
 
   always_comb begin
-    o_inc[0] = gamma;
-    o_inc[1] = gamma3;
-    o_inc[2] = gf10_mul(gamma, gamma4);
-    o_inc[3] = gf10_mul(gamma3, gamma4);
+    o_inc[0] = gamma_r;
+    o_inc[1] = gamma3_r;
+    o_inc[2] = gf10_mul(gamma_r, gamma4_r);
+    o_inc[3] = gf10_mul(gamma3_r, gamma4_r);
   end
 
 endmodule

@@ -8,6 +8,7 @@ rtl/zf_sched.sv
 rtl/zf_xupd_pkg.sv
 rtl/zf_gf_pow_pkg.sv
 rtl/zf_xupd_map.sv
+rtl/zf_xupd_alpha.sv
 rtl/zf_xupd_front.sv
 rtl/zf_xupd_group.sv
 rtl/zf_xupd_power12.sv
