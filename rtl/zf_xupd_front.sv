@@ -333,11 +333,14 @@ module zf_xupd_front
     group_room_t                  group_room;
     logic        [     CAP_W-1:0] cap_room;
     logic        [ROUND_ID_W-1:0] round_id;
+    logic                         same_lane;
+    logic                         marked;
     logic                         epoch;
     logic                         restart;
     logic                         new_round;
     logic                         round_rule;
-    if (ctx3_r.valid && (ctx3_r.lane == ctx2_r.lane)) begin
+    same_lane = ctx3_r.valid && (ctx3_r.lane == ctx2_r.lane);
+    if (same_lane) begin
       class_room = end_class_room;
       round_room = end_round_room;
       group_room = end_group_room;
@@ -350,23 +353,30 @@ module zf_xupd_front
       group_room = group_room_r[ctx2_r.lane];
       cap_room   = cap_room_r[ctx2_r.lane];
       round_id   = round_id_r[ctx2_r.lane];
-      epoch      = count_epoch_nxt[ctx2_r.lane];
+      epoch      = count_epoch_r[ctx2_r.lane];
     end
-    restart = (ctx2_r.epoch != epoch);
-    if (restart) begin
-      class_room = {RX_MACROS{LIMIT}};
-      group_room = {UPD_GROUPS{GROUP_LIMIT}};
-      cap_room   = CAP_W'(INNER_CAP);
-      round_id   = '0;
-    end
+
+    // A half start in this cycle marks the rooms with the lane's epoch, as
+    // count_epoch_nxt does. Both compares are taken from registers and the
+    // start only selects one, because it arrives late at the port and the
+    // restart drives every room.
+    marked  = !same_lane && i_half_start[ctx2_r.lane];
+    restart = marked ? (ctx2_r.epoch != lane_epoch_r[ctx2_r.lane]) : (ctx2_r.epoch != epoch);
+
     if (OUTER) begin
       round_rule = ctx2_r.item_valid[3];
-      new_round  = round_rule && (round_id[1:0] == 2'd0);
-      round_id   = round_rule ? ROUND_ID_W'(round_id[1:0] + 2'd1) : round_id;
+      if (restart) round_id = '0;
+      new_round = round_rule && (round_id[1:0] == 2'd0);
+      round_id  = round_rule ? ROUND_ID_W'(round_id[1:0] + 2'd1) : round_id;
     end else begin
       round_rule = 1'b1;
       new_round  = restart || (ctx2_r.cw_base[7:5] != round_id);
       round_id   = ctx2_r.cw_base[7:5];
+    end
+    if (restart) begin
+      class_room = {RX_MACROS{LIMIT}};
+      group_room = {UPD_GROUPS{GROUP_LIMIT}};
+      cap_room   = CAP_W'(INNER_CAP);
     end
     if (new_round) round_room = {RX_MACROS{ROUND_LIMIT}};
     start_class_room_nxt = class_room;
