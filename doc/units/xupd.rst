@@ -46,12 +46,13 @@ The unit is split into the modules of the next table.
    zf_xupd                 Lane placement, group ports, flip choice and flip port
                            registers, counters, busy
    zf_xupd_front           Map pipeline, class, round, group and cap rooms and the
-                           in-order check, clears, flip store
+                           in-order check, clears, crossing powers, flip store
    zf_xupd_group           FIFO, head copies, power units, joins and port registers
                            of one group
    zf_xupd_map             Position to row bit, class, piece row and crossing
-   zf_xupd_power12         ``a^(jd)`` for j = 1, 3, ..., 15 in GF(2^12)
-   zf_xupd_power10         ``a^(jD)`` for j = 1, 3, 5, 7 in GF(2^10)
+   zf_xupd_alpha           ``a^d`` of one crossing degree in GF(2^12) or GF(2^10)
+   zf_xupd_power12         ``b^j`` for j = 1, 3, ..., 15 from ``b = a^d`` in GF(2^12)
+   zf_xupd_power10         ``c^j`` for j = 1, 3, 5, 7 from ``c = a^D`` in GF(2^10)
    zf_xupd_pkg             Sizes, store depths, map constants and item types
    ======================  ==========================================================
 
@@ -104,8 +105,10 @@ an input register, because both decoders drive them from registers.
 A flip is taken in a cycle in which ``o_flip_valid`` and ``i_flip_ready`` of
 its port are high. ``o_flip_valid`` and ``o_flip`` come from registers, and a
 flip stays on its port unchanged until it is taken. ``i_flip_ready`` may depend
-on ``o_flip`` of the same cycle. The increment outputs come from registers,
-and port ``g`` carries only codewords of group ``g``, on ``GROUP_RATE`` = 2
+on ``o_flip`` of the same cycle. ``o_out_inc`` and ``o_in_inc`` come from
+the port registers through one XOR, which adds the second power of a joined
+pair to the first (section 3.4), and the other increment outputs come from
+registers. Port ``g`` carries only codewords of group ``g``, on ``GROUP_RATE`` = 2
 sub-ports. Sub-port 1 is valid only with sub-port 0, and the two never name
 one codeword of one lane in the same cycle.
 
@@ -127,11 +130,13 @@ Cycle 0 is the cycle in which a result is at the input ports.
    1      Map, second half: class, piece row and crossing
    2      Placement in the store, position counts by decode
    3      Class, group and cap loads of each decode, in-order check against
-          the lane's rooms, rooms written back
+          the lane's rooms, rooms written back. Power ``a^d`` of every
+          crossing
    4      Clears out. Accepted positions written to the flip store and the
-          crossings to the FIFOs of their groups, head copies and power tables
-   5      Power products, odd powers and joins
-   6      Increment out
+          crossings to the FIFOs of their groups, head copies, and the
+          cube and squares of each head power
+   5      Odd powers, one product each
+   6      Increment out, joined pairs added behind the port registers
    =====  ======================================================================
 
 With empty FIFOs and flip store the latencies from cycle 0 are given in the
@@ -250,8 +255,8 @@ ring never fills.
 The port has ``GROUP_RATE`` = 2 sub-ports with a power unit each, and it
 takes up to two entries from the head in every cycle, oldest first. The
 lane and codeword index of the two oldest entries are copied into registers
-of their own. Their degrees go straight into the tables of the power units,
-whose registers take the place of the degree copies. After the pops of a
+of their own. Their powers go straight into the power units, whose
+registers take the place of the power copies. After the pops of a
 cycle, copy ``k`` takes the entry ``k`` places behind the new head, which is
 the stored entry while the ring holds one and otherwise the crossing of the
 cycle with the matching rank. That crossing is found from a count of earlier
@@ -269,13 +274,18 @@ codewords.
 Sending the second crossing a cycle later would save the XOR of the sum, but
 would double the drain of a group whose crossings all name one codeword.
 
-For GF(2^12), ``b = a^d`` and ``b^3`` are each the product of two 64-entry
-tables indexed by the high and low six bits of ``d``, taken as constants from
-the shared power package (zf_gf_pow_pkg). The table outputs are registered.
-In the next cycle the two products, the linear powers ``b^4``, ``b^8`` and
-``b^12``, the other six odd powers with one product each and the join all
-come before the port registers. For GF(2^10) the tables have 32 entries and
-two products follow. The port registers then drive the bank.
+A crossing reaches the group ports with ``b = a^d`` in place of its degree.
+The front end forms it in the check stage from the registered degree, as
+the product of two 64-entry tables indexed by the high and low six bits of
+``d``, taken as constants from the shared power package (zf_gf_pow_pkg).
+The ring entries and the head copies therefore hold ``b``. In the head stage
+a power unit registers ``b``, the cube ``b^3 = b b^2`` and the squares
+``b^4``, ``b^8`` and ``b^12``. In the next cycle each of the other six odd
+powers is one product of two of these registers, and the port registers
+take the powers of both sub-ports. A joined pair is added behind the port
+registers, so the stage holds one product and no XOR of the join. For
+GF(2^10) the tables have 32 entries, and the power unit registers ``c``,
+``c^3`` and ``c^4`` for two products.
 
 3.5 Flip store and flip choice
 ------------------------------
@@ -400,8 +410,10 @@ The concurrent assertions are listed in the next table.
    a_sub_port_order         zf_xupd_group   Sub-port 1 is valid only with sub-port 0
    a_sub_port_distinct      zf_xupd_group   The sub-ports of a cycle name distinct
                                             codewords of a lane
-   a_odd_powers             zf_xupd_group   A power unit gives ``a^d`` of its head
-                                            copy's degree first, and each further
+   a_cross_power            zf_xupd_front   Every crossing carries ``a^d`` of its
+                                            degree
+   a_odd_powers             zf_xupd_group   A power unit gives the power of its
+                                            head copy first, and each further
                                             term is the previous one times the
                                             square of the first
    a_inner_after_last       zf_xupd         No inner result after the last group
@@ -417,6 +429,9 @@ The concurrent assertions are listed in the next table.
 
 6. Area and timing
 ==================
+
+6.1 Structures against the estimate
+-----------------------------------
 
 The structures of the unit are listed in the next table against the
 specification's estimate (section 14.1). The figures come from the synthesis
@@ -466,14 +481,105 @@ None of the three is reworked here. The stores stay because their
 replacement costs more, the count rules because the pair check is what meets
 the clock, and the group ports are not changed by this revision.
 
+6.2 Timing
+----------
+
 The flat build (``make SYNTH_THREADS=2 build/synth/zf_xupd/synth.log``),
-also at ``GROUP_RATE`` = 1, gave 168,610 cells and 24,138 registers, with a
-worst slack of -82 ps with an ideal clock. The worst paths run from the crossings of the inner front
-(``pend_data_r``) into the ring writes of the outer-bank group ports. The
-latest path into the rooms of the count rules has 201 ps to spare. Before the
-pair check, the in-order chain of the four decodes was the worst path at -357
-ps (160,912 cells), and a first version with the two pairs in series gave
--137 ps.
+at ``GROUP_RATE`` = 1, gave 168,610 cells and 24,138 registers, with a
+worst slack of -82 ps with an ideal clock. The worst paths ran from the
+crossings of the inner front (``pend_data_r``) into the ring writes of the
+outer-bank group ports. Before the pair check, the in-order chain of the
+four decodes was the worst path at -357 ps (160,912 cells), and a first
+version with the two pairs in series gave -137 ps.
+
+With two sub-ports a port, the same build gave 205,454 cells and a worst
+slack of -41 ps with an ideal clock. Two paths were short of the clock:
+
+- The class sum ``42 r + (p >> 6)`` of the outer position maps, at -41 ps.
+  The row of an outer position is a slice of the codeword, so synthesis kept
+  one row register for all maps of a decode, and its fan-out came ahead of
+  the sum and the ladder.
+- The increment stage of the GF(2^12) power units, which the layout estimate
+  of synthesis named as its latest path (+7 ps, and +24 ps with an ideal
+  clock). It held two products in series (``b = a^d`` from the table
+  registers, then ``b`` times one of its squares) and the XOR of a joined
+  pair.
+
+``XUPD_INC_LATENCY`` and ``XUPD_FLIP_LATENCY`` had to stay at 6, because the
+lane table of the specification (section 8.3), the scheduler bounds, the
+model and the proofs rest on them. The structures that were weighed are
+listed in the next table, with their estimate by structure. The estimate
+counts about 300 cells for a GF(2^12) product, 210 for a GF(2^10) product,
+100 for a table of 64 entries of 12 bits, 60 for a table of 32 entries of
+10 bits and one cell for a register bit.
+
+.. table:: Structures for the increment stage
+
+   ==========================================  ===========  =================
+   Structure                                   Estimate     Result
+   ==========================================  ===========  =================
+   Tables for every odd power of each digit,   +20,800      Not built. Two
+   one product a term, 16 GF(2^12) units                    units alone gave
+                                                            +2,383
+   ``a^d`` formed in the check stage of the    -3,000       -3,404
+   inner front, cube and squares registered
+   in the head stage, GF(2^12)
+   The same for GF(2^10)                       -4,700       -4,839
+   Join behind the port registers, one flag    +16          Built
+   a sub-port pair
+   Class sum of the outer maps in the first    +80          +158
+   stage, 10 register bits a map
+   ==========================================  ===========  =================
+
+The tables for every power were left out for their cost of about 20,000
+cells. A power unit now registers ``b``, ``b^3``, ``b^4``, ``b^8`` and
+``b^12`` in the head stage, where the pick of the head copy is followed by
+one product (the cube) and its squares, and the increment stage holds one
+product of two registers for each term. A version that registered only
+``b`` and ``b^3`` took about 3,000 fewer cells, but synthesis merged each
+product of a register with its own square into a quadratic form whose nets
+drove 20 to 40 loads, and the increment stage then missed by up to 106 ps. The join moved behind the port registers, so
+the XOR of a joined pair now sits on the way to the bank, within the input
+budget of a quarter period that the constraints give each unit port.
+
+The check stage also selects the rooms that the next result starts from,
+and a half start (``i_half_start``) arrives there late from the port. In one
+intermediate build the path through the restart into every room register
+was at -51 ps. The restart is now formed from two compares of registers, one
+with and one without the half start, and the half start only picks one.
+
+The cells of the present build are given by module in the next table,
+against the same build before the rework. Both come from the synthesis
+script run with ``SYNTH_KEEP`` naming zf_xupd_front, zf_xupd_group,
+zf_xupd_map, zf_xupd_power12 and zf_xupd_power10, which counts each module
+apart. The crossing powers (zf_xupd_alpha) are counted in the front ends.
+
+.. table:: Cells by module, built apart
+
+   ====================================================  ===========  ===========
+   Module                                                Before       Present
+   ====================================================  ===========  ===========
+   zf_xupd_power12, 16                                   42,373       33,638
+   zf_xupd_power10, 16                                   14,977       8,216
+   zf_xupd_front, inner, with 16 GF(2^12) powers         59,539       64,870
+   zf_xupd_front, outer, with 8 GF(2^10) powers          21,326       23,248
+   zf_xupd_group, 8 outer-bank ports                     37,308       37,635
+   zf_xupd_group, 8 inner-bank ports                     19,166       19,314
+   zf_xupd_map, 16 inner                                 4,640        4,630
+   zf_xupd_map, 8 outer                                  1,703        1,861
+   zf_xupd, lane placement, flip choice, counters        4,016        3,973
+   Total                                                 205,048      197,385
+   ====================================================  ===========  ===========
+
+The flat build (``make SYNTH_THREADS=2 build/synth/zf_xupd/synth.log``) now
+gives 199,202 cells and 26,074 registers. Its worst slack with an ideal clock
+is +60 ps, on the path from the result inputs into the first map stage of
+the inner front. With an ideal clock the head stage of the power units has
+83 ps to spare and the increment stage more than 470 ps. By the layout
+estimate of synthesis the clock is met with 3 ps to spare, and the latest
+path runs from a crossing of the inner front through the head-copy pick, the
+cube and the squares into the ``b^12`` register of a power unit. Synthesis trades any spare time for area, so the layout
+estimate stays within a few picoseconds of zero in every build.
 
 7. Verification
 ===============

@@ -76,18 +76,21 @@ specification.
 | zf_sched | 154,675 | 94,000 | +80 | +41 |
 | zf_inner | 46,929 | 47,000 | +11 | +27 |
 | zf_outer | 231,471 | 135,000 | +57 | +71 |
-| zf_xupd | 205,454 | 40,000 | -41 | +7 |
+| zf_xupd | 199,202 | 40,000 | +60 | +3 |
 | zf_bufctl | 28,784 | 20,000 | +273 | +223 |
 | zf_rx_out and zf_regs | 7,138 | 7,000 | +367 | +426 |
 | zf_tx | 58,237 | 40,000 | +617 | +335 |
-| Sum of units | 815,269 | 445,000 | | |
+| Sum of units | 809,017 | 445,000 | | |
 | Top level and wrappers | 33,588 | 4,000 | | |
 | zf_top, full size | 848,857 | 450,000 | -238 | +7 |
 
 The full-size design is synthesized with every unit kept in place. Its count
 less the sum of the units synthesized alone is given as the top level and
-wrappers. zf_top itself holds 14 cells, and most of the difference is
-zf_outer, which maps to 257,534 cells in place (specification 14.2). The
+wrappers. The full-size row and the top-level row are from the run before
+the rework of the zf_xupd power units, which took zf_xupd alone from 205,454
+cells and -41 ps to the figures above, and have not been taken again. zf_top
+itself holds 14 cells, and most of the difference is zf_outer, which maps to
+257,534 cells in place (specification 14.2). The
 full-size design's worst path with an ideal clock lies in a Chien engine of
 zf_outer in place, which meets the clock with zf_outer synthesized alone.
 
@@ -96,8 +99,8 @@ the limit of 1.1 Mbit.
 
 With the constraints that the layout uses, `make synth` gives zero or
 positive slack with an ideal clock for zf_rx_align (+889 ps), zf_rx_map
-(+296 ps), zf_inner (+11 ps), zf_tx (+617 ps), zf_rx_out (+367 ps) and
-zf_regs (+611 ps).
+(+296 ps), zf_inner (+11 ps), zf_xupd (+60 ps), zf_tx (+617 ps), zf_rx_out
+(+367 ps) and zf_regs (+611 ps).
 
 The layout runs unit by unit. Each unit is synthesized alone and taken from
 its netlist through the router under the stock OpenROAD flow, with the same
