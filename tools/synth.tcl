@@ -87,6 +87,14 @@ write_netlist $out_dir/$top.v
 
 puts "==== results $top"
 report_results
+
+# Worst path in full, the next endpoints by slack, and the figures behind the
+# layout estimate, so that a unit alone and in place can be compared
+puts "==== paths $top"
+report_checks -digits 1
+report_checks -path_count 20 -format end -digits 1
+puts "==== estimate $top"
+report_estimate
 puts "==== cells $top"
 report_cell_usage -flat
 if {[llength $keep] > 0} {
