@@ -54,10 +54,11 @@ module zf_outer_chien
   logic        commit_abort;
   logic        kill_abort;
   logic        abort;
+  logic        early_ready;
   logic        early;
   lane_t       early_lane;
   logic        start_first;
-  lane_t       start_lane;
+  lane_t       first_lane;
 
   // A cut reaches the engines one cycle late, from a register, so that the
   // cut inputs stay off the start logic that loads the term registers. An
@@ -88,25 +89,21 @@ module zf_outer_chien
   assign abort = commit_abort || kill_abort;
 
   always_comb begin
-    early      = 1'b0;
-    early_lane = 1'b0;
+    early_ready = 1'b0;
+    early_lane  = 1'b0;
     for (int l = 1; l >= 0; l--) begin
       if (fresh_r[l] && i_job_count[l] != '0
           && (i_complete[l] || i_job_count[l] >= JOB_W'(CHIEN_ENGINES))
           && !(i_restart_valid && i_restart_lane == lane_t'(l))) begin
-        early      = !owned_r && !i_start && !owed_r;
-        early_lane = lane_t'(l);
+        early_ready = !owned_r && !owed_r;
+        early_lane  = lane_t'(l);
       end
     end
   end
 
-  assign start_first = (commit_new && !owned_r) || owed_r || early;
+  assign early = early_ready && !i_start;
 
-  always_comb begin
-    if (early) start_lane = early_lane;
-    else if (i_start) start_lane = i_lane;
-    else start_lane = lane_r;
-  end
+  assign start_first = (commit_new && !owned_r) || owed_r || early;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -131,7 +128,7 @@ module zf_outer_chien
       for (int l = 0; l < 2; l++) begin
         if (i_restart_valid && i_restart_lane == lane_t'(l)) fresh_r[l] <= 1'b1;
         if (i_kill_valid && i_kill_lane == lane_t'(l)) fresh_r[l] <= 1'b0;
-        if (start_first && start_lane == lane_t'(l)) fresh_r[l] <= 1'b0;
+        if (start_first && first_lane == lane_t'(l)) fresh_r[l] <= 1'b0;
       end
     end
   end
@@ -165,9 +162,12 @@ module zf_outer_chien
   logic         [CYCLE_W-1:0] cycle_nxt;
   logic         [ROUND_W-1:0] round_r;
   logic         [ROUND_W-1:0] round_nxt;
-  logic         [  JOB_W-1:0] job_count;
   logic         [  JOB_W-1:0] owner_count;
   logic         [  JOB_W-1:0] next_first;
+  logic         [        1:0] lane_has_jobs;
+  logic                       quiet_load_first;
+  lane_t                      quiet_lane;
+  logic                       commit_load_first;
   logic                       load_first;
   logic                       load_next;
   logic                       next_owed;
@@ -175,10 +175,8 @@ module zf_outer_chien
   logic                       load;
   logic                       searching;
   logic                       round_end;
-  lane_t                      load_lane;
   logic         [ROUND_W-1:0] load_round;
 
-  assign job_count = i_job_count[start_lane];
   assign owner_count = i_job_count[lane_r];
   assign next_first = JOB_W'(CHIEN_ENGINES) * (JOB_W'(round_r) + 1'b1);
   assign searching = (state_r == ST_SEARCH);
@@ -189,9 +187,21 @@ module zf_outer_chien
   assign next_owed = (round_end || state_r == ST_WAIT) && !next_none;
   assign load_next = next_owed && !abort
       && (i_complete[lane_r] || owner_count >= next_first + JOB_W'(CHIEN_ENGINES));
-  assign load_first = start_first && (job_count != '0);
+
+  // The commit inputs come late, so the first load is formed for a cycle
+  // with a commit and for one without, from registers alone, and the commit
+  // picks between them last. This keeps the commit off the job selects and
+  // off the wide fan-out of the term registers.
+  for (genvar l = 0; l < 2; l++) begin : g_lane_jobs
+    assign lane_has_jobs[l] = (i_job_count[l] != '0);
+  end
+
+  assign quiet_lane = early_ready ? early_lane : lane_r;
+  assign quiet_load_first = (owed_r || early_ready) && lane_has_jobs[quiet_lane];
+  assign commit_load_first = (!owned_r || owed_r) && lane_has_jobs[i_lane];
+  assign load_first = i_start ? commit_load_first : quiet_load_first;
+  assign first_lane = i_start ? i_lane : quiet_lane;
   assign load = load_first || load_next;
-  assign load_lane = load_first ? start_lane : lane_r;
   assign load_round = load_first ? '0 : round_r + 1'b1;
 
   always_comb begin
@@ -265,19 +275,31 @@ module zf_outer_chien
 
   chien_result_t [CHIEN_ENGINES-1:0] results;
 
+  // Round 0 takes job e of the first lane, a later round job 4r + e of the
+  // owner, so each engine picks between two jobs already selected
   for (genvar e = 0; e < CHIEN_ENGINES; e++) begin : g_engine
-    logic [JOB_W-1:0] index;
-    logic             job_valid;
+    logic       [JOB_W-1:0] next_index;
+    chien_job_t             next_job;
+    logic                   next_valid;
+    chien_job_t             first_job;
+    logic                   first_valid;
+    chien_job_t             job;
+    logic                   job_valid;
 
-    assign index     = JOB_W'(CHIEN_ENGINES) * JOB_W'(load_round) + JOB_W'(e);
-    assign job_valid = i_job_count[load_lane] > index;
+    assign next_index  = next_first + JOB_W'(e);
+    assign next_job    = i_jobs[lane_r][next_index[3:0]];
+    assign next_valid  = owner_count > next_index;
+    assign first_job   = i_jobs[first_lane][e];
+    assign first_valid = i_job_count[first_lane] > JOB_W'(e);
+    assign job         = load_first ? first_job : next_job;
+    assign job_valid   = load_first ? first_valid : next_valid;
 
     zf_outer_chien_engine u_engine (
       .i_clk      (i_stage_clk),
       .i_rst_n    (i_rst_n),
       .i_load     (load),
       .i_job_valid(job_valid),
-      .i_job      (i_jobs[load_lane][index[3:0]]),
+      .i_job      (job),
       .i_rec_valid(rec_valid_r),
       .i_rec_cycle(rec_cycle_r),
       .i_rec_first(rec_first_r),

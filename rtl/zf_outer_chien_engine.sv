@@ -245,14 +245,16 @@ module zf_outer_chien_engine
     used_nxt   = (groups_sum > 5'(RECORDS)) ? 4'(RECORDS) : groups_sum[3:0];
   end
 
-  // A record is clocked only when a group takes it
+  // A record is clocked when a group takes it, and every record is clocked
+  // in the first update of a round. Records that no group takes then read
+  // zero, so the hit sums below need no compare with used_r.
   for (genvar r = 0; r < RECORDS; r++) begin : g_record
     logic         record_clk;
     root_record_t record_r;
 
     zf_clock_gate u_gate (
       .i_clk(i_clk),
-      .i_en (sel_valid_q && record_taken[r]),
+      .i_en (sel_valid_q && (record_taken[r] || sel_first_q)),
       .o_clk(record_clk)
     );
 
@@ -278,13 +280,11 @@ module zf_outer_chien_engine
   logic [        4:0]      record_total;
 
   always_comb begin
-    logic [RECORDS-1:0][3:0] found;
-    for (int r = 0; r < RECORDS; r++) found[r] = (4'(r) < used_r) ? records_r[r].found : '0;
     record_total = '0;
-    for (int r = 0; r < RECORDS; r++) record_total = record_total + 5'(found[r]);
+    for (int r = 0; r < RECORDS; r++) record_total = record_total + 5'(records_r[r].found);
     for (int r = 0; r < RECORDS; r++) begin
       record_base[r] = '0;
-      for (int b = 0; b < r; b++) record_base[r] = record_base[r] + 5'(found[b]);
+      for (int b = 0; b < r; b++) record_base[r] = record_base[r] + 5'(records_r[b].found);
     end
   end
 
@@ -347,6 +347,12 @@ module zf_outer_chien_engine
 
   a_hits_only_in_search :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hit_q != '0 |-> sel_valid_q);
+
+  for (genvar r = 0; r < RECORDS; r++) begin : g_record_check
+    a_unused_record_clear :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_capture && 4'(r) >= used_r |-> records_r[r] == '0);
+  end
 `endif
 
 endmodule
