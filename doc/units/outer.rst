@@ -327,6 +327,13 @@ which keeps the cut inputs off the path that loads the engines. A search that
 starts early in the cycle of its lane's cut is therefore dropped in the next
 cycle.
 
+The commit inputs arrive late in the cycle, so they are kept off the job
+selects as well. The first load of a round is formed from registers twice,
+for a cycle with a commit and for one without, and the commit only picks one
+of the two. Each engine then picks between two jobs that are already
+selected: job ``e`` of the first lane for round 0, and job ``4(r + 1) + e`` of
+the owning lane for the next round ``r + 1``.
+
 8.2 Position network
 --------------------
 
@@ -349,13 +356,17 @@ value bits from three-input XORs.
 8.3 Root records and listing
 ----------------------------
 
-The hits of a search cycle are registered, then grouped by eight positions
-and ranked, and the ranks are registered ahead of the record update, which
-does not fit behind them in one cycle. Each group that has a hit takes the
-next of eight records (cycle, group, mask, hit count). A ninth such group
-marks an overflow, which can only mean more roots than any accepted degree.
-One cycle after a round's last record update, each engine takes its records,
-the hit count below each record and the overflow into its result register.
+The hits of a search cycle are registered, then grouped by eight positions and
+ranked, and the ranks are registered ahead of the record update, which does
+not fit behind them in one cycle. Each group that has a hit takes the next of
+eight records (cycle, group, mask, hit count). A ninth such group marks an
+overflow, which can only mean more roots than any accepted degree. The first
+record update of a round clocks all eight records and clears every record that
+no group takes. The records past the record count then hold zero, and the hits
+below each record are summed from the records alone, without a compare against
+the count. One cycle after a round's last record update, each engine takes its
+records, the hit count below each record and the overflow into its result
+register.
 
 zf_outer_expand then lists the roots of one engine per cycle, in job order,
 while the next round searches. The listing of a round ends at its last engine
@@ -493,9 +504,10 @@ The unit was synthesized at the slow corner for 2,353 ps (syn/zf.sdc), each
 changed module as its own top and then the whole unit
 (``make SYNTH_THREADS=2 build/synth/<module>/synth.log``). The results are
 listed in the next table. Slack is by ideal clocks, before any repair.
-zf_outer_chien_engine and zf_outer_expand are unchanged since their figures
-were taken, and zf_outer_chien and zf_outer_buffer since the figures of the
-four-path solver with two stages in iteration 7.
+zf_outer_expand is unchanged since its figures were taken, and
+zf_outer_buffer since the figures of the four-path solver with two stages in
+iteration 7. A module synthesized as its own top sees every input at a
+quarter of the period, also where the unit drives it from a register.
 
 .. table:: Synthesis results
 
@@ -503,12 +515,12 @@ four-path solver with two stages in iteration 7.
    Module                  Cells     Registers  Clock gates  Slack (ps)
    ======================  ========  =========  ===========  ==========
    zf_outer_kes             112,241     12,132            0        +340
-   zf_outer_chien            85,032      6,037           60        +113
-   zf_outer_chien_engine     19,200        987           11        +132
+   zf_outer_chien            84,642      6,037           60        +168
+   zf_outer_chien_engine     19,152        983           11         +26
    zf_outer_closed           17,842      2,642            0        +221
    zf_outer_buffer           19,653     10,517          160        +191
    zf_outer_expand            2,571        468            0        +863
-   zf_outer                 231,471     31,451          222         +57
+   zf_outer                 232,821     31,451          222        +146
    ======================  ========  =========  ===========  ==========
 
 The unit grew by 59,062 cells against the estimate of 61,000. The solver
@@ -519,15 +531,26 @@ early Chien start into the term registers, on paths that the solver change
 does not touch. The
 elimination stages now clear both candidates for the second pivot before the
 flip is known (section 7), for 207 cells, and a cut reaches the engines from
-a register (section 8.1). The worst paths by ideal clocks run from the commit
-input through the start of an early Chien round into the term registers. By
-the layout estimate of the synthesis, the unit meets the clock with 71 ps to
-spare.
+a register (section 8.1).
+
+The worst paths then ran from the commit input through the start of an early
+Chien round and the job selects into the term registers, at +57 ps, and a
+later build of the same function missed by 13 ps there. The commit now only
+picks between two loads formed from registers (section 8.1), for about 1,000
+cells by structure (two two-way selects of 118 bits in each of the four
+engines). Clearing the unused root records (section 8.3) takes the record
+count off the hit sums for a few cells. The unit grew by 1,350 cells, and
+its worst path by ideal clocks now runs inside the closed-form solver, from
+the logarithm into the degree check, at +146 ps. By the layout estimate of
+the synthesis, the unit meets the clock with 61 ps to spare.
+zf_outer_chien_engine alone has the least slack of the modules, from the
+valid input of its record stage through the group ranks. In the unit that
+input comes from a register, and the same path has 458 ps to spare.
 
 11.3 Miss against the share
 ---------------------------
 
-zf_outer is 96,471 cells over its share of 135,000, and 101,471 over the
+zf_outer is 97,821 cells over its share of 135,000, and 102,821 over the
 130,000 that the present function may use. This is listed as a miss. The
 structures that set it are the four Chien engines and the four KES paths,
 about 190,400 cells. Two solver paths would save about 56,000 cells but add
@@ -544,6 +567,42 @@ jobs) would search 16 jobs in 104 cycles, for about 58,000 cells against
 which the scheduler's timing uses, and needs the roots of each job sorted
 before they are listed and the positions past 3,919 masked in every cycle.
 Even with it the unit would stay far over its share.
+
+11.4 In the full-size design
+----------------------------
+
+The full-size run of ``make synth`` keeps every unit as a module of its own,
+and zf_outer then maps to 257,323 cells against 232,821 alone. The cause is
+the kept module itself. Runs by hand outside make synthesized a wrapper that
+held only zf_outer, under the unit constraints. They are listed in the next
+table.
+
+.. table:: zf_outer in a wrapper of its own
+
+   ======================================  ====================  ========
+   Unit in the wrapper                     Sources               Cells
+   ======================================  ====================  ========
+   Kept in place, ``i_dec_hold`` tied low  Before section 11.2   257,595
+   Kept in place, ``i_dec_hold`` a port    Before section 11.2   257,384
+   Kept and built apart, tied low          After section 11.2    257,656
+   Flattened into the wrapper, tied low    After section 11.2    233,235
+   ======================================  ====================  ========
+
+The ports that zf_top ties or drives, its parameters and its other units
+therefore play no part. In the kept unit the three-input XOR terms of the
+Chien engines and of the solver are built from two-input XOR cells where the
+unit alone uses full-adder cells. This adds about 18,100 cells to the engines
+and 6,300 to the solver.
+
+Timing in place was read by hand from the full-size netlist of ``make
+synth``, with its constraints and ideal clocks. The worst path of zf_outer by ideal clocks has 83 ps to spare,
+from the logarithm of the closed-form solver into its degree check, and the
+worst path of a Chien engine 355 ps. The latest path that synthesis named by
+its layout estimate before the changes of section 11.2, from the record count
+of an engine into its result register, had +722 ps by ideal clocks and +7 ps
+by the estimate, which builds that sum as a slow chain of adders where it
+finds the time. It now starts at the records and has +982 ps by ideal
+clocks.
 
 12. Verification
 ================
