@@ -1170,18 +1170,18 @@ alone and in place (``make synth``, macros excluded).
    ===============  ==========  ==========  ==========
    Unit             Alone       In place    Difference
    ===============  ==========  ==========  ==========
-   zf_rx_align      16,572      17,150      +578
-   zf_rx_map        66,009      67,185      +1,176
-   zf_sched         154,675     155,948     +1,273
-   zf_inner         46,929      47,744      +815
-   zf_outer         231,471     257,534     +26,063
-   zf_xupd          205,454     205,893     +439
-   zf_bufctl        28,784      28,865      +81
-   zf_rx_out        6,582       6,715       +133
-   zf_regs          556         564         +8
-   zf_tx            58,237      61,245      +3,008
+   zf_rx_align      16,572      17,228      +656
+   zf_rx_map        66,009      67,048      +1,039
+   zf_sched         154,675     155,977     +1,302
+   zf_inner         46,929      47,773      +844
+   zf_outer         232,821     257,323     +24,502
+   zf_xupd          205,454     205,365     -89
+   zf_bufctl        28,784      28,818      +34
+   zf_rx_out        6,582       6,767       +185
+   zf_regs          556         574         +18
+   zf_tx            58,237      61,375      +3,138
    zf_top itself                14          +14
-   Total            815,269     848,857     +33,588
+   Total            816,619     848,262     +31,643
    ===============  ==========  ==========  ==========
 
 None of the difference is structure that the unit runs leave out. zf_top
@@ -1191,20 +1191,22 @@ units. The wrappers are instantiated inside the units and are counted there in
 both runs, so the 1,884 clock gates of ``zf_clock_gate`` and the 67 macros
 behind ``zf_ram_sp`` are the same in both. Buffers for fan-out are left to the
 layout in both runs. The difference is the same logic mapped to other cells,
-and most of it lies in zf_outer (26,063 of 33,588 in the present run, and
-about 80% of the difference before the four-path solver). In place, its XOR trees take 19,109 fewer
-full-adder cells and 32,847 more two-input XOR and XNOR cells than alone. Runs
-of zf_outer made by hand outside make showed that its mapping does not follow
-the port delays of the unit constraints (input delays of up to 70% of the
-period and output delays of half of it left the full-adder count unchanged).
-Further hand runs showed that zf_outer keeps its own mapping inside zf_top
-when the other units are black boxes, and changes to the larger one as soon as
-zf_sched is synthesized beside it. The cause has not been found.
+and most of it lies in zf_outer (24,502 of 31,643 in the present run). In
+place, its XOR trees take 22,073 fewer full-adder cells and 40,187 more
+two-input XOR and XNOR cells than alone. Runs of zf_outer made by hand
+outside make showed that its mapping does not follow the port delays of the
+unit constraints (input delays of up to 70% of the period and output delays
+of half of it left the full-adder count unchanged). Further hand runs put
+zf_outer alone in a wrapper under the unit constraints. Kept as a module of
+its own, in place or apart, it mapped to the larger count, and flattened into
+the wrapper to the count of the unit alone. The growth therefore comes from
+keeping the unit as a module, not from zf_top or the other units (zf_outer
+microarchitecture, section 11.4).
 
 Synthesized flat (``make synth`` before the units were kept in place), the
 sources before the present rework gave 782,266 cells, 12,159 more than with the units in place and
 39,581 above the sum of the units. The extra cells were mainly inverters
 (16,772 above the units, against 3,178 in place). The flat run was therefore
 replaced by the run in place, which is also the hierarchy that the layout
-settings keep. The remaining 27,781 cells against the share of 4,000 are a
-miss.
+settings keep. The difference of 31,643 cells against the share of 4,000 is
+a miss.

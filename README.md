@@ -75,21 +75,21 @@ specification.
 | zf_rx_map | 66,009 | 45,000 | +296 | +241 |
 | zf_sched | 154,675 | 94,000 | +80 | +41 |
 | zf_inner | 46,929 | 47,000 | +11 | +27 |
-| zf_outer | 231,471 | 135,000 | +57 | +71 |
+| zf_outer | 232,821 | 135,000 | +146 | +61 |
 | zf_xupd | 205,454 | 40,000 | -41 | +7 |
 | zf_bufctl | 28,784 | 20,000 | +273 | +223 |
 | zf_rx_out and zf_regs | 7,138 | 7,000 | +367 | +426 |
 | zf_tx | 58,237 | 40,000 | +617 | +335 |
-| Sum of units | 815,269 | 445,000 | | |
-| Top level and wrappers | 33,588 | 4,000 | | |
-| zf_top, full size | 848,857 | 450,000 | -238 | +7 |
+| Sum of units | 816,619 | 445,000 | | |
+| Top level and wrappers | 31,643 | 4,000 | | |
+| zf_top, full size | 848,262 | 450,000 | -72 | +24 |
 
 The full-size design is synthesized with every unit kept in place. Its count
 less the sum of the units synthesized alone is given as the top level and
 wrappers. zf_top itself holds 14 cells, and most of the difference is
-zf_outer, which maps to 257,534 cells in place (specification 14.2). The
-full-size design's worst path with an ideal clock lies in a Chien engine of
-zf_outer in place, which meets the clock with zf_outer synthesized alone.
+zf_outer, which maps to 257,323 cells in place (specification 14.2). The
+full-size design's worst paths with an ideal clock lie in zf_inner and
+zf_xupd, and zf_outer has +83 ps in place.
 
 Storage is 67 single-port macros of 256 by 64 bits, 1,097,728 bits, against
 the limit of 1.1 Mbit.
@@ -228,8 +228,8 @@ section 6).
 
 ## Known issues
 
-- The cell count is over the limit: 848,857 cells for the full-size design
-  and 815,269 for the units against 450,000 (`make synth`). Only zf_rx_align
+- The cell count is over the limit: 848,262 cells for the full-size design
+  and 816,619 for the units against 450,000 (`make synth`). Only zf_rx_align
   and zf_inner are within their shares. The lane rework added about 59,000
   cells to zf_outer (four solver paths) and about 40,000 to zf_xupd (a second
   power unit in every group port), which the lane bound needs. The
@@ -239,7 +239,7 @@ section 6).
     a group port.
   - zf_rx_map (66,009 against 45,000): the inner syndrome ring, whose bits
     each need a step select, an increment select and an exclusive-or.
-  - zf_outer (231,471 against 135,000): four Chien engines of 128 positions
+  - zf_outer (232,821 against 135,000): four Chien engines of 128 positions
     and the four-path key-equation solver, which the lane bound needs at
     their rates.
   - zf_xupd (205,454 against 40,000): the flip stores of 320 inner and 128
@@ -249,15 +249,21 @@ section 6).
     each of the 52 single-port macros without a write mask.
   - zf_tx (58,237 against 40,000): the inner encoder states, whose bits
     change on every payload word.
-  - The top level and wrappers (33,588 against 4,000): zf_outer maps to
-    about 26,000 more cells in the full-size run than alone, for a reason not
-    found.
+  - The top level and wrappers (31,643 against 4,000): zf_outer maps to
+    about 24,500 more cells in the full-size run than alone, because
+    synthesis builds the XOR terms of its Chien engines and solver from
+    two-input cells whenever the unit is kept as a module of its own (zf_outer
+    microarchitecture, section 11.4).
 - Timing in `make synth` misses in two places with an ideal clock. zf_xupd
   shows -41 ps (+7 ps by the layout estimate) from the power tables through
   the two products of a power unit and the join of two sub-ports into the
-  port register. The full-size design shows -238 ps (+7 ps by the layout
-  estimate) in a Chien engine of zf_outer, which has +57 ps when zf_outer is
-  synthesized alone. Every other unit is at zero or positive slack.
+  port register. The full-size design shows -72 ps (+24 ps by the layout
+  estimate). Its worst paths with an ideal clock lie in zf_inner (-72 ps,
+  from the stage 1 denominator into the stage 2 degree register of a root
+  stage) and in zf_xupd (-67 ps in an outer group port from a power unit into
+  the increment register, and -45 ps from zf_bufctl into the flip register).
+  zf_inner meets the clock alone (+11 ps). Every other unit is at zero or
+  positive slack.
 - The layout (`make pnr`) of zf_sched misses hold by 506 ps at the slow
   corner and 265 ps at the fast one, and setup by 19 ps at the slow corner,
   from the clock insertion delay through the bank clock gates in a core that
