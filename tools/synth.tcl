@@ -95,6 +95,22 @@ report_checks -digits 1
 report_checks -path_count 20 -format end -digits 1
 puts "==== estimate $top"
 report_estimate
+
+# Worst endpoint inside each kept place, named by its instance
+if {[llength $keep] > 0} {
+  set places [dict create]
+  foreach cell [get_cells *] {
+    set name [get_name $cell]
+    set cut  [string first / $name]
+    if {$cut > 0} {
+      dict set places [string range $name 0 [expr {$cut - 1}]] 1
+    }
+  }
+  puts "==== places $top"
+  foreach place [lsort [dict keys $places]] {
+    report_checks -to "$place/*" -format end -digits 1
+  }
+}
 puts "==== cells $top"
 report_cell_usage -flat
 if {[llength $keep] > 0} {
