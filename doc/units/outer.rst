@@ -594,15 +594,17 @@ Chien engines and of the solver are built from two-input XOR cells where the
 unit alone uses full-adder cells. This adds about 18,100 cells to the engines
 and 6,300 to the solver.
 
-Timing in place was read by hand from the full-size netlist of ``make
-synth``, with its constraints and ideal clocks. The worst path of zf_outer by ideal clocks has 83 ps to spare,
-from the logarithm of the closed-form solver into its degree check, and the
-worst path of a Chien engine 355 ps. The latest path that synthesis named by
-its layout estimate before the changes of section 11.2, from the record count
-of an engine into its result register, had +722 ps by ideal clocks and +7 ps
-by the estimate, which builds that sum as a slow chain of adders where it
-finds the time. It now starts at the records and has +982 ps by ideal
-clocks.
+The full-size log of ``make synth`` gives the worst endpoint inside each
+kept unit. In place, the worst path of zf_outer by ideal clocks has 83 ps to
+spare, from the logarithm of the closed-form solver into its degree check.
+The figures below were read by hand from the full-size netlists before and
+after the changes of section 11.2, with the same constraints and ideal
+clocks. The worst path into a Chien engine went from +80 ps to +410 ps. The
+path from the record count of an engine into its result register, which
+synthesis named as the latest by its layout estimate before the changes, had
++722 ps by ideal clocks and +7 ps by the estimate, which builds that sum as a
+slow chain of adders where it finds the time. It now starts at the records
+and has +982 ps.
 
 12. Verification
 ================
