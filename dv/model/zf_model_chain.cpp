@@ -92,6 +92,17 @@ extern "C" int zfm_rx_block_lane(int index, int* lane, int* held, int* held_by_e
   return record.stopped ? 1 : 2;
 }
 
+// Flips of one macro class in one half of a block, or -1 if the block did
+// not run that half
+extern "C" int zfm_rx_half_class_flips(int index, int half, int macro_class) {
+  const std::vector<zf::BlockRecord>& blocks = receiver().blocks();
+  if (index < 0 || index >= static_cast<int>(blocks.size())) return -1;
+  const zf::BlockRecord& record = blocks[index];
+  if (half < 0 || half >= static_cast<int>(record.half_class_flips.size())) return -1;
+  if (macro_class < 0 || macro_class >= zf::RX_MACROS) return -1;
+  return record.half_class_flips[half][macro_class];
+}
+
 // ============================================================================
 // Transmit path
 // ============================================================================

@@ -106,6 +106,11 @@ import "DPI-C" function int zfm_rx_block_lane(
   output int held_by_early_stop,
   output int last_chien
 );
+import "DPI-C" function int zfm_rx_half_class_flips(
+  input int index,
+  input int half,
+  input int macro_class
+);
 
 // ============================================================================
 // Transmit path

@@ -358,6 +358,7 @@ void Receiver::run_half(Lane& lane) {
   lane.next_half++;
   record.halves = lane.next_half;
   record.last_chien = result.chien_searches;
+  record.half_class_flips.push_back(result.class_flips);
 
   count(CNT_CORR_ONES, result.ones);
   count(CNT_CORR_ZEROS, result.zeros);

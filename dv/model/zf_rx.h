@@ -127,6 +127,9 @@ struct BlockRecord {
   // Every flip, parity bits included
   std::vector<Flip> flips;
 
+  // Flips per macro class of every half that the block ran
+  std::vector<std::array<int, RX_MACROS>> half_class_flips;
+
   // A payload bit flipped more than once
   bool repeated_flip = false;
 
