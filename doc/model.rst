@@ -96,40 +96,42 @@ The next table lists the functions.
 
 .. table:: C interface
 
-   ==========================  =============================================================
-   Function                    Result
-   ==========================  =============================================================
-   ``zfm_inner_decode``        1 if accepted in the given iteration (four errors are refused
-                               up to iteration 2), positions and count
-   ``zfm_outer_decode``        1 if accepted, positions, count and locator length ``l``
-   ``zfm_inner_syndromes``     Syndromes of up to 4 error degrees
-   ``zfm_outer_syndromes``     Syndromes of up to 8 error degrees
-   ``zfm_inner_increment``     Adds the syndrome terms of one degree in place
-   ``zfm_outer_increment``     Adds the syndrome terms of one degree in place
-   ``zfm_map_inner``           Row, row bit, crossing outer codeword and degree; 0 for inner
-                               parity
-   ``zfm_map_outer``           Row, row bit, crossing inner codeword and degree; 0 for outer
-                               parity
-   ``zfm_macro_class``         Class, with block word, piece and piece bit
-   ``zfm_rx_reset``            Receive chain to its reset state, counters cleared
-   ``zfm_rx_config``           Settings for the words pushed after the call
-   ``zfm_rx_push``             One line word
-   ``zfm_rx_pop``              1 and output word ``k`` once word ``k + 2652`` was pushed,
-                               with FEC columns zero, ``sof`` and ``in_frame``
-   ``zfm_rx_status``           IN_FRAME, OOF, LOF and MFAS_LOCK, also returned as STATUS[3:0]
-   ``zfm_rx_snapshot``         Copies every live counter to its snapshot and clears it
-   ``zfm_rx_counter``          Snapshot value of a counter (``CNT_*`` index)
-   ``zfm_rx_blocks``           Number of block records
-   ``zfm_rx_block_info``       One block record, 1 if it has stopped, 2 if it is still
-                               decoding, 0 for an index out of range
-   ``zfm_rx_block_lane``       Lane of a block record, whether it waited, whether it waited
-                               for an early stop in its admission slot, and the Chien
-                               searches of its last half, with the same result
-   ``zfm_tx_reset``            Transmit chain to its reset state
-   ``zfm_tx_config``           Scrambler and FEC area enables
-   ``zfm_tx_push``             One client word and its start-of-frame flag
-   ``zfm_tx_pop``              1 and the next line word, if any
-   ==========================  =============================================================
+   ============================  =============================================================
+   Function                      Result
+   ============================  =============================================================
+   ``zfm_inner_decode``          1 if accepted in the given iteration (four errors are refused
+                                 up to iteration 2), positions and count
+   ``zfm_outer_decode``          1 if accepted, positions, count and locator length ``l``
+   ``zfm_inner_syndromes``       Syndromes of up to 4 error degrees
+   ``zfm_outer_syndromes``       Syndromes of up to 8 error degrees
+   ``zfm_inner_increment``       Adds the syndrome terms of one degree in place
+   ``zfm_outer_increment``       Adds the syndrome terms of one degree in place
+   ``zfm_map_inner``             Row, row bit, crossing outer codeword and degree; 0 for inner
+                                 parity
+   ``zfm_map_outer``             Row, row bit, crossing inner codeword and degree; 0 for outer
+                                 parity
+   ``zfm_macro_class``           Class, with block word, piece and piece bit
+   ``zfm_rx_reset``              Receive chain to its reset state, counters cleared
+   ``zfm_rx_config``             Settings for the words pushed after the call
+   ``zfm_rx_push``               One line word
+   ``zfm_rx_pop``                1 and output word ``k`` once word ``k + 2652`` was pushed,
+                                 with FEC columns zero, ``sof`` and ``in_frame``
+   ``zfm_rx_status``             IN_FRAME, OOF, LOF and MFAS_LOCK, also returned as STATUS[3:0]
+   ``zfm_rx_snapshot``           Copies every live counter to its snapshot and clears it
+   ``zfm_rx_counter``            Snapshot value of a counter (``CNT_*`` index)
+   ``zfm_rx_blocks``             Number of block records
+   ``zfm_rx_block_info``         One block record, 1 if it has stopped, 2 if it is still
+                                 decoding, 0 for an index out of range
+   ``zfm_rx_block_lane``         Lane of a block record, whether it waited, whether it waited
+                                 for an early stop in its admission slot, and the Chien
+                                 searches of its last half, with the same result
+   ``zfm_rx_half_class_flips``   Flips of one macro class in one half of a block record, or
+                                 -1 for a half that the block did not run
+   ``zfm_tx_reset``              Transmit chain to its reset state
+   ``zfm_tx_config``             Scrambler and FEC area enables
+   ``zfm_tx_push``               One client word and its start-of-frame flag
+   ``zfm_tx_pop``                1 and the next line word, if any
+   ============================  =============================================================
 
 A block record holds the admission, the stop reason, the number of halves
 run, the number of payload flips, whether a payload bit was flipped twice, and
