@@ -32,6 +32,7 @@ OUT_CW = 64
 RX_MACROS = 52
 PIECE_W = 64
 FLIP_BUDGET_IN = 20
+GROUP_BUDGET_OUT = 12
 
 CODE_RATE = 3824 / 4080
 EBN0_DB = 5.5
@@ -1399,6 +1400,380 @@ def scenario_stress_worst(rng, pattern):
     scenario_worst_halves_lane(rng, pattern)
 
 
+# ============================================================================
+# Flip engine loads
+# ============================================================================
+
+FLIP_ENGINES = 8
+FLIP_ENGINE = 0
+
+# Aligned word k of the receive store is stream word k - 1 at the testbench's
+# bit offset, because the aligner takes each word from the window of the
+# previous and the current line word.
+ALIGN_LAG = 1
+
+# Sinks take the two top outer codewords of every group, so inner loads can
+# reach every group port and the Chien loads below them come first.
+ENGINE_SINKS = list(range(48, 64))
+ENGINE_PINS_PER_GROUP = 3
+ENGINE_CHIEN_LOADS = 43
+ENGINE_DRAWS = 20
+
+# Share of inner loads that take a codeword with parity bits of their
+# class where the round has one. More fails to place the round.
+PARITY_FIRST = 0.6
+
+# Inner flips of one class in decode order. Iterations 1 and 2 take the
+# three-error decodes, a half each, and iterations 3 to 6 the four-error
+# ones, five a half on a macro of pick slot 0 and four on the others.
+ENGINE_INNER_EARLY = [3, 3, 3, 3, 3, 3, 2]
+ENGINE_INNER_LATE_FULL = 5
+ENGINE_INNER_LATE_PART = 4
+ROUNDS = IN_CW // 32
+
+
+def engine_macros(engine):
+    return list(range(engine, RX_MACROS, FLIP_ENGINES))
+
+
+def macro_class(macro, block):
+    """Class whose pieces lie in the macro in this stream block."""
+    return (macro - 5 * (BLOCK_WORDS * block + ALIGN_LAG)) % RX_MACROS
+
+
+def parity_bits(inner):
+    """Block word, bus bit and class of the 40 parity bits of an inner
+    codeword."""
+    row = inner // 32
+    bits = []
+    for k in range(IN_PAR_BITS):
+        position = 31360 + IN_PAR_BITS * (inner % 32) + k
+        word = ROW_WORDS * row + position // WORD_W
+        piece = (position % WORD_W) // PIECE_W
+        bits.append((word, WORD_W - 1 - position % WORD_W, (5 * word + piece) % RX_MACROS))
+    return bits
+
+
+class NoRoom(Exception):
+    """The drawn pins and codewords leave no room for a load."""
+
+
+def spread_rounds(count, shift):
+    """Round of each of count items, in order, spread over the half and
+    turned by shift rounds."""
+    return sorted((k * ROUNDS // count + shift) % ROUNDS for k in range(count))
+
+
+class EngineLoad:
+    """One block whose every half loads the macros of one flip engine.
+
+    Inner loads sit on sinks or on inner parity bits, so only inner halves
+    correct them, and the class budget of each half defers the rest to the
+    next inner half. Chien loads of eight errors sit on pinned inner
+    codewords, and the class budget of 13 takes seven of them a half."""
+
+    def __init__(self, rng, block, engine, sinks=ENGINE_SINKS):
+        self.rng = rng
+        self.block = block
+        macros = engine_macros(engine)
+        self.slot0 = [macro_class(m, block) for m in macros[0::2]]
+        self.slot1 = [macro_class(m, block) for m in macros[1::2]]
+        self.load = BlockLoad(rng, sinks)
+        self.parity = []
+        self.parity_used = set()
+        self.group_use = np.zeros(8, dtype=np.int64)
+        pins = []
+        for group in range(8):
+            picks = rng.choice(32, ENGINE_PINS_PER_GROUP, replace=False)
+            pins += [32 * group + int(k) for k in picks]
+        self.load.pin(sorted(pins))
+        self.load.held = list(sinks)
+
+    def inner_where(self):
+        """Bits that an inner load may take."""
+        return self.load.on_sinks()
+
+    def inner_item(self, inner, target, count):
+        """count flips of one class in one inner codeword, parity bits
+        first, then sink bits of the least used outer groups."""
+        free = [(word, bit) for word, bit, c in parity_bits(inner)
+                if c == target and (word, bit) not in self.parity_used]
+        taken = min(count, len(free))
+        for index in self.rng.choice(len(free), taken, replace=False) if taken else []:
+            self.parity_used.add(free[index])
+            self.parity.append(free[index])
+        for _ in range(count - taken):
+            bits = INNER_BITS[inner]
+            bits = bits[self.inner_where()[bits] & (MAP["class"][bits] == target)
+                        & ~self.load.used[bits] & SAFE[bits]]
+            if len(bits) == 0:
+                return False
+            groups = MAP["outer"][bits] % 8
+            use = self.group_use[groups]
+            choice = int(self.rng.choice(bits[use == use.min()]))
+            self.load.used[choice] = True
+            self.group_use[MAP["outer"][choice] % 8] += 1
+        return True
+
+    def room(self, inner, target):
+        bits = INNER_BITS[inner]
+        crossing = np.count_nonzero(self.inner_where()[bits] & (MAP["class"][bits] == target)
+                                    & ~self.load.used[bits] & SAFE[bits])
+        parity = sum(1 for word, bit, c in parity_bits(inner)
+                     if c == target and (word, bit) not in self.parity_used)
+        return crossing + parity
+
+    def inner_loads(self):
+        items = {r: [] for r in range(ROUNDS)}
+        for shift, target in enumerate(self.slot0 + self.slot1):
+            if target in self.slot0:
+                early = ENGINE_INNER_EARLY * 2
+                late = [4] * (4 * ENGINE_INNER_LATE_FULL)
+            else:
+                early = [3] * 12
+                late = [4] * (4 * ENGINE_INNER_LATE_PART)
+            for counts in (early, late):
+                rounds = spread_rounds(len(counts), shift)
+                for rnd, count in zip(rounds, counts):
+                    items[rnd].append((target, count))
+        for rnd in range(ROUNDS):
+            free = [c for c in range(32 * rnd, 32 * rnd + 32) if c not in self.load.pinned]
+            wanted = items[rnd]
+            if len(wanted) > len(free):
+                raise NoRoom(f"engine load: round {rnd} needs {len(wanted)} codewords")
+            placed = self.place_round(free, wanted)
+            if placed is None:
+                raise NoRoom(f"engine load: no room in round {rnd} for {len(wanted)} loads")
+            for (target, count), inner in zip(wanted, placed):
+                if not self.inner_item(inner, target, count):
+                    raise NoRoom(f"engine load: codeword {inner} lacks bits of class {target}")
+
+    def place_round(self, free, wanted):
+        """Codewords for the loads of one round. The loads of each class
+        take rising codewords in their order, so each class meets its
+        budgets in the planned order."""
+        targets = sorted(set(t for t, _ in wanted))
+        room = {(c, t): self.room(c, t) for c in free for t in targets}
+        parity_room = {(c, t): sum(1 for word, bit, each in parity_bits(c)
+                                   if each == t and (word, bit) not in self.parity_used)
+                       for c in free for t in targets}
+        for _ in range(200):
+            slots = set(free)
+            placed = [None] * len(wanted)
+            for target in self.rng.permutation(targets):
+                last = -1
+                for k in [k for k in range(len(wanted)) if wanted[k][0] == target]:
+                    fits = [c for c in sorted(slots)
+                            if c > last and room[(c, target)] >= wanted[k][1]]
+                    if not fits:
+                        break
+                    # Parity bits cross no group, so they are taken where a
+                    # codeword has them.
+                    parity = [c for c in fits if parity_room[(c, target)] >= wanted[k][1]]
+                    if parity and self.rng.random() < PARITY_FIRST:
+                        pick = parity[0]
+                    else:
+                        pick = fits[0] if self.rng.random() < 0.5 or len(fits) == 1 else fits[1]
+                    placed[k] = pick
+                    slots.remove(pick)
+                    last = pick
+            if all(p is not None for p in placed):
+                return placed
+        return None
+
+    def chien_loads(self):
+        on_pins = np.isin(MAP["inner"], self.load.pinned) & SAFE
+        free = [j for j in range(OUT_CW) if j not in ENGINE_SINKS
+                and all(np.count_nonzero((on_pins & (MAP["class"] == t))[OUTER_BITS[j]]) >= 2
+                        for t in self.slot0)]
+        if len(free) < ENGINE_CHIEN_LOADS:
+            raise NoRoom(f"engine load: {len(free)} outer codewords with room for the Chien loads")
+        chosen = sorted(int(j) for j in self.rng.choice(free, ENGINE_CHIEN_LOADS, replace=False))
+
+        # Each half takes seven loads in index order. Their crossings are
+        # spread over the inner groups, so that no group budget defers one
+        # and changes that order.
+        group_use = np.zeros(8, dtype=np.int64)
+        for index, outer in enumerate(chosen):
+            if index % 7 == 0:
+                group_use[:] = 0
+            if index % 7 == 6:
+                counts = [(t, 1) for t in self.slot0]
+                counts += list(zip(self.slot1 + self.slot1, [2, 1, 1]))
+            else:
+                counts = [(t, 2) for t in self.slot0]
+            for target, count in counts:
+                for _ in range(count):
+                    bits = OUTER_BITS[outer]
+                    bits = bits[on_pins[bits] & (MAP["class"][bits] == target)
+                                & ~self.load.used[bits]]
+                    if len(bits) == 0:
+                        raise NoRoom(f"engine load: outer codeword {outer} lacks pinned bits "
+                                     f"of class {target}")
+                    use = group_use[MAP["inner"][bits] // 32]
+                    choice = int(self.rng.choice(bits[use == use.min()]))
+                    self.load.used[choice] = True
+                    group_use[MAP["inner"][choice] // 32] += 1
+            if group_use.max() > GROUP_BUDGET_OUT:
+                raise NoRoom(f"engine load: Chien loads put {group_use.max()} crossings "
+                             "on an inner group")
+
+    def write(self, pattern):
+        self.load.secure_pins()
+        pattern.flip_payload(self.block, self.load.all_bits())
+        base = self.block * BLOCK_WORDS
+        for word, bit in self.parity:
+            pattern.flip_word_bit(base + word, bit)
+
+
+def drawn(block, draw):
+    """The first load that draw places within ENGINE_DRAWS tries."""
+    for _ in range(ENGINE_DRAWS):
+        try:
+            return draw()
+        except NoRoom as reason:
+            problem = reason
+    sys.exit(f"block {block}: {problem}")
+
+
+def engine_block(rng, block, engine):
+    load = EngineLoad(rng, block, engine)
+    load.inner_loads()
+    load.chien_loads()
+    return load
+
+
+def scenario_flip_engine_flood(rng, pattern):
+    # Every half of every block loads the seven macros of one flip engine.
+    # Inner halves aim at 20 flips a macro (18 on the three macros of pick
+    # slot 1 in iterations 1 and 2, 16 later), and every outer half puts
+    # 13 on each macro of pick slot 0.
+    for block in blocks():
+        drawn(block, lambda: engine_block(rng, block, FLIP_ENGINE)).write(pattern)
+
+
+READ_FIRST_SINKS = list(range(4, 12))
+READ_FIRST_WORDS = 11
+READ_FIRST_FLOOD = 5
+READ_FIRST_ROW0 = 5
+
+
+def word0_engine(block):
+    """Engine of the macro that holds piece 0 of the block's first word,
+    which is class 0."""
+    return (5 * (BLOCK_WORDS * block + ALIGN_LAG)) % RX_MACROS % FLIP_ENGINES
+
+
+class ReadFirstLoad(EngineLoad):
+    """A block of one iteration whose outer half, its last, first fills
+    the engine of its first word's macro with closed-form decodes, then
+    corrects block words 0 to 10 in the first Chien round, and puts the
+    round budget on that macro in the last Chien round."""
+
+    def __init__(self, rng, block):
+        super().__init__(rng, block, word0_engine(block), READ_FIRST_SINKS)
+        self.first = 0
+        self.slot0 = self.slot0 + self.slot1
+        self.slot1 = []
+        self.others = [target for target in self.slot0 if target != self.first]
+
+    def inner_where(self):
+        """The inner half comes first and corrects all its loads, so they
+        may sit on any outer codeword."""
+        return np.ones(BLOCK_PAYLOAD, dtype=bool)
+
+    def inner_loads(self):
+        items = {r: [] for r in range(ROUNDS)}
+        for shift, target in enumerate(self.slot0):
+            rounds = spread_rounds(len(ENGINE_INNER_EARLY), shift)
+            for rnd, count in zip(rounds, ENGINE_INNER_EARLY):
+                items[rnd].append((target, count))
+        for rnd in range(ROUNDS):
+            free = [c for c in range(32 * rnd, 32 * rnd + 32) if c not in self.load.pinned]
+            placed = self.place_round(free, items[rnd])
+            if placed is None:
+                raise NoRoom(f"read-first load: no room in round {rnd}")
+            for (target, count), inner in zip(items[rnd], placed):
+                if not self.inner_item(inner, target, count):
+                    raise NoRoom(f"read-first load: codeword {inner} lacks bits of class {target}")
+
+    def outer_loads(self):
+        on_pins = np.isin(MAP["inner"], self.load.pinned) & SAFE
+        early_words = MAP["word"] < READ_FIRST_WORDS
+        group_use = np.zeros(8, dtype=np.int64)
+
+        def put(outer, where, count):
+            for _ in range(count):
+                bits = OUTER_BITS[outer]
+                bits = bits[where[bits] & on_pins[bits] & ~self.load.used[bits]]
+                if len(bits) == 0:
+                    raise NoRoom(f"read-first load: outer codeword {outer} lacks bits")
+                use = group_use[MAP["inner"][bits] // 32]
+                choice = int(self.rng.choice(bits[use == use.min()]))
+                self.load.used[choice] = True
+                group_use[MAP["inner"][choice] // 32] += 1
+
+        # Closed-form decodes first, three flips each on the engine's other
+        # classes, READ_FIRST_FLOOD a class
+        flood = [(t, 1) for t in self.others for _ in range(READ_FIRST_FLOOD)]
+        closed = list(range(16, OUT_CW))
+        for k in range(0, len(flood), 3):
+            outer = closed[k // 3]
+            for target, count in flood[k:k + 3]:
+                put(outer, MAP["class"] == target, count)
+
+        # First Chien round: block words 0 to 10 of outer codewords 0 to 3,
+        # off the first word's class, which the last round fills
+        for outer in range(4):
+            put(outer, early_words & (MAP["class"] != self.first), READ_FIRST_ROW0)
+
+        # Last Chien round: two flips of the first word's class each, the
+        # round budget, and one on each other class of the engine
+        for outer in range(12, 16):
+            put(outer, MAP["class"] == self.first, 2)
+            for target in self.others:
+                put(outer, MAP["class"] == target, 1)
+        if group_use.max() > GROUP_BUDGET_OUT:
+            raise NoRoom(f"read-first load: {group_use.max()} crossings on an inner group")
+
+
+def read_first_block(rng, block):
+    load = ReadFirstLoad(rng, block)
+    load.inner_loads()
+    load.outer_loads()
+    return load
+
+
+def scenario_flip_tail_read_first(rng, pattern):
+    # Even blocks run six iterations with the loads of flip_engine_flood on
+    # the engine of the next block's first word. Odd blocks run one
+    # iteration, whose outer half ends in the tail of ReadFirstLoad while
+    # the even block before runs its inner half 5 in the other lane.
+    for block in blocks():
+        if block % 2 == 0:
+            load = drawn(block, lambda: engine_block(rng, block, word0_engine(block + 1)))
+        else:
+            load = drawn(block, lambda: read_first_block(rng, block))
+        load.write(pattern)
+
+
+def scenario_flip_engine_relock(rng, pattern):
+    # The loads of flip_engine_flood on even blocks, and nine errors on one
+    # crossing in odd blocks, so that both lanes run every half but only
+    # one carries the flip loads, which the flip stores hold. Frames 14 to
+    # 16 carry the MFAS of the frame after them, so a relock is flagged on
+    # word 0 of block 8 and another three frames later.
+    for block in blocks():
+        if block % 2:
+            load = BlockLoad(rng)
+            nonconverging_core(rng, load)
+            pattern.flip_payload(block, load.all_bits())
+            continue
+        drawn(block, lambda: engine_block(rng, block, FLIP_ENGINE)).write(pattern)
+    for frame in range(14, 17):
+        flip_mfas(pattern, frame, frame + 1)
+
+
 def scenario_none(rng, pattern):
     del rng, pattern
 
@@ -1461,6 +1836,11 @@ SCENARIOS = {
     "stress_awgn_5e3": scenario_stress_awgn_5e3,
     "stress_awgn_1e2": scenario_stress_awgn_1e2,
     "stress_worst": scenario_stress_worst,
+    "flip_engine_flood": scenario_flip_engine_flood,
+    "flip_engine_gaps": scenario_flip_engine_flood,
+    "flip_engine_relock": scenario_flip_engine_relock,
+    "stress_flip_engine": scenario_flip_engine_flood,
+    "flip_tail_read_first": scenario_flip_tail_read_first,
 }
 
 

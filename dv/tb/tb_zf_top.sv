@@ -134,6 +134,8 @@ module tb_zf_top;
   bit gaps;
   bit hamming_on;
   bit cfg_every_slot;
+  bit block_settings;  // one iteration for odd stream blocks, six for even ones
+  bit engine_loads;  // prints the flips of every half on the loaded engine
   bit status_reads;  // STATUS and IRQ_STATUS read under traffic (+status_reads)
   int blocks;
   int offsets[$];
@@ -826,6 +828,20 @@ module tb_zf_top;
     end
   endtask
 
+  // Decode settings written in the middle of every block, six iterations
+  // for even stream blocks and one for odd ones
+  task automatic block_setting_writes(longint words);
+    longint block;
+    int     count;
+    block = 0;
+    while (stream_words < words) begin
+      while (stream_words < block * TX_WORDS + TX_WORDS / 2) @(tick);
+      count = block % 2 == 0 ? MAX_ITER : 1;
+      apb_write(ADDR_CTRL, (CTRL_RESET & ~32'hF) | (count << 1) | 32'h1);
+      block++;
+    end
+  endtask
+
   // Reads of the status registers while the line runs, for the known-output
   // check of a netlist started from x
   task automatic status_polls(longint words);
@@ -844,6 +860,11 @@ module tb_zf_top;
       fork
         run_until_stream(words);
         slot_writes(words);
+      join
+    end else if (block_settings) begin
+      fork
+        run_until_stream(words);
+        block_setting_writes(words);
       join
     end else if (status_reads) begin
       fork
@@ -1125,6 +1146,171 @@ module tb_zf_top;
     end
   endfunction
 
+  // Flip engine loads
+  localparam int LOAD_ENGINE = 0;
+  localparam int ENGINE_INNER_LEAST = 85;
+  localparam longint MFAS_LOADED_BLOCK = 8;  // loaded, and a frame carries a moved MFAS
+  localparam longint LOS_BLOCK = 12;  // lost signal from word 50 on
+  localparam int ENGINE_CUT_LEAST = 1;
+  localparam int FLIP_ENGINE_MACROS = 7;  // macros of engines 0 to 3
+
+  // Class whose pieces a macro holds in a block. Store word a puts piece j
+  // in macro (5a + j) mod 52, so a block turns its classes by five macros
+  // for each word of its first address.
+  function automatic int macro_class(int first_word, int macro);
+    return ((macro - 5 * (first_word % RX_DELAY)) % RX_MACROS + RX_MACROS) % RX_MACROS;
+  endfunction
+
+  // Engine of the macro that holds piece 0 of the word stored first
+  function automatic int first_word_engine(int first_word);
+    return 5 * (first_word % RX_DELAY) % RX_MACROS % FLIP_ENGINES;
+  endfunction
+
+  // Engine that a block's loads aim at. In flip_tail_read_first an even
+  // block loads the engine of the next block's first word and an odd block
+  // that of its own.
+  function automatic int loaded_engine(longint stream_block, int first_word);
+    if (test_name != "flip_tail_read_first") return LOAD_ENGINE;
+    if (stream_block % 2 == 0) return first_word_engine(first_word + int'(TX_WORDS));
+    return first_word_engine(first_word);
+  endfunction
+
+  // Flips of one half of a model record on every macro of an engine
+  function automatic void engine_flips(int index, int first_word, int half, int engine,
+                                       output int flips[FLIP_ENGINE_MACROS], output int total);
+    int macro;
+    total = 0;
+    for (int k = 0; k < FLIP_ENGINE_MACROS; k++) begin
+      macro = engine + k * FLIP_ENGINES;
+      flips[k] = macro < RX_MACROS ?
+        zfm_rx_half_class_flips(index, half, macro_class(first_word, macro)) : 0;
+      total += flips[k];
+    end
+  endfunction
+
+  // Prints the engine loads of every half as the model applies it, so that
+  // a run that an assertion stops still shows the loads of the halves that
+  // came before.
+  task automatic watch_engine_loads();
+    int          printed      [int];
+    block_info_t info;
+    longint      stream_block;
+    int          engine;
+    int          flips        [FLIP_ENGINE_MACROS];
+    int          total;
+    string       loads;
+    forever begin
+      wait_cycles(SLOT_WORDS);
+      for (int index = 0; index < zfm_rx_blocks(); index++) begin
+        info = model_block(index);
+        if (info.admitted == 0) continue;
+        if (!printed.exists(index)) printed[index] = 0;
+        stream_block = (longint'(info.first_word) + BLOCK_SLACK) / TX_WORDS;
+        engine       = loaded_engine(stream_block, info.first_word);
+        for (int half = printed[index]; half < info.halves; half++) begin
+          engine_flips(index, info.first_word, half, engine, flips, total);
+          loads = "";
+          for (int k = 0; k < FLIP_ENGINE_MACROS; k++) begin
+            if (engine + k * FLIP_ENGINES < RX_MACROS) loads = {loads, $sformatf(" %2d", flips[k])};
+          end
+          $display("[%0d] block %0d %s half %0d: engine %0d flips by macro%s, %0d in all", cycle,
+                   stream_block, half % 2 == 0 ? "inner" : "outer", half / 2 + 1, engine, loads,
+                   total);
+        end
+        printed[index] = info.halves;
+      end
+    end
+  endtask
+
+  // The engine loads of every half of a stream block: the outer class
+  // budget on every macro of pick slot 0 in every outer half, and at least
+  // ENGINE_INNER_LEAST on the engine in every inner half
+  function automatic void check_engine_loads(longint stream_block);
+    block_info_t info;
+    int          index;
+    int          engine;
+    int          flips        [FLIP_ENGINE_MACROS];
+    int          total;
+    int          short_macros;
+
+    index = record_of(stream_block);
+    if (index < 0) begin
+      fail($sformatf("no block starts at stream block %0d", stream_block));
+      return;
+    end
+    info   = model_block(index);
+    engine = loaded_engine(stream_block, info.first_word);
+    for (int half = 0; half < info.halves; half++) begin
+      engine_flips(index, info.first_word, half, engine, flips, total);
+      short_macros = 0;
+      for (int k = 0; k < FLIP_ENGINE_MACROS; k += FLIP_ISSUE) begin
+        if (engine + k * FLIP_ENGINES < RX_MACROS && flips[k] != FLIP_BUDGET_OUT) short_macros++;
+      end
+      if (half % 2 == 0 && total < ENGINE_INNER_LEAST) begin
+        fail($sformatf(
+             "block %0d inner half %0d puts %0d flips on engine %0d, not %0d or more",
+             stream_block,
+             half / 2 + 1,
+             total,
+             engine,
+             ENGINE_INNER_LEAST
+             ));
+      end
+      if (half % 2 == 1 && short_macros != 0) begin
+        fail($sformatf(
+             "block %0d outer half %0d leaves %0d macros of pick slot 0 below %0d flips",
+             stream_block,
+             half / 2 + 1,
+             short_macros,
+             FLIP_BUDGET_OUT
+             ));
+      end
+    end
+  endfunction
+
+  // A one-iteration block of flip_tail_read_first: its inner half puts the
+  // inner class budget on every macro of its first word's engine, and its
+  // outer half the outer round budget on the macro of its first word.
+  function automatic void check_read_first(longint stream_block);
+    block_info_t info;
+    int          index;
+    int          engine;
+    int          flips  [FLIP_ENGINE_MACROS];
+    int          total;
+    int          first;
+
+    index = record_of(stream_block);
+    if (index < 0) begin
+      fail($sformatf("no block starts at stream block %0d", stream_block));
+      return;
+    end
+    info   = model_block(index);
+    engine = loaded_engine(stream_block, info.first_word);
+    engine_flips(index, info.first_word, 0, engine, flips, total);
+    for (int k = 0; k < FLIP_ENGINE_MACROS; k++) begin
+      if (engine + k * FLIP_ENGINES < RX_MACROS && flips[k] != FLIP_BUDGET_IN) begin
+        fail($sformatf(
+             "block %0d inner half puts %0d flips on macro %0d, not %0d",
+             stream_block,
+             flips[k],
+             engine + k * FLIP_ENGINES,
+             FLIP_BUDGET_IN
+             ));
+      end
+    end
+    first = zfm_rx_half_class_flips(index, 1, 0);
+    $display("block %0d outer half 1: %0d flips on the macro of its first word", stream_block,
+             first);
+    if (first != FLIP_ROUND_OUT) begin
+      fail($sformatf(
+           "block %0d outer half puts %0d flips on the macro of its first word, not %0d",
+           stream_block,
+           first,
+           FLIP_ROUND_OUT
+           ));
+    end
+  endfunction
+
   // The directed scenarios check that the model's schedule reached the case
   // they were written for, so that a change of a count rule cannot turn one
   // into a test of nothing.
@@ -1135,6 +1321,7 @@ module tb_zf_top;
     int          halves;
     int          lane_now;
     int          lane_before;
+    int          cut;
 
     full = 0;
     for (int index = 0; index < zfm_rx_blocks(); index++) begin
@@ -1246,6 +1433,40 @@ module tb_zf_top;
       "stress_random", "stress_awgn_5e3", "stress_awgn_1e2": begin
         if (full < blocks) fail($sformatf("%0d of %0d blocks ran all halves", full, blocks));
       end
+      "flip_engine_flood", "flip_engine_gaps", "stress_flip_engine": begin
+        for (longint block = FIRST_ERROR_BLOCK; block < FIRST_ERROR_BLOCK + blocks; block++) begin
+          expect_block(block, STOP_ITERATIONS, 2 * MAX_ITER, -1);
+          check_engine_loads(block);
+        end
+      end
+      "flip_tail_read_first": begin
+        for (longint block = FIRST_ERROR_BLOCK; block < FIRST_ERROR_BLOCK + blocks; block++) begin
+          if (block % 2 == 0) begin
+            expect_block(block, STOP_ITERATIONS, 2 * MAX_ITER, -1);
+            check_engine_loads(block);
+          end else begin
+            expect_block(block, STOP_ITERATIONS, 2, -1);
+            check_read_first(block);
+          end
+        end
+      end
+      "flip_engine_relock": begin
+        // Blocks that a relock cuts or that arrive out of frame run fewer
+        // halves, and the loads of every half that ran are still checked.
+        // Only even blocks are loaded. Block 8 carries a moved MFAS byte as
+        // an error, and the blocks from the loss of signal on carry zeros,
+        // so they are left out of the load check.
+        cut = 0;
+        for (longint block = FIRST_ERROR_BLOCK; block < FIRST_ERROR_BLOCK + blocks; block++) begin
+          if (!block_near(block * TX_WORDS, info) || info.admitted == 0) continue;
+          if (info.stop_reason == STOP_CUT) cut++;
+          if (block % 2 == 1 || block == MFAS_LOADED_BLOCK || block >= LOS_BLOCK) continue;
+          check_engine_loads(block);
+        end
+        $display("%0d blocks cut", cut);
+        if (cut < ENGINE_CUT_LEAST) fail("no block was cut by the relocks");
+        if (full < blocks / 2) fail($sformatf("%0d of %0d blocks ran all halves", full, blocks));
+      end
       default: ;
     endcase
   endtask
@@ -1356,6 +1577,7 @@ module tb_zf_top;
     gaps           = 1'b0;
     hamming_on     = 1'b1;
     cfg_every_slot = 1'b0;
+    block_settings = 1'b0;
     blocks         = 8;
     offsets        = '{37};
     reset_word     = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -1432,10 +1654,40 @@ module tb_zf_top;
       "flip_round_macro", "group_burst_runs", "worst_halves_lane": begin
         blocks = 12;
       end
-      "stress_random", "stress_awgn_5e3", "stress_awgn_1e2", "stress_worst": begin
+      "flip_engine_flood": begin
+        engine_loads = 1'b1;
+        blocks       = 12;
+      end
+      "flip_engine_gaps": begin
+        engine_loads = 1'b1;
+        gaps         = 1'b1;
+        blocks       = 12;
+      end
+      "flip_tail_read_first": begin
+        engine_loads   = 1'b1;
+        block_settings = 1'b1;
+        blocks         = 12;
+      end
+      "flip_engine_relock": begin
+        // The channel moves the multiframe at block 8 and back, which cuts
+        // loaded blocks in both lanes. Lost signal and a bit slip in block
+        // 12 then take the frame down and bring it back at a new offset.
+        engine_loads = 1'b1;
+        hamming_on   = 1'b0;
+        gaps         = 1'b1;
+        lof_time     = 2;
+        blocks       = 12;
+        los_word.push_back(LOS_BLOCK * TX_WORDS + 50);
+        los_length.push_back(8 * FRAME_WORDS);
+        slip_word.push_back(LOS_BLOCK * TX_WORDS + 60);
+        slip_amount.push_back(5);
+      end
+      "stress_random", "stress_awgn_5e3", "stress_awgn_1e2", "stress_worst",
+      "stress_flip_engine": begin
         // Random words hide the frame from the Hamming check's frame search.
-        hamming_on = test_name != "stress_random";
-        blocks     = STRESS_CI_BLOCKS;
+        hamming_on   = test_name != "stress_random";
+        engine_loads = test_name == "stress_flip_engine";
+        blocks       = STRESS_CI_BLOCKS;
         void'($value$plusargs("blocks=%d", blocks));
       end
       "nonconverge_full_rate": begin
@@ -1522,6 +1774,11 @@ module tb_zf_top;
     set_scenario();
     status_reads = $test$plusargs("status_reads");
     $display("test %s, seed %0d, %0d channel flips", test_name, seed, errors.flips);
+    if (engine_loads) begin
+      fork
+        watch_engine_loads();
+      join_none
+    end
 
     foreach (offsets[epoch]) begin
       offset = offsets[epoch];
