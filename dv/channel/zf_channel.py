@@ -1581,6 +1581,23 @@ class EngineLoad:
                 return placed
         return None
 
+    def one_inner_half(self):
+        """Loads that one inner half takes whole: 20 flips on every macro of
+        the engine in three-error decodes."""
+        items = {r: [] for r in range(ROUNDS)}
+        for shift, target in enumerate(self.slot0 + self.slot1):
+            rounds = spread_rounds(len(ENGINE_INNER_EARLY), shift)
+            for rnd, count in zip(rounds, ENGINE_INNER_EARLY):
+                items[rnd].append((target, count))
+        for rnd in range(ROUNDS):
+            free = [c for c in range(32 * rnd, 32 * rnd + 32) if c not in self.load.pinned]
+            placed = self.place_round(free, items[rnd])
+            if placed is None:
+                raise NoRoom(f"one inner half: no room in round {rnd}")
+            for (target, count), inner in zip(items[rnd], placed):
+                if not self.inner_item(inner, target, count):
+                    raise NoRoom(f"one inner half: codeword {inner} lacks bits of class {target}")
+
     def chien_loads(self):
         on_pins = np.isin(MAP["inner"], self.load.pinned) & SAFE
         free = [j for j in range(OUT_CW) if j not in ENGINE_SINKS
@@ -1682,21 +1699,6 @@ class ReadFirstLoad(EngineLoad):
         may sit on any outer codeword."""
         return np.ones(BLOCK_PAYLOAD, dtype=bool)
 
-    def inner_loads(self):
-        items = {r: [] for r in range(ROUNDS)}
-        for shift, target in enumerate(self.slot0):
-            rounds = spread_rounds(len(ENGINE_INNER_EARLY), shift)
-            for rnd, count in zip(rounds, ENGINE_INNER_EARLY):
-                items[rnd].append((target, count))
-        for rnd in range(ROUNDS):
-            free = [c for c in range(32 * rnd, 32 * rnd + 32) if c not in self.load.pinned]
-            placed = self.place_round(free, items[rnd])
-            if placed is None:
-                raise NoRoom(f"read-first load: no room in round {rnd}")
-            for (target, count), inner in zip(items[rnd], placed):
-                if not self.inner_item(inner, target, count):
-                    raise NoRoom(f"read-first load: codeword {inner} lacks bits of class {target}")
-
     def outer_loads(self):
         on_pins = np.isin(MAP["inner"], self.load.pinned) & SAFE
         early_words = MAP["word"] < READ_FIRST_WORDS
@@ -1739,7 +1741,7 @@ class ReadFirstLoad(EngineLoad):
 
 def read_first_block(rng, block):
     load = ReadFirstLoad(rng, block)
-    load.inner_loads()
+    load.one_inner_half()
     load.outer_loads()
     return load
 
@@ -1755,6 +1757,33 @@ def scenario_flip_tail_read_first(rng, pattern):
         else:
             load = drawn(block, lambda: read_first_block(rng, block))
         load.write(pattern)
+
+
+def scenario_flip_inner_store_short(rng, pattern):
+    # The shortest stream found for the inner store: block 2 with the load
+    # of flip_engine_flood, and block 3 with one inner half of 20 flips on
+    # every macro of the same engine.
+    drawn(2, lambda: engine_block(rng, 2, FLIP_ENGINE)).write(pattern)
+
+    def one_half():
+        load = EngineLoad(rng, 3, FLIP_ENGINE)
+        load.one_inner_half()
+        return load
+
+    drawn(3, one_half).write(pattern)
+
+
+def scenario_flip_outer_store_short(rng, pattern):
+    # The shortest stream found for the outer store: block 2 with the Chien
+    # loads of flip_engine_flood alone on the engine of block 3's first
+    # word, and block 3 as an odd block of flip_tail_read_first.
+    def chien_only():
+        load = EngineLoad(rng, 2, word0_engine(3))
+        load.chien_loads()
+        return load
+
+    drawn(2, chien_only).write(pattern)
+    drawn(3, lambda: read_first_block(rng, 3)).write(pattern)
 
 
 def scenario_flip_engine_relock(rng, pattern):
@@ -1841,6 +1870,8 @@ SCENARIOS = {
     "flip_engine_relock": scenario_flip_engine_relock,
     "stress_flip_engine": scenario_flip_engine_flood,
     "flip_tail_read_first": scenario_flip_tail_read_first,
+    "flip_inner_store_short": scenario_flip_inner_store_short,
+    "flip_outer_store_short": scenario_flip_outer_store_short,
 }
 
 

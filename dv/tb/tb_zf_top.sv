@@ -1166,11 +1166,12 @@ module tb_zf_top;
     return 5 * (first_word % RX_DELAY) % RX_MACROS % FLIP_ENGINES;
   endfunction
 
-  // Engine that a block's loads aim at. In flip_tail_read_first an even
-  // block loads the engine of the next block's first word and an odd block
-  // that of its own.
+  // Engine that a block's loads aim at. In flip_tail_read_first and
+  // flip_outer_store_short an even block loads the engine of the next
+  // block's first word and an odd block that of its own.
   function automatic int loaded_engine(longint stream_block, int first_word);
-    if (test_name != "flip_tail_read_first") return LOAD_ENGINE;
+    if (test_name != "flip_tail_read_first" && test_name != "flip_outer_store_short")
+      return LOAD_ENGINE;
     if (stream_block % 2 == 0) return first_word_engine(first_word + int'(TX_WORDS));
     return first_word_engine(first_word);
   endfunction
@@ -1224,8 +1225,8 @@ module tb_zf_top;
 
   // The engine loads of every half of a stream block: the outer class
   // budget on every macro of pick slot 0 in every outer half, and at least
-  // ENGINE_INNER_LEAST on the engine in every inner half
-  function automatic void check_engine_loads(longint stream_block);
+  // ENGINE_INNER_LEAST on the engine in every inner half that is loaded
+  function automatic void check_engine_loads(longint stream_block, bit inner_loaded = 1'b1);
     block_info_t info;
     int          index;
     int          engine;
@@ -1246,7 +1247,7 @@ module tb_zf_top;
       for (int k = 0; k < FLIP_ENGINE_MACROS; k += FLIP_ISSUE) begin
         if (engine + k * FLIP_ENGINES < RX_MACROS && flips[k] != FLIP_BUDGET_OUT) short_macros++;
       end
-      if (half % 2 == 0 && total < ENGINE_INNER_LEAST) begin
+      if (inner_loaded && half % 2 == 0 && total < ENGINE_INNER_LEAST) begin
         fail($sformatf(
              "block %0d inner half %0d puts %0d flips on engine %0d, not %0d or more",
              stream_block,
@@ -1268,16 +1269,14 @@ module tb_zf_top;
     end
   endfunction
 
-  // A one-iteration block of flip_tail_read_first: its inner half puts the
-  // inner class budget on every macro of its first word's engine, and its
-  // outer half the outer round budget on the macro of its first word.
-  function automatic void check_read_first(longint stream_block);
+  // The inner class budget on every macro of the loaded engine in the
+  // first inner half of a stream block
+  function automatic void check_first_inner_half(longint stream_block);
     block_info_t info;
     int          index;
     int          engine;
     int          flips  [FLIP_ENGINE_MACROS];
     int          total;
-    int          first;
 
     index = record_of(stream_block);
     if (index < 0) begin
@@ -1298,6 +1297,17 @@ module tb_zf_top;
              ));
       end
     end
+  endfunction
+
+  // A one-iteration block of flip_tail_read_first: its inner half puts the
+  // inner class budget on every macro of its first word's engine, and its
+  // outer half the outer round budget on the macro of its first word.
+  function automatic void check_read_first(longint stream_block);
+    int index;
+    int first;
+    check_first_inner_half(stream_block);
+    index = record_of(stream_block);
+    if (index < 0) return;
     first = zfm_rx_half_class_flips(index, 1, 0);
     $display("block %0d outer half 1: %0d flips on the macro of its first word", stream_block,
              first);
@@ -1449,6 +1459,18 @@ module tb_zf_top;
             check_read_first(block);
           end
         end
+      end
+      "flip_inner_store_short": begin
+        expect_block(FIRST_ERROR_BLOCK, STOP_ITERATIONS, 2 * MAX_ITER, -1);
+        check_engine_loads(FIRST_ERROR_BLOCK);
+        expect_block(FIRST_ERROR_BLOCK + 1, STOP_ITERATIONS, 2 * MAX_ITER, -1);
+        check_first_inner_half(FIRST_ERROR_BLOCK + 1);
+      end
+      "flip_outer_store_short": begin
+        expect_block(FIRST_ERROR_BLOCK, STOP_ITERATIONS, 2 * MAX_ITER, -1);
+        check_engine_loads(FIRST_ERROR_BLOCK, 1'b0);
+        expect_block(FIRST_ERROR_BLOCK + 1, STOP_ITERATIONS, 2, -1);
+        check_read_first(FIRST_ERROR_BLOCK + 1);
       end
       "flip_engine_relock": begin
         // Blocks that a relock cuts or that arrive out of frame run fewer
@@ -1667,6 +1689,15 @@ module tb_zf_top;
         engine_loads   = 1'b1;
         block_settings = 1'b1;
         blocks         = 12;
+      end
+      "flip_inner_store_short": begin
+        engine_loads = 1'b1;
+        blocks       = 2;
+      end
+      "flip_outer_store_short": begin
+        engine_loads   = 1'b1;
+        block_settings = 1'b1;
+        blocks         = 2;
       end
       "flip_engine_relock": begin
         // The channel moves the multiframe at block 8 and back, which cuts
