@@ -325,7 +325,13 @@ zf_bufctl may change.
        not, so zf_xupd keeps its flip stores of 320 inner and 128 outer
        positions, and a flip that is not taken is held by its requester
        until it is. Listed.
-     - ``flip_queue_hold``, which passes in both simulators
+     - ``flip_queue_hold``, which passes in both simulators.
+       ``flip_engine_flood``, ``flip_engine_gaps`` and
+       ``stress_flip_engine``, which load the seven macros of one engine
+       from both lanes in every half, fail in both simulators when
+       ``a_no_overwrite`` of the inner flip store fires, once two loaded
+       blocks decode in the two lanes (known failures).
+       ``flip_inner_store_short`` is the shortest such stream found
    * - R19
      - Medium
      - With skip-unchanged, a retiring block's last Chien decodes set
@@ -502,7 +508,8 @@ build that has the solver at four codewords a cycle, group ports of two
 writes a cycle and admission by slots. Every scenario named in the table
 passes in both simulators, bit exact against the model with every assertion
 on, and prints the latest lane step after its boundary, which was 0 cycles
-in each (``make test``).
+in each (``make test``). The flip engine scenarios, which were added later,
+are the exception and are listed as known failures.
 
 .. list-table:: Fourth revision review
    :header-rows: 1
@@ -533,6 +540,9 @@ in each (``make test``).
        round 6 and one of round 7 with 8 flips each on one macro
        (codewords 248 to 251 in inner half 5), and every outer half two
        decodes of its last Chien round with 8 flips on that macro.
+       ``flip_engine_flood`` and ``flip_engine_gaps`` load all seven
+       macros of one engine in every half of both lanes, and the inner
+       flip store overflows (known failures).
    * - R22
      - High
      - Group FIFOs of four entries serialize the ports. Codewords 224 to 255
@@ -563,7 +573,12 @@ in each (``make test``).
        groups 0 to 7 in consecutive result cycles, deferred by the group
        budget until inner half 6 of every block, with
        ``a_no_pending_at_read`` on. The proof that no flip is pending at a
-       block's first read is not built.
+       block's first read is not built. ``flip_tail_read_first`` puts the
+       last half's flips for block words 0 to 10 behind closed-form flips
+       on their engine, with the other lane's inner half on the same
+       engine, and the outer flip store overflows before the first read
+       (known failure). ``flip_outer_store_short`` is the shortest such
+       stream found.
    * - R24
      - Medium
      - Smaller groups and per-group readiness shorten no worst-case drain,

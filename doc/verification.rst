@@ -160,6 +160,32 @@ the case they build. Outer group ``g`` is the outer codewords with index
                              half puts 16 crossings on outer group 7. Every outer half runs
                              16 Chien jobs and accepts two of its last round, 12 crossings
                              on inner group 0
+   flip_engine_flood         Every half of both lanes on the seven macros of flip engine 0.
+                             Inner halves aim at 20 flips on every macro, and every outer
+                             half puts 13 on each macro of pick slot 0 with seven Chien
+                             decodes of eight errors
+   flip_engine_gaps          The load of flip_engine_flood with OTU4-rate gaps
+   flip_engine_relock        The load of flip_engine_flood on even blocks and nine errors
+                             on one crossing in odd blocks, with OTU4-rate gaps. A moved
+                             multiframe at block 8 cuts loaded blocks in both lanes, and
+                             lost signal with a bit slip in block 12 relocks the frame at a
+                             new offset
+   flip_tail_read_first      Even blocks run six iterations with the load of
+                             flip_engine_flood on the engine of the next block's first word.
+                             Odd blocks run one iteration. Their inner half puts 20 flips
+                             on every macro of that engine. Their outer half, the last,
+                             first puts 5 flips on each other macro of the engine with
+                             closed-form decodes, then corrects block words 0 to 10 in its
+                             first Chien round, and its last round puts the round budget of
+                             8 flips on the macro of word 0, while the even block before
+                             runs its inner half 5 in the other lane
+   flip_inner_store_short    Block 2 with the load of flip_engine_flood, and block 3 with
+                             one inner half of 20 flips on every macro of the same engine.
+                             The shortest stream found that overflows the inner flip store
+   flip_outer_store_short    Block 2 with the Chien loads of flip_engine_flood alone, on the
+                             engine of block 3's first word, and block 3 as an odd block of
+                             flip_tail_read_first. The shortest stream found that overflows
+                             the outer flip store
    ========================  ================================================================
 
 All 52 macro classes cannot reach their flip budget in one half. The
@@ -223,6 +249,29 @@ happen with the scenario's seed.
 codeword, which the limit of iteration 1 refuses, so the block is clean after
 its first outer half.
 
+The scenarios from ``flip_engine_flood`` on load the macros of one flip
+engine, and the class that a macro holds moves from block to block. Stream
+word ``s`` is stored as aligned word ``s + 1`` at the testbench's bit offset,
+so the class of macro ``m`` in stream block ``b`` is
+``(m - 5 (816 b + 1)) mod 52``. The channel script takes that mapping, and
+the testbench takes the mapping from the model's first word of each block,
+which assumes that the store pointer counts aligned words from zero after
+reset. The sinks are outer codewords 48 to 63, two in every outer group, and
+three inner codewords of every inner group are pinned. An inner load is an
+inner codeword with three errors (iterations 1 and 2) or four (iterations 3
+to 6), all on one class of the engine, on sink bits or on the codeword's own
+parity bits, which cross no group. The loads of each class are spread over
+the eight rounds, so that the half and round budgets defer the rest of each
+class to the next inner half. A Chien load has eight errors on pinned bits,
+two on each macro of pick slot 0, or one on each with four on the other
+macros, so the class budget of 13 takes seven of them a half in index order.
+Their crossings are spread so that no inner group reaches its budget.
+Inner halves come to between 90 and 140 flips on the engine, 125 on average,
+because the group budgets and the leftovers of earlier halves defer some
+loads. In ``flip_tail_read_first`` the odd blocks have sinks at outer
+codewords 4 to 11, so that their Chien jobs run in the order of the loads,
+and the testbench writes the iteration count in the middle of every block.
+
 The largest loads that a half of each pattern reaches are given in the next
 table, from the model's block decoder run on every errored block of the
 pattern alone with the scenario's seed. The tool is
@@ -234,27 +283,33 @@ blocks.
 
 .. table:: Largest loads of a half
 
-   ====================  ======  ==========  ==============  ==============
-   Scenario              Halves  Chien jobs  Group load      Class load
-                                             (inner, outer)  (inner, outer)
-   ====================  ======  ==========  ==============  ==============
-   Limit                 12      16          16, 12          20, 13
-   wait_solver_read      12      16          16, 12          4, 5
-   wait_worst_halves     12      16          16, 12          5, 6
-   retire_class_burst    12      14          6, 12           20, 13
-   outer_drain_meet      12      16          5, 12           3, 4
-   chien_inner_group0    4       16          12, 12          4, 5
-   flip_budget_macro     12      14          7, 12           20, 13
-   flip_queue_hold       12      16          16, 12          20, 12
-   wait_group0_read      12      16          16, 12          3, 4
-   wait_last_iterations  12      16          16, 12          3, 4
-   group_fifo_bursts     12      16          16, 0           7, 0
-   flip_engine_tail      5       8           10, 0           20, 0
-   miscorrect_restore    4       0           13, 12          5, 3
-   flip_round_macro      12      16          12, 12          16, 9
-   group_burst_runs      2       16          12, 12          6, 6
-   worst_halves_lane     12      16          16, 12          9, 4
-   ====================  ======  ==========  ==============  ==============
+   ======================  ======  ==========  ==============  ==============
+   Scenario                Halves  Chien jobs  Group load      Class load
+                                               (inner, outer)  (inner, outer)
+   ======================  ======  ==========  ==============  ==============
+   Limit                   12      16          16, 12          20, 13
+   wait_solver_read        12      16          16, 12          4, 5
+   wait_worst_halves       12      16          16, 12          5, 6
+   retire_class_burst      12      14          6, 12           20, 13
+   outer_drain_meet        12      16          5, 12           3, 4
+   chien_inner_group0      4       16          12, 12          4, 5
+   flip_budget_macro       12      14          7, 12           20, 13
+   flip_queue_hold         12      16          16, 12          20, 12
+   wait_group0_read        12      16          16, 12          3, 4
+   wait_last_iterations    12      16          16, 12          3, 4
+   group_fifo_bursts       12      16          16, 0           7, 0
+   flip_engine_tail        5       8           10, 0           20, 0
+   miscorrect_restore      4       0           13, 12          5, 3
+   flip_round_macro        12      16          12, 12          16, 9
+   group_burst_runs        2       16          12, 12          6, 6
+   worst_halves_lane       12      16          16, 12          9, 4
+   flip_engine_flood       12      16          16, 12          20, 13
+   flip_engine_gaps        12      16          16, 12          20, 13
+   flip_engine_relock      12      16          16, 12          20, 13
+   flip_tail_read_first    12, 2   16          16, 12          20, 13
+   flip_inner_store_short  12      16          16, 11          20, 13
+   flip_outer_store_short  12, 2   16          15, 12          20, 13
+   ======================  ======  ==========  ==============  ==============
 
 At the end of each of these scenarios the testbench reads the model's block
 records and fails the run if the case was not reached. Every errored block
@@ -292,10 +347,43 @@ output of each of them differs from its input in 6 bits fewer than its flips
 (three bits flipped twice). The counters are compared with the model as in
 every scenario.
 
+The flip engine scenarios check the model's flips of every half on the
+macros of the loaded engine, which the model keeps per class and half. The
+testbench prints them by macro once a slot, for every half that the model
+has run since, so that a run that an assertion stops still shows the loads
+of the halves before it. At the end of the run it requires the values of
+the next table. A block of ``flip_engine_relock``
+that a relock cuts is checked for the halves that it ran, and blocks 7 and
+8, whose frames carry the moved MFAS bytes as errors, are left out.
+
+.. table:: Engine loads required
+
+   ======================  =============================  ==========================================
+   Scenario                Blocks                         Loads
+   ======================  =============================  ==========================================
+   flip_engine_flood,      Every errored block, 12        Every inner half at least 85 flips on the
+   flip_engine_gaps,       halves each                    engine's macros, every outer half exactly
+   stress_flip_engine                                     13 on each macro of pick slot 0
+   flip_engine_relock      Even blocks 2 to 10 but 8. At  As above for every half that ran
+                           least one block cut and half
+                           of the blocks with 12 halves
+   flip_tail_read_first    Even, 12 halves                As above, on the engine of the next
+                                                          block's first word
+   flip_tail_read_first    Odd, 2 halves                  Inner half 20 on every macro of the engine
+                                                          of the block's first word, outer half 8 on
+                                                          the macro of word 0
+   flip_inner_store_short  Block 2, 12 halves             As flip_engine_flood
+   flip_inner_store_short  Block 3, 12 halves             Inner half 1 20 on every macro of the
+                                                          engine
+   flip_outer_store_short  Block 2, 12 halves             Outer halves as flip_engine_flood
+   flip_outer_store_short  Block 3, 2 halves              As the odd blocks of flip_tail_read_first
+   ======================  =============================  ==========================================
+
 The testbench drives and observes zf_top at its ports only. The half bounds
 (specification 8.3), the landing of every flip before its word is read and
 the flip margin (specification 9.2) are checked by the assertions of zf_sched
-and zf_bufctl, which end the run when they fire. The testbench measures no
+and zf_bufctl, and an overflow of a flip store by ``a_no_overwrite`` of
+zf_xupd, which end the run when they fire. The testbench measures no
 cycle count of a half and no flip margin itself. It reads one value inside
 the design: zf_sched keeps, in simulation only, the most cycles by which a
 lane step (retire, enter, advance) came after the slot boundary that it
@@ -410,41 +498,56 @@ the next table.
    stress_worst        The load of ``worst_halves_lane`` on every block, so both
                        halves of each lane are at their worst case in all six
                        iterations of consecutive blocks
+   stress_flip_engine  The load of ``flip_engine_flood`` on every block, so every
+                       half of both lanes loads the macros of flip engine 0
    ==================  ==========================================================
 
 In ``make test`` each stress scenario runs 8 errored blocks. ``make stress``
 runs the same scenarios over ``STRESS_BLOCKS`` = 24 errored blocks in both
 simulators, with their channel files in ``build/stress/24``, and lists the
-latest lane step of every run before its summary. Every errored block must
-run all twelve halves in ``stress_random`` and in both error-rate runs, and
+latest lane step of every run before its summary. The other flip engine
+scenarios run 12 errored blocks in ``make test`` only, and
+``stress_flip_engine`` is their sustained form. Every errored block must
+run all twelve halves in ``stress_random`` and in both error-rate runs.
 ``stress_worst`` requires the block record of ``worst_halves_lane`` for every
-block. The Hamming check is off in ``stress_random``, because the testbench
-finds the frame of an output word by comparing its payload with the sent
-frames, and the random words match none of them.
+block, and ``stress_flip_engine`` the engine loads of ``flip_engine_flood``.
+The Hamming check is off in ``stress_random``, because the testbench finds
+the frame of an output word by comparing its payload with the sent frames,
+and the random words match none of them.
 
 The run times of the new scenarios are given in the next table, measured one
-run at a time on a loaded machine shared with other jobs. The times marked
+run at a time on a loaded machine shared with other jobs. The flip engine
+rows are the times of their make targets, channel script included, and a
+run marked fails stops at its first mismatches. The times marked
 fails were taken on the RTL before the lane rework, where those runs stopped
 at their first mismatch. They pass with the rework, and their full times
 were not measured.
 
 .. table:: Run times
 
-   ==================  ======  ================  =============
-   Scenario            Blocks  Event-driven (s)  Verilator (s)
-   ==================  ======  ================  =============
-   flip_round_macro    12      44                23
-   group_burst_runs    12      43                42
-   worst_halves_lane   12      28, fails         14, fails
-   stress_random       8       56                52
-   stress_awgn_5e3     8       34                42
-   stress_awgn_1e2     8       51                29
-   stress_worst        8       34, fails         10, fails
-   stress_random       24      40                35
-   stress_awgn_5e3     24      72                40
-   stress_awgn_1e2     24      62                34
-   stress_worst        24      19, fails         7, fails
-   ==================  ======  ================  =============
+   ======================  ======  ================  =============
+   Scenario                Blocks  Event-driven (s)  Verilator (s)
+   ======================  ======  ================  =============
+   flip_round_macro        12      44                23
+   group_burst_runs        12      43                42
+   worst_halves_lane       12      28, fails         14, fails
+   stress_random           8       56                52
+   stress_awgn_5e3         8       34                42
+   stress_awgn_1e2         8       51                29
+   stress_worst            8       34, fails         10, fails
+   stress_random           24      40                35
+   stress_awgn_5e3         24      72                40
+   stress_awgn_1e2         24      62                34
+   stress_worst            24      19, fails         7, fails
+   flip_engine_flood       12      14, fails         17, fails
+   flip_engine_gaps        12      12, fails         19, fails
+   flip_engine_relock      12      31                28
+   flip_tail_read_first    12      18, fails         11, fails
+   stress_flip_engine      8       18, fails         14, fails
+   stress_flip_engine      24      21, fails         75, fails
+   flip_inner_store_short  2       15, fails         6, fails
+   flip_outer_store_short  2       25, fails         5, fails
+   ======================  ======  ================  =============
 
 The latest lane step of each run is given in the verification section of the
 scheduler's own document (doc/units/sched.rst).

@@ -178,7 +178,7 @@ so the receive delay of 26 rows meets that target.
 ## Verification status
 
 `make ci` runs lint, synthesis lint, the model tests, the galois cross-check,
-every unit testbench and 57 top-level scenarios in both simulators, nine
+every unit testbench and 64 top-level scenarios in both simulators, nine
 proofs, the mutants of the joined units, the equivalence proof of mutant m47,
 the x-start check of the netlist and the coverage report. Every
 top-level scenario starts from a random state of every flop and RAM model,
@@ -187,8 +187,9 @@ transfer and mid-transmit block with an access in the first cycle after it
 (doc/verification.rst). Tests that fail for a known cause are listed in
 `dv/tests/known_failures.txt` and reported as XFAIL.
 
-Every top-level scenario but `flip_engine_tail` passes in both simulators,
-bit exact against the model on every output word and counter (`make test`).
+Every top-level scenario but `flip_engine_tail` and six of the flip engine
+scenarios passes in both simulators, bit exact against the model on every
+output word and counter (`make test`).
 That includes the directed full-rate scenarios of the review findings
 (doc/design_review.rst): both worst-case halves of a lane in every
 iteration, eight flips a round on one macro in every half, group bursts in
@@ -202,6 +203,16 @@ after its slot boundary, which was 0 cycles in each (doc/units/sched.rst).
 `flip_engine_tail` is bit exact too, but its check that the pattern reached
 its case fails, because the round budgets defer the flip tail that it
 builds.
+The flip engine scenarios load the seven macros of one flip engine from
+both lanes in every half, within every count rule. In `flip_engine_flood`,
+`flip_engine_gaps` and `stress_flip_engine` the inner flip store of zf_xupd
+overflows (`a_no_overwrite`) once two loaded blocks decode together, and in
+`flip_tail_read_first` the outer flip store does, after a block's last half
+has put the flips of its first words behind flips to their engine. The
+output then differs from the model. `flip_inner_store_short` and
+`flip_outer_store_short` are the shortest streams found for each store, two
+blocks each. `flip_engine_relock`, with the load on every other block and
+two relocks under gaps, passes.
 Over the passing Verilator runs of `make test`, `make coverage` reports 98.4%
 of lines and 97.2% of branches of the RTL, every unit at 90% or more, and 88
 of 88 cover bins.
@@ -272,10 +283,11 @@ section 6).
   (specification 9.2), so it was not built. The stores have no proved bound,
   and the flip deadline of specification 9.3 (B+198 against the first read
   at B+206) covers the engine queues only. The deadline of the RTL therefore
-  rests on `a_no_pending_at_read` and on the store's `a_no_overwrite`, which
-  have not fired in any scenario, the worst-case and stress runs included.
-  The proofs that no flip is pending at a block's first read and that no
-  buffer overflows are not built.
+  rests on `a_no_pending_at_read` and on the store's `a_no_overwrite`.
+  `a_no_overwrite` fires in six flip engine scenarios, whose streams keep
+  every count rule, and words of the decoded blocks then leave with flips
+  lost (data corruption, see below). The proofs that no flip is pending at a
+  block's first read and that no buffer overflows are not built.
 - Both worst-case halves of a lane take 266 of the lane's 272 cycles, 6 to
   spare against the 8 that the target of 264 would leave (specification
   8.3). The group budgets stay at 16 and 12.
@@ -300,6 +312,10 @@ section 6).
   210,000 to 320,000 cells of split test pipelines. With group budgets of
   64 the inner cap of 160 defers about 60 decodes a block.
 - The scenario `flip_engine_tail` fails its case check (see above).
+- The scenarios `flip_engine_flood`, `flip_engine_gaps`,
+  `stress_flip_engine`, `flip_tail_read_first`, `flip_inner_store_short` and
+  `flip_outer_store_short` fail in both simulators: a flip store of zf_xupd
+  overflows and output words differ from the model.
 - The corrected-bit counters count payload bits only, and count a bit that is
   flipped twice (a miscorrection restored by a later decode) two times. An
   exact count needs a second bit plane of about 0.8 Mbit that the storage
