@@ -1420,7 +1420,8 @@ ENGINE_CHIEN_LOADS = 43
 ENGINE_DRAWS = 20
 
 # Share of inner loads that take a codeword with parity bits of their
-# class where the round has one. More fails to place the round.
+# class where the round has one. A larger share often leaves a load of the
+# round without a codeword.
 PARITY_FIRST = 0.6
 
 # Inner flips of one class in decode order. Iterations 1 and 2 take the
