@@ -167,9 +167,9 @@ the case they build. Outer group ``g`` is the outer codewords with index
    flip_engine_gaps          The load of flip_engine_flood with OTU4-rate gaps
    flip_engine_relock        The load of flip_engine_flood on even blocks and nine errors
                              on one crossing in odd blocks, with OTU4-rate gaps. A moved
-                             multiframe at block 8 cuts loaded blocks in both lanes, and
-                             lost signal with a bit slip in block 12 relocks the frame at a
-                             new offset
+                             multiframe at block 8 cuts the blocks in both lanes, and lost
+                             signal with a bit slip in block 12 relocks the frame at a new
+                             offset
    flip_tail_read_first      Even blocks run six iterations with the load of
                              flip_engine_flood on the engine of the next block's first word.
                              Odd blocks run one iteration. Their inner half puts 20 flips
