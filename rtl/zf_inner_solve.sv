@@ -30,10 +30,14 @@ module zf_inner_solve
   localparam int STAGES = 4;
   localparam int RHS = N;
 
-  // Columns handled by each stage. The first stage also builds the matrix and
-  // the solution set is read out behind the last, so both take two columns.
-  localparam int FIRST_COLUMN[STAGES] = '{0, 2, 5, 8};
-  localparam int LAST_COLUMN[STAGES] = '{1, 4, 7, 9};
+  // Columns handled by each stage. The first stage also builds the matrix,
+  // so it takes two columns. Where PICKED is set for a stage, the stage
+  // before it picks the pivot row of its first column and hands it on as a
+  // one-hot mark, so the third stage starts with the update of column 4
+  // alone.
+  localparam int FIRST_COLUMN[STAGES] = '{0, 2, 4, 7};
+  localparam int LAST_COLUMN[STAGES] = '{1, 3, 6, 9};
+  localparam bit PICKED[STAGES] = '{0, 0, 1, 0};
 
   typedef logic [$clog2(N)-1:0] column_t;
 
@@ -47,21 +51,26 @@ module zf_inner_solve
   // Elimination step
   // ==========================================================================
 
-  function automatic state_t eliminate(state_t state, column_t column);
-    state_t         next;
-    logic   [N-1:0] candidate;
-    logic   [N-1:0] pivot;
-    logic   [  N:0] live;
-    logic   [  N:0] pivot_bits;
+  // The pivot row is the lowest row with a one in the column that has not
+  // been a pivot yet.
+  function automatic logic [N-1:0] pick(logic [N-1:0] pivoted, logic [N-1:0][N:0] row,
+                                        column_t column);
+    logic [N-1:0] candidate;
+    for (int r = 0; r < N; r++) begin
+      candidate[r] = !pivoted[r] && row[r][column];
+    end
+    return candidate & (~candidate + 1'b1);
+  endfunction
+
+  function automatic state_t apply(state_t state, column_t column, logic [N-1:0] pivot);
+    state_t       next;
+    logic   [N:0] live;
+    logic   [N:0] pivot_bits;
     next = state;
     live = '0;
     for (int k = 0; k <= N; k++) begin
       live[k] = (k >= int'(column));
     end
-    for (int r = 0; r < N; r++) begin
-      candidate[r] = !state.pivoted[r] && state.row[r][column];
-    end
-    pivot      = candidate & (~candidate + 1'b1);
     pivot_bits = '0;
     for (int r = 0; r < N; r++) begin
       if (pivot[r]) pivot_bits |= state.row[r] & live;
@@ -70,8 +79,12 @@ module zf_inner_solve
       if (state.row[r][column] && !pivot[r]) next.row[r] = state.row[r] ^ pivot_bits;
     end
     next.pivoted       = state.pivoted | pivot;
-    next.pivot[column] = (candidate != '0);
+    next.pivot[column] = (pivot != '0);
     return next;
+  endfunction
+
+  function automatic state_t eliminate(state_t state, column_t column);
+    return apply(state, column, pick(state.pivoted, state.row, column));
   endfunction
 
   // ==========================================================================
@@ -99,11 +112,13 @@ module zf_inner_solve
   // Stages
   // ==========================================================================
 
-  state_t [STAGES:0] state_chain;
-  side_t  [STAGES:0] side_chain;
+  state_t [  STAGES:0]        state_chain;
+  side_t  [  STAGES:0]        side_chain;
+  logic   [STAGES-1:0][N-1:0] ahead_chain;
 
   assign state_chain[0] = start;
   assign side_chain[0]  = i_side;
+  assign ahead_chain[0] = '0;
 
   for (genvar s = 0; s < STAGES; s++) begin : g_stage
     state_t stage_next;
@@ -113,13 +128,31 @@ module zf_inner_solve
     always_comb begin
       stage_next = state_chain[s];
       for (int j = FIRST_COLUMN[s]; j <= LAST_COLUMN[s]; j++) begin
-        stage_next = eliminate(stage_next, column_t'(j));
+        if (PICKED[s] && j == FIRST_COLUMN[s]) begin
+          stage_next = apply(stage_next, column_t'(j), ahead_chain[s]);
+        end else begin
+          stage_next = eliminate(stage_next, column_t'(j));
+        end
       end
     end
 
     always_ff @(posedge i_clk) begin
       stage_r <= stage_next;
       side_r  <= side_chain[s];
+    end
+
+    if (s + 1 < STAGES) begin : g_next
+      if (PICKED[s+1]) begin : g_ahead
+        logic [N-1:0] ahead_r;
+
+        always_ff @(posedge i_clk) begin
+          ahead_r <= pick(stage_next.pivoted, stage_next.row, column_t'(LAST_COLUMN[s] + 1));
+        end
+
+        assign ahead_chain[s+1] = ahead_r;
+      end else begin : g_no_ahead
+        assign ahead_chain[s+1] = '0;
+      end
     end
 
     assign state_chain[s+1] = stage_r;
