@@ -131,22 +131,31 @@ package zf_gf10_pkg;
   // Written as x = xl + xh * a over the subfield with generator g = a^33, so
   // log(x) = 33 log_g(xh) + log(xl / xh + a), or 33 log_g(xl) when xh = 0.
   // The two terms are returned apart. The result for x = 0 is not defined.
-  function automatic gf10_log_parts_t gf10_log_parts(gf10_t x);
-    logic [IN_M-1:0] coordinates;
-    gf5_t            low;
-    gf5_t            high;
-    gf5_t            base;
-    gf5_t            ratio;
-    gf5_t            exponent;
+  // The change of basis is linear, so callers may take it a stage early.
+  function automatic gf10_t gf10_to_subfield(gf10_t x);
+    gf10_t coordinates;
     for (int k = 0; k < IN_M; k++) begin
       coordinates[k] = ^(x & GF10_TO_SUB[k]);
     end
+    return coordinates;
+  endfunction
+
+  function automatic gf10_log_parts_t gf10_log_subfield(gf10_t coordinates);
+    gf5_t low;
+    gf5_t high;
+    gf5_t base;
+    gf5_t ratio;
+    gf5_t exponent;
     low      = coordinates[GF5_M-1:0];
     high     = coordinates[IN_M-1:GF5_M];
     base     = (high != '0) ? high : low;
     ratio    = gf5_mul(low, GF5_INV[high]);
     exponent = GF5_LOG[base];
     return '{coarse: {exponent, exponent}, fine: (high != '0) ? GF10_LOG_SHIFT[ratio] : '0};
+  endfunction
+
+  function automatic gf10_log_parts_t gf10_log_parts(gf10_t x);
+    return gf10_log_subfield(gf10_to_subfield(x));
   endfunction
 
 endpackage

@@ -6,6 +6,7 @@
 module zf_inner_roots
   import zf_pkg::*;
   import zf_gf10_pkg::*;
+  import zf_gf10_tab_pkg::*;
   import zf_inner_pkg::*;
 (
   input  logic      i_clk,
@@ -33,6 +34,7 @@ module zf_inner_roots
   // Every root is a^d = a^(log A - log B - offset). B is 1 except for the
   // quartic transform, where the root is (rho + 1/V) / L1 for a solution V.
 
+  gf10_t             rho_power   [IN_M];
   gf10_t [SLOTS-1:0] member;
   gf10_t [SLOTS-1:0] rho_member;
   gf10_t             rho_x0;
@@ -44,15 +46,20 @@ module zf_inner_roots
   logic              solved;
 
   always_comb begin
-    member[0]     = i_solution.x0;
-    member[1]     = i_solution.x0 ^ i_solution.k1;
-    member[2]     = i_solution.x0 ^ i_solution.k2;
-    member[3]     = i_solution.x0 ^ i_solution.k1 ^ i_solution.k2;
+    member[0] = i_solution.x0;
+    member[1] = i_solution.x0 ^ i_solution.k1;
+    member[2] = i_solution.x0 ^ i_solution.k2;
+    member[3] = i_solution.x0 ^ i_solution.k1 ^ i_solution.k2;
 
-    // rho times each member, from three products by linearity
-    rho_x0        = gf10_product(i_side.root_term, i_solution.x0);
-    rho_k1        = gf10_product(i_side.root_term, i_solution.k1);
-    rho_k2        = gf10_product(i_side.root_term, i_solution.k2);
+    // rho times each member, from three products by linearity. The products
+    // are sums of rho a^j, which are formed while the solution is read out,
+    // to keep the late operand off the multiplier tree.
+    for (int j = 0; j < IN_M; j++) begin
+      rho_power[j] = gf10_mul(i_side.root_term, GF10_POWER[j]);
+    end
+    rho_x0        = gf10_linear(i_solution.x0, rho_power);
+    rho_k1        = gf10_linear(i_solution.k1, rho_power);
+    rho_k2        = gf10_linear(i_solution.k2, rho_power);
     rho_member[0] = rho_x0;
     rho_member[1] = rho_x0 ^ rho_k1;
     rho_member[2] = rho_x0 ^ rho_k2;
@@ -88,14 +95,17 @@ module zf_inner_roots
   end
 
   gf10_t           [SLOTS-1:0] s1_numerator_r;
-  gf10_t           [SLOTS-1:0] s1_denominator_r;
+  gf10_t           [SLOTS-1:0] s1_denominator_coordinates_r;
   logic                        s1_solved_r;
   late_side_t                  s1_side_r;
   gf10_log_parts_t             s1_offset_r;
 
+  // The denominator is ready early, so its change of basis is taken here
   always_ff @(posedge i_clk) begin
     s1_numerator_r <= numerator;
-    s1_denominator_r <= denominator;
+    for (int i = 0; i < SLOTS; i++) begin
+      s1_denominator_coordinates_r[i] <= gf10_to_subfield(denominator[i]);
+    end
     s1_solved_r <= solved;
     s1_side_r <= '{
       cw_valid: i_side.cw_valid,
@@ -110,19 +120,32 @@ module zf_inner_roots
   // Stage 2: logarithms
   // ==========================================================================
 
-  // The six parts of numerator, denominator and offset meet in a carry-save
-  // tree of three levels here, so stage 3 starts with one carry-propagate
-  // add.
+  // The six parts of numerator, denominator and offset meet in a chain of
+  // four carry-save levels, so stage 3 starts with one carry-propagate add.
+  // Parts join in the order they arrive: the offset from registers, then
+  // the denominator, whose change of basis was taken in stage 1, and the
+  // numerator last. The fine part of the numerator, the latest, passes a
+  // single level.
   function automatic gf10_log_csa_t degree_pair(
     gf10_log_parts_t numerator_log, gf10_log_parts_t denominator_log, gf10_log_parts_t offset_log);
-    gf10_log_csa_t plus;
-    gf10_log_csa_t minus;
-    gf10_log_csa_t merged;
-    plus   = log_csa(numerator_log.coarse, numerator_log.fine, ~denominator_log.coarse);
-    minus  = log_csa(~denominator_log.fine, ~offset_log.coarse, ~offset_log.fine);
-    merged = log_csa(plus.sum, plus.carry, minus.sum);
-    return log_csa(merged.sum, merged.carry, minus.carry);
+    gf10_log_csa_t early;
+    gf10_log_csa_t middle;
+    gf10_log_csa_t late;
+    early  = log_csa(~offset_log.coarse, ~offset_log.fine, ~denominator_log.coarse);
+    middle = log_csa(early.sum, early.carry, ~denominator_log.fine);
+    late   = log_csa(middle.sum, middle.carry, numerator_log.coarse);
+    return log_csa(late.sum, late.carry, numerator_log.fine);
   endfunction
+
+  gf10_log_parts_t [SLOTS-1:0] numerator_parts;
+  gf10_log_parts_t [SLOTS-1:0] denominator_parts;
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      numerator_parts[i]   = gf10_log_parts(s1_numerator_r[i]);
+      denominator_parts[i] = gf10_log_subfield(s1_denominator_coordinates_r[i]);
+    end
+  end
 
   gf10_log_csa_t [SLOTS-1:0] s2_degree_r;
   logic                      s2_solved_r;
@@ -130,8 +153,7 @@ module zf_inner_roots
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < SLOTS; i++) begin
-      s2_degree_r[i] <= degree_pair(gf10_log_parts(s1_numerator_r[i]),
-                                    gf10_log_parts(s1_denominator_r[i]), s1_offset_r);
+      s2_degree_r[i] <= degree_pair(numerator_parts[i], denominator_parts[i], s1_offset_r);
     end
     s2_solved_r <= s1_solved_r;
     s2_side_r   <= s1_side_r;
