@@ -60,6 +60,7 @@ module zf_inner_bm
   gf10_t            delta2;
   gf10_t            next_p;  // sum of lambda2_i S_(7-i)
   gf10_t            next_q;  // sum of B_(i-1) S_(7-i)
+  logic             update2;
 
   always_comb begin
     syn2      = gf10_square(s1_syn1_r);
@@ -106,6 +107,10 @@ module zf_inner_bm
       end
       scaled0 = gamma2;
     end
+
+    // The update decision of iteration 2 is registered, because it selects
+    // the multiplier of every product of stage 3.
+    update2 = (delta2 != '0) && (len2 <= len_t'(2));
   end
 
   gf10_t [IN_T-1:1] s2_lambda_r;
@@ -117,6 +122,7 @@ module zf_inner_bm
   gf10_t            s2_delta_r;
   gf10_t            s2_p_r;
   gf10_t            s2_q_r;
+  logic             s2_update2_r;
 
   always_ff @(posedge i_clk) begin
     s2_lambda_r  <= lambda2;
@@ -128,6 +134,7 @@ module zf_inner_bm
     s2_delta_r   <= delta2;
     s2_p_r       <= next_p;
     s2_q_r       <= next_q;
+    s2_update2_r <= update2;
   end
 
   // ==========================================================================
@@ -143,7 +150,6 @@ module zf_inner_bm
   gf10_t            gamma3;
   len_t             len3;
   gf10_t            delta3;
-  logic             update2;
 
   // lambda2_0 is S1, or 1 when S1 is zero.
   assign lambda2_0 = (s2_syn1_r != '0) ? s2_syn1_r : gf10_t'(1);
@@ -158,8 +164,7 @@ module zf_inner_bm
 
     delta3     = gf10_product(s2_gamma_r, s2_p_r) ^ gf10_product(s2_delta_r, s2_q_r);
 
-    update2    = (s2_delta_r != '0) && (s2_len_r <= len_t'(2));
-    if (update2) begin
+    if (s2_update2_r) begin
       corr3[1] = lambda2_0;
       for (int i = 2; i < IN_T; i++) begin
         corr3[i] = s2_lambda_r[i-1];
