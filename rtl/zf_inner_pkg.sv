@@ -30,6 +30,7 @@ package zf_inner_pkg;
     gf10_t c2;
     gf10_t c1;
     gf10_t c0;
+    gf10_t image_of_one;  // c4 + c2 + c1, the solver's first column
   } affine_t;
 
   // Side information that runs beside the solver

@@ -196,6 +196,10 @@ module zf_inner_prep
         affine.c0 = '0;
       end
     endcase
+
+    // The first column is formed here, where there is time to spare, so
+    // the solver can pick its first pivot straight from a register.
+    affine.image_of_one = affine.c4 ^ affine.c2 ^ affine.c1;
   end
 
   affine_t s2_affine_r;

@@ -35,9 +35,9 @@ module zf_inner_solve
   // before it picks the pivot row of its first column and hands it on as a
   // one-hot mark, so the third stage starts with the update of column 4
   // alone.
-  localparam int FIRST_COLUMN[STAGES] = '{0, 2, 4, 7};
-  localparam int LAST_COLUMN[STAGES] = '{1, 3, 6, 9};
-  localparam bit PICKED[STAGES] = '{0, 0, 1, 0};
+  localparam int FIRST_COLUMN[STAGES] = '{0, 2, 5, 7};
+  localparam int LAST_COLUMN[STAGES] = '{1, 4, 6, 9};
+  localparam bit PICKED[STAGES] = '{0, 1, 0, 1};
 
   typedef logic [$clog2(N)-1:0] column_t;
 
@@ -99,6 +99,7 @@ module zf_inner_solve
     for (int j = 0; j < N; j++) begin
       image = gf10_mul(i_affine.c4, GF10_POWER[4*j]) ^ gf10_mul(i_affine.c2, GF10_POWER[2*j]) ^
         gf10_mul(i_affine.c1, GF10_POWER[j]);
+      if (j == 0) image = i_affine.image_of_one;
       for (int r = 0; r < N; r++) begin
         start.row[r][j] = image[r];
       end
