@@ -113,7 +113,9 @@ package zf_gf10_pkg;
   endfunction
 
   // Two vectors of all ones add to 2046, which wraps to 1023. That value
-  // stands for 0, so it is replaced to keep the result in 0..1022.
+  // stands for 0, so it is replaced to keep the result in 0..1022. The case
+  // is told from the operands, beside the add, to keep the compare off the
+  // path of the sum.
   function automatic gf10_log_t log_resolve(gf10_log_csa_t pair);
     gf10_log_t          sum;
     logic      [IN_M:0] wrapped;
@@ -121,7 +123,7 @@ package zf_gf10_pkg;
     sum     = pair.sum + pair.carry;
     wrapped = {1'b0, pair.sum} + {1'b0, pair.carry} + 11'd1;
     result  = wrapped[IN_M] ? wrapped[IN_M-1:0] : sum;
-    return (result == '1) ? '0 : result;
+    return (&pair.sum && &pair.carry) ? '0 : result;
   endfunction
 
   // ==========================================================================
