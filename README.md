@@ -74,7 +74,7 @@ specification.
 | zf_rx_align | 16,572 | 17,000 | +889 | +569 |
 | zf_rx_map | 66,009 | 45,000 | +296 | +241 |
 | zf_sched | 154,675 | 94,000 | +80 | +41 |
-| zf_inner | 46,929 | 47,000 | +11 | +27 |
+| zf_inner | 47,496 | 47,000 | +267 | +2 |
 | zf_outer | 231,471 | 135,000 | +57 | +71 |
 | zf_xupd | 205,454 | 40,000 | -41 | +7 |
 | zf_bufctl | 28,784 | 20,000 | +273 | +223 |
@@ -96,7 +96,7 @@ the limit of 1.1 Mbit.
 
 With the constraints that the layout uses, `make synth` gives zero or
 positive slack with an ideal clock for zf_rx_align (+889 ps), zf_rx_map
-(+296 ps), zf_inner (+11 ps), zf_tx (+617 ps), zf_rx_out (+367 ps) and
+(+296 ps), zf_inner (+267 ps), zf_tx (+617 ps), zf_rx_out (+367 ps) and
 zf_regs (+611 ps).
 
 The layout runs unit by unit. Each unit is synthesized alone and taken from
@@ -230,7 +230,8 @@ section 6).
 
 - The cell count is over the limit: 848,857 cells for the full-size design
   and 815,269 for the units against 450,000 (`make synth`). Only zf_rx_align
-  and zf_inner are within their shares. The lane rework added about 59,000
+  is within its share, and zf_inner is 496 cells over its share of 47,000
+  after its timing rework. The lane rework added about 59,000
   cells to zf_outer (four solver paths) and about 40,000 to zf_xupd (a second
   power unit in every group port), which the lane bound needs. The
   structures that set each miss are these (specification 14):
