@@ -33,8 +33,8 @@ module zf_inner_solve
   // Columns handled by each stage. The first stage also builds the matrix,
   // so it takes two columns. Where PICKED is set for a stage, the stage
   // before it picks the pivot row of its first column and hands it on as a
-  // one-hot mark, so the third stage starts with the update of column 4
-  // alone.
+  // one-hot mark, so that the stage starts with the row additions of that
+  // column alone.
   localparam int FIRST_COLUMN[STAGES] = '{0, 2, 5, 7};
   localparam int LAST_COLUMN[STAGES] = '{1, 4, 6, 9};
   localparam bit PICKED[STAGES] = '{0, 1, 0, 1};
