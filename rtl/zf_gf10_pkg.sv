@@ -113,7 +113,9 @@ package zf_gf10_pkg;
   endfunction
 
   // Two vectors of all ones add to 2046, which wraps to 1023. That value
-  // stands for 0, so it is replaced to keep the result in 0..1022.
+  // stands for 0, so it is replaced to keep the result in 0..1022. The case
+  // is told from the operands, beside the add, to keep the compare off the
+  // path of the sum.
   function automatic gf10_log_t log_resolve(gf10_log_csa_t pair);
     gf10_log_t          sum;
     logic      [IN_M:0] wrapped;
@@ -121,7 +123,7 @@ package zf_gf10_pkg;
     sum     = pair.sum + pair.carry;
     wrapped = {1'b0, pair.sum} + {1'b0, pair.carry} + 11'd1;
     result  = wrapped[IN_M] ? wrapped[IN_M-1:0] : sum;
-    return (result == '1) ? '0 : result;
+    return (&pair.sum && &pair.carry) ? '0 : result;
   endfunction
 
   // ==========================================================================
@@ -131,22 +133,31 @@ package zf_gf10_pkg;
   // Written as x = xl + xh * a over the subfield with generator g = a^33, so
   // log(x) = 33 log_g(xh) + log(xl / xh + a), or 33 log_g(xl) when xh = 0.
   // The two terms are returned apart. The result for x = 0 is not defined.
-  function automatic gf10_log_parts_t gf10_log_parts(gf10_t x);
-    logic [IN_M-1:0] coordinates;
-    gf5_t            low;
-    gf5_t            high;
-    gf5_t            base;
-    gf5_t            ratio;
-    gf5_t            exponent;
+  // The change of basis is linear, so callers may take it a stage early.
+  function automatic gf10_t gf10_to_subfield(gf10_t x);
+    gf10_t coordinates;
     for (int k = 0; k < IN_M; k++) begin
       coordinates[k] = ^(x & GF10_TO_SUB[k]);
     end
+    return coordinates;
+  endfunction
+
+  function automatic gf10_log_parts_t gf10_log_subfield(gf10_t coordinates);
+    gf5_t low;
+    gf5_t high;
+    gf5_t base;
+    gf5_t ratio;
+    gf5_t exponent;
     low      = coordinates[GF5_M-1:0];
     high     = coordinates[IN_M-1:GF5_M];
     base     = (high != '0) ? high : low;
     ratio    = gf5_mul(low, GF5_INV[high]);
     exponent = GF5_LOG[base];
     return '{coarse: {exponent, exponent}, fine: (high != '0) ? GF10_LOG_SHIFT[ratio] : '0};
+  endfunction
+
+  function automatic gf10_log_parts_t gf10_log_parts(gf10_t x);
+    return gf10_log_subfield(gf10_to_subfield(x));
   endfunction
 
 endpackage
