@@ -32,27 +32,53 @@ module zf_xupd_map
 
   if (!OUTER) begin : g_inner
 
-    in_deg_t                degree;
-    logic    [         9:0] column;
-    logic    [         7:0] low;
-    logic    [STREAM_W-1:0] stream;
-    logic    [STREAM_W-1:0] row_start;
-    logic    [ ROW_P_W-1:0] parity_p;
+    in_deg_t               degree;
+    logic    [        9:0] column;
+    logic    [        7:0] low;
+    logic    [  ROW_W-1:0] row_below;
+    logic                  at_odd;
+    logic    [        9:0] column_start;
+    logic    [        6:0] high;
+    logic    [        6:0] high_less;
+    logic    [  ROW_W-1:0] row_pay;
+    logic    [        6:0] high_pay;
+    logic    [ROW_P_W-1:0] parity_p;
 
     assign degree = i_pos;
 
+    // Payload: n = 256 q + ((c - q) mod 256), row = n div 30592. Row
+    // boundary k * 30592 has a low byte of 0 for even k and 128 for odd k,
+    // so the row and the high bits of p follow from the column q alone,
+    // except at an odd boundary, where bit 7 of the low byte decides. The
+    // low byte waits for the codeword and only selects at the end, because
+    // a subtract behind the row compares was the slowest input path.
     always_comb begin
-      // Payload: n = 256 q + ((c - q) mod 256), row = n div 30592
-      column = 10'(IN_TOP_DEG) - degree;
-      low    = i_cw - column[7:0];
-      stream = {column, low};
-      row    = '0;
+      column    = 10'(IN_TOP_DEG) - degree;
+      low       = i_cw - column[7:0];
+      row_below = '0;
+      at_odd    = 1'b0;
       for (int k = 1; k < BLOCK_ROWS; k++) begin
-        if (stream >= STREAM_W'(k * STRIDE)) row = ROW_W'(k);
+        if (k % 2 == 0) begin
+          if (column >= 10'((k * STRIDE) >> 8)) row_below = ROW_W'(k);
+        end else begin
+          if (column > 10'((k * STRIDE) >> 8)) row_below = ROW_W'(k);
+          if (column == 10'((k * STRIDE) >> 8)) at_odd = 1'b1;
+        end
       end
-      row_start = '0;
+      column_start = '0;
       for (int k = 0; k < BLOCK_ROWS; k++) begin
-        if (row == ROW_W'(k)) row_start = STREAM_W'(k * STRIDE);
+        if (row_below == ROW_W'(k)) column_start = 10'((k * STRIDE) >> 8);
+      end
+      high      = 7'(column - column_start);
+      high_less = 7'(column - column_start - 10'd1);
+
+      row_pay   = row_below;
+      high_pay  = high;
+      if (at_odd && low[7]) begin
+        row_pay  = row_below + 1'b1;
+        high_pay = '0;
+      end else if (row_below[0] && !at_odd && !low[7]) begin
+        high_pay = high_less;
       end
 
       // Parity: row c div 32, p = 31360 + 40 (c mod 32) + 39 - D
@@ -61,7 +87,8 @@ module zf_xupd_map
 
       crosses = (degree >= in_deg_t'(IN_PAYLOAD_DEG));
       if (crosses) begin
-        p = ROW_P_W'(stream - row_start);
+        row = row_pay;
+        p   = {high_pay, low[7] ^ row_pay[0], low[6:0]};
       end else begin
         row = i_cw[CW_W-1:5];
         p   = parity_p;
