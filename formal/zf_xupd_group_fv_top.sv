@@ -36,6 +36,31 @@ module zf_xupd_group_fv_top
   // Group port of group 0 and its properties
   // ==========================================================================
 
+  // Head flags as the front end forms them: each valid crossing is marked
+  // with the number of valid crossings of its group ahead of it.
+  localparam int AHEAD_W = $clog2(ITEMS + 1);
+
+  logic [ITEMS-1:0][GROUP_RATE-1:0] cross_head;
+
+  function automatic logic [2:0] group_of(cross_item_t item);
+    return OUTER_BANK ? item.target[2:0] : item.target[7:5];
+  endfunction
+
+  always_comb begin
+    for (int x = 0; x < ITEMS; x++) begin
+      logic [AHEAD_W-1:0] ahead;
+      ahead = '0;
+      for (int y = 0; y < x; y++) begin
+        if (i_cross_valid[y] && (group_of(i_cross_item[y]) == group_of(i_cross_item[x]))) begin
+          ahead = ahead + 1'b1;
+        end
+      end
+      for (int r = 0; r < GROUP_RATE; r++) begin
+        cross_head[x][r] = i_cross_valid[x] && (ahead == AHEAD_W'(r));
+      end
+    end
+  end
+
   logic  [GROUP_RATE-1:0]              inc_valid;
   lane_t [GROUP_RATE-1:0]              inc_lane;
   logic  [GROUP_RATE-1:0][INDEX_W-1:0] inc_index;
@@ -50,6 +75,7 @@ module zf_xupd_group_fv_top
     .i_rst_n      (i_rst_n),
     .i_cross_valid(i_cross_valid),
     .i_cross_item (i_cross_item),
+    .i_cross_head (cross_head),
     .o_inc_valid  (inc_valid),
     .o_inc_lane   (inc_lane),
     .o_inc_index  (inc_index),

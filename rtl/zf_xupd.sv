@@ -119,18 +119,22 @@ module zf_xupd
   localparam int IN_FILL_W = $clog2(BANKS * IN_QUEUE_ROWS) + 1;
   localparam int OUT_FILL_W = $clog2(BANKS * OUT_QUEUE_ROWS) + 1;
 
-  logic        [     IN_ITEMS-1:0]                                    in_cross_valid;
-  cross_item_t [     IN_ITEMS-1:0]                                    in_cross_item;
-  logic        [        BANKS-1:0]                                    in_head_valid;
-  flip_req_t   [        BANKS-1:0]                                    in_head_item;
-  logic        [        BANKS-1:0]                                    in_head_taken;
-  logic        [    IN_FILL_W-1:0]                                    in_fill;
-  logic        [    OUT_ITEMS-1:0]                                    out_cross_valid;
-  cross_item_t [    OUT_ITEMS-1:0]                                    out_cross_item;
-  logic        [        BANKS-1:0]                                    out_head_valid;
-  flip_req_t   [        BANKS-1:0]                                    out_head_item;
-  logic        [        BANKS-1:0]                                    out_head_taken;
-  logic        [   OUT_FILL_W-1:0]                                    out_fill;
+  logic        [     IN_ITEMS-1:0]                                      in_cross_valid;
+  cross_item_t [     IN_ITEMS-1:0]                                      in_cross_item;
+  logic        [     IN_ITEMS-1:0][GROUP_RATE-1:0]                      in_cross_head;
+  logic        [        BANKS-1:0]                                      in_head_valid;
+  flip_req_t   [        BANKS-1:0]                                      in_head_item;
+  macro_t      [        BANKS-1:0]                                      in_head_macro;
+  logic        [        BANKS-1:0]                                      in_head_taken;
+  logic        [    IN_FILL_W-1:0]                                      in_fill;
+  logic        [    OUT_ITEMS-1:0]                                      out_cross_valid;
+  cross_item_t [    OUT_ITEMS-1:0]                                      out_cross_item;
+  logic        [    OUT_ITEMS-1:0][GROUP_RATE-1:0]                      out_cross_head;
+  logic        [        BANKS-1:0]                                      out_head_valid;
+  flip_req_t   [        BANKS-1:0]                                      out_head_item;
+  macro_t      [        BANKS-1:0]                                      out_head_macro;
+  logic        [        BANKS-1:0]                                      out_head_taken;
+  logic        [   OUT_FILL_W-1:0]                                      out_fill;
 
   // ==========================================================================
   // Inner and outer front ends
@@ -140,15 +144,15 @@ module zf_xupd
   // drive them from registers. A half start applies to results from the
   // next cycle on.
 
-  logic                                                               in_push;
-  logic        [INNER_ENGINES-1:0]                                    in_dec_ok;
-  logic        [INNER_ENGINES-1:0][         3:0]                      in_dec_count;
-  logic        [INNER_ENGINES-1:0][  IN_POS-1:0][$bits(in_deg_t)-1:0] in_dec_pos;
-  logic        [INNER_ENGINES-1:0][TARGET_W-1:0]                      in_clear_cw;
-  iter_t                                                              in_corr_iter;
-  logic        [     IN_CNT_W-1:0]                                    in_corr_count;
-  logic        [              2:0]                                    in_defer_count;
-  logic        [              1:0]                                    in_front_busy;
+  logic                                                                 in_push;
+  logic        [INNER_ENGINES-1:0]                                      in_dec_ok;
+  logic        [INNER_ENGINES-1:0][           3:0]                      in_dec_count;
+  logic        [INNER_ENGINES-1:0][    IN_POS-1:0][$bits(in_deg_t)-1:0] in_dec_pos;
+  logic        [INNER_ENGINES-1:0][  TARGET_W-1:0]                      in_clear_cw;
+  iter_t                                                                in_corr_iter;
+  logic        [     IN_CNT_W-1:0]                                      in_corr_count;
+  logic        [              2:0]                                      in_defer_count;
+  logic        [              1:0]                                      in_front_busy;
 
   always_comb begin
     for (int e = 0; e < INNER_ENGINES; e++) begin
@@ -178,8 +182,10 @@ module zf_xupd
     .i_half_start (i_half_start & i_half_inner),
     .o_cross_valid(in_cross_valid),
     .o_cross_item (in_cross_item),
+    .o_cross_head (in_cross_head),
     .o_head_valid (in_head_valid),
     .o_head_item  (in_head_item),
+    .o_head_macro (in_head_macro),
     .i_head_taken (in_head_taken),
     .o_fill       (in_fill),
     .o_clear_valid(o_in_clear_valid),
@@ -230,8 +236,10 @@ module zf_xupd
     .i_half_start (i_half_start & ~i_half_inner),
     .o_cross_valid(out_cross_valid),
     .o_cross_item (out_cross_item),
+    .o_cross_head (out_cross_head),
     .o_head_valid (out_head_valid),
     .o_head_item  (out_head_item),
+    .o_head_macro (out_head_macro),
     .i_head_taken (out_head_taken),
     .o_fill       (out_fill),
     .o_clear_valid(out_clear_valid),
@@ -266,6 +274,7 @@ module zf_xupd
       .i_rst_n      (i_rst_n),
       .i_cross_valid(in_cross_valid),
       .i_cross_item (in_cross_item),
+      .i_cross_head (in_cross_head),
       .o_inc_valid  (o_out_inc_valid[g]),
       .o_inc_lane   (o_out_inc_lane[g]),
       .o_inc_index  (o_out_inc_index[g]),
@@ -281,6 +290,7 @@ module zf_xupd
       .i_rst_n      (i_rst_n),
       .i_cross_valid(out_cross_valid),
       .i_cross_item (out_cross_item),
+      .i_cross_head (out_cross_head),
       .o_inc_valid  (o_in_inc_valid[g]),
       .o_inc_lane   (o_in_inc_lane[g]),
       .o_inc_index  (o_in_inc_index[g]),
@@ -294,12 +304,14 @@ module zf_xupd
   // ==========================================================================
 
   // Candidates are the outer bank heads, then the inner ones, and bank b
-  // drives flip port b once the port register is free or taken in this
-  // cycle. A candidate waits while any port register names its macro, taken
-  // or not, which keeps the ready inputs off the macro compares.
+  // drives flip port b while the port holds at most one flip. A candidate
+  // waits while any port register or spare register names its macro.
   // An outer head goes unless an earlier outer head names its macro. An
-  // inner head goes if the outer head of its bank does not, and no outer
-  // head that goes or earlier inner head that may go names its macro.
+  // inner head goes if the outer head of its bank may not go, and no outer
+  // head or earlier inner head that may go names its macro.
+  // The choice reads registers only. A flip chosen for a port whose flip is
+  // not taken in this cycle waits in the spare register of the port, so the
+  // ready inputs stay off the choice and the head pointers behind it.
 
   logic      [CANDIDATES-1:0] cand_valid;
   flip_req_t [CANDIDATES-1:0] cand_item;
@@ -309,11 +321,25 @@ module zf_xupd
   logic      [     PORTS-1:0] reg_held;
   logic      [     PORTS-1:0] flip_valid_r;
   flip_req_t [     PORTS-1:0] flip_r;
+  logic      [     PORTS-1:0] spare_valid_r;
+  flip_req_t [     PORTS-1:0] spare_r;
+  logic      [     PORTS-1:0] port_taken;
+  flip_req_t [     PORTS-1:0] port_item;
 
   assign cand_valid = {in_head_valid, out_head_valid};
-  assign cand_item  = {in_head_item, out_head_item};
-  assign reg_free   = ~flip_valid_r | i_flip_ready;
-  assign reg_held   = flip_valid_r & ~i_flip_ready;
+
+  // The compares below read the macro registers of the heads, which hold
+  // the same macro as the store entries
+  always_comb begin
+    cand_item = {in_head_item, out_head_item};
+    for (int bank = 0; bank < BANKS; bank++) begin
+      cand_item[bank].macro       = out_head_macro[bank];
+      cand_item[BANKS+bank].macro = in_head_macro[bank];
+    end
+  end
+
+  assign reg_free = ~spare_valid_r;
+  assign reg_held = flip_valid_r & ~i_flip_ready;
 
   always_comb begin
     logic [CANDIDATES-1:0] blocked;
@@ -321,6 +347,7 @@ module zf_xupd
       blocked[x] = 1'b0;
       for (int port = 0; port < PORTS; port++) begin
         if (flip_valid_r[port] && (flip_r[port].macro == cand_item[x].macro)) blocked[x] = 1'b1;
+        if (spare_valid_r[port] && (spare_r[port].macro == cand_item[x].macro)) blocked[x] = 1'b1;
       end
     end
 
@@ -337,15 +364,15 @@ module zf_xupd
       end
     end
 
-    // Inner heads
+    // Inner heads. They yield to every free outer head, chosen or not, so
+    // that no inner choice waits for an outer one. An outer head held back
+    // by an earlier outer head of its macro therefore still keeps its port
+    // and its macro from the inner heads for one cycle.
     for (int x = BANKS; x < CANDIDATES; x++) begin
-      port_free[x] = cand_valid[x] && reg_free[x-BANKS] && !blocked[x] && !selected[x-BANKS];
+      port_free[x] = cand_valid[x] && reg_free[x-BANKS] && !blocked[x] && !port_free[x-BANKS];
       selected[x]  = port_free[x];
       for (int y = 0; y < x; y++) begin
-        if (((y < BANKS) ? selected[y] : port_free[y]) &&
-            (cand_item[y].macro == cand_item[x].macro)) begin
-          selected[x] = 1'b0;
-        end
+        if (port_free[y] && (cand_item[y].macro == cand_item[x].macro)) selected[x] = 1'b0;
       end
     end
   end
@@ -353,20 +380,31 @@ module zf_xupd
   assign out_head_taken = selected[BANKS-1:0];
   assign in_head_taken  = selected[CANDIDATES-1:BANKS];
 
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      port_taken[port] = out_head_taken[port] || in_head_taken[port];
+      port_item[port]  = out_head_taken[port] ? out_head_item[port] : in_head_item[port];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      flip_valid_r <= '0;
+      flip_valid_r  <= '0;
+      spare_valid_r <= '0;
     end else begin
-      flip_valid_r <= reg_held | out_head_taken | in_head_taken;
+      flip_valid_r  <= reg_held | spare_valid_r | port_taken;
+      spare_valid_r <= reg_held & (spare_valid_r | port_taken);
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int port = 0; port < PORTS; port++) begin
-      if (out_head_taken[port]) begin
-        flip_r[port] <= out_head_item[port];
-      end else if (in_head_taken[port]) begin
-        flip_r[port] <= in_head_item[port];
+      if (spare_valid_r[port]) begin
+        if (i_flip_ready[port]) flip_r[port] <= spare_r[port];
+      end else if (!reg_held[port]) begin
+        if (port_taken[port]) flip_r[port] <= port_item[port];
+      end else begin
+        spare_r[port] <= port_item[port];
       end
     end
   end
@@ -443,6 +481,10 @@ module zf_xupd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (in_fill <= IN_FILL_W'(BANKS * IN_QUEUE_ROWS)) && (out_fill <= OUT_FILL_W'(BANKS * OUT_QUEUE_ROWS)))
   else $error("zf_xupd: a flip store holds more than its size");
+
+  a_spare_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (spare_valid_r & ~flip_valid_r) == '0)
+  else $error("zf_xupd: a spare flip waits on an idle port");
 
   a_flip_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flips_distinct(o_flip_valid, o_flip))

@@ -18,38 +18,40 @@ module zf_xupd_front
   localparam int SIZE       = BANKS * ROWS,
   localparam int PTR_W      = $clog2(SIZE) + 1
 ) (
-  input  logic                                                   i_clk,
-  input  logic                                                   i_rst_n,
+  input  logic                                                    i_clk,
+  input  logic                                                    i_rst_n,
   // Accepted decodes under the decode rules
-  input  logic                                                   i_valid,
-  input  lane_t                                                  i_lane,
-  input  iter_t                                                  i_iter,
-  input  logic        [  TARGET_W-1:0]                           i_cw_base,
-  input  logic        [   DECODES-1:0]                           i_dec_valid,
-  input  logic        [   DECODES-1:0][  COUNT_W-1:0]            i_dec_count,
-  input  logic        [   DECODES-1:0][POSITIONS-1:0][POS_W-1:0] i_dec_pos,
+  input  logic                                                    i_valid,
+  input  lane_t                                                   i_lane,
+  input  iter_t                                                   i_iter,
+  input  logic        [  TARGET_W-1:0]                            i_cw_base,
+  input  logic        [   DECODES-1:0]                            i_dec_valid,
+  input  logic        [   DECODES-1:0][   COUNT_W-1:0]            i_dec_count,
+  input  logic        [   DECODES-1:0][ POSITIONS-1:0][POS_W-1:0] i_dec_pos,
   // Lane placement in the store
-  input  macro_t      [           1:0]                           i_base_macro,
-  input  macro_row_t  [           1:0]                           i_base_row,
+  input  macro_t      [           1:0]                            i_base_macro,
+  input  macro_row_t  [           1:0]                            i_base_row,
   // Halves of this kind, for results from the next cycle on
-  input  logic        [           1:0]                           i_half_start,
+  input  logic        [           1:0]                            i_half_start,
   // Accepted crossings, one slot per position
-  output logic        [     ITEMS-1:0]                           o_cross_valid,
-  output cross_item_t [     ITEMS-1:0]                           o_cross_item,
+  output logic        [     ITEMS-1:0]                            o_cross_valid,
+  output cross_item_t [     ITEMS-1:0]                            o_cross_item,
+  output logic        [     ITEMS-1:0][GROUP_RATE-1:0]            o_cross_head,
   // Flip heads of the flip store, one per bank
-  output logic        [     BANKS-1:0]                           o_head_valid,
-  output flip_req_t   [     BANKS-1:0]                           o_head_item,
-  input  logic        [     BANKS-1:0]                           i_head_taken,
-  output logic        [     PTR_W-1:0]                           o_fill,
+  output logic        [     BANKS-1:0]                            o_head_valid,
+  output flip_req_t   [     BANKS-1:0]                            o_head_item,
+  output macro_t      [     BANKS-1:0]                            o_head_macro,
+  input  logic        [     BANKS-1:0]                            i_head_taken,
+  output logic        [     PTR_W-1:0]                            o_fill,
   // Results of the count rules
-  output logic        [   DECODES-1:0]                           o_clear_valid,
-  output lane_t                                                  o_clear_lane,
-  output logic        [   DECODES-1:0][ TARGET_W-1:0]            o_clear_cw,
-  output iter_t                                                  o_corr_iter,
-  output logic        [ITEM_CNT_W-1:0]                           o_corr_count,
-  output logic        [           2:0]                           o_defer_count,
+  output logic        [   DECODES-1:0]                            o_clear_valid,
+  output lane_t                                                   o_clear_lane,
+  output logic        [   DECODES-1:0][  TARGET_W-1:0]            o_clear_cw,
+  output iter_t                                                   o_corr_iter,
+  output logic        [ITEM_CNT_W-1:0]                            o_corr_count,
+  output logic        [           2:0]                            o_defer_count,
   // Lane activity
-  output logic        [           1:0]                           o_busy
+  output logic        [           1:0]                            o_busy
 );
 
   localparam int MAP_CW_W = OUTER ? $bits(out_cw_t) : $bits(in_cw_t);
@@ -664,6 +666,84 @@ module zf_xupd_front
     end
   end
 
+  // ==========================================================================
+  // Head flags
+  // ==========================================================================
+
+  // A group port takes its next head copies from the crossings of a result
+  // by their rank within the group, counted up to GROUP_RATE. The rank
+  // depends on which earlier decodes are accepted, so it is counted here for
+  // every pattern of earlier acceptances, and the registered acceptances
+  // pick one in the next cycle, so the choice adds no load to the end of the
+  // in-order chain. The pick in the group ports then starts a few gates
+  // behind registers and leaves time for the cube of each head power.
+  localparam int PATTERN_W = (DECODES > 1) ? DECODES - 1 : 1;
+  localparam int PATTERNS = 1 << (DECODES - 1);
+  localparam int HEAD_RANK_W = $clog2(GROUP_RATE + 1);
+
+  typedef logic [PATTERNS-1:0][GROUP_RATE-1:0] head_flag_t;
+
+  logic       [ITEMS-1:0] cross_live;
+  head_flag_t [ITEMS-1:0] head_flag;
+  head_flag_t [ITEMS-1:0] pend_head_r;
+
+  function automatic logic [HEAD_RANK_W-1:0] rank_add(logic [HEAD_RANK_W-1:0] a,
+                                                      logic [HEAD_RANK_W-1:0] b);
+    logic [HEAD_RANK_W:0] sum;
+    sum = (HEAD_RANK_W + 1)'(a) + (HEAD_RANK_W + 1)'(b);
+    return (sum > (HEAD_RANK_W + 1)'(GROUP_RATE)) ? HEAD_RANK_W'(GROUP_RATE) : HEAD_RANK_W'(sum);
+  endfunction
+
+  always_comb begin
+    for (int x = 0; x < ITEMS; x++) begin
+      cross_live[x] = ctx3_r.item_valid[x] && cross_r[x];
+    end
+  end
+
+  // Crossings of the same group ahead of each slot, by decode
+  always_comb begin
+    for (int x = 0; x < ITEMS; x++) begin
+      logic [    DECODES-1:0][HEAD_RANK_W-1:0] rank_by_decode;
+      logic [HEAD_RANK_W-1:0]                  rank;
+      rank_by_decode = '0;
+      for (int y = 0; y < x; y++) begin
+        if (cross_live[y] && (place_item_r[y].target[GROUP_LSB+:3] ==
+                              place_item_r[x].target[GROUP_LSB+:3])) begin
+          rank_by_decode[y/POSITIONS] = rank_add(rank_by_decode[y/POSITIONS], HEAD_RANK_W'(1));
+        end
+      end
+      for (int p = 0; p < PATTERNS; p++) begin
+        rank = rank_by_decode[x/POSITIONS];
+        for (int e = 0; e < x / POSITIONS; e++) begin
+          if (p[e]) rank = rank_add(rank, rank_by_decode[e]);
+        end
+        for (int r = 0; r < GROUP_RATE; r++) begin
+          head_flag[x][p][r] = cross_live[x] && (p < (1 << (x / POSITIONS))) &&
+              (rank == HEAD_RANK_W'(r));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_head_r <= '0;
+    end else begin
+      pend_head_r <= ctx3_r.valid ? head_flag : '0;
+    end
+  end
+
+  // Pattern of the earlier acceptances
+  always_comb begin
+    for (int x = 0; x < ITEMS; x++) begin
+      logic [PATTERN_W-1:0] earlier;
+      for (int e = 0; e < PATTERN_W; e++) begin
+        earlier[e] = (e < x / POSITIONS) && pend_accept_r[e];
+      end
+      o_cross_head[x] = pend_accept_r[x/POSITIONS] ? pend_head_r[x][earlier] : '0;
+    end
+  end
+
   assign o_clear_valid = clear_valid_r;
   assign o_clear_lane  = pend_lane_r;
   assign o_clear_cw    = clear_cw_r;
@@ -703,32 +783,57 @@ module zf_xupd_front
   localparam int ROW_WRAP = 2 * ROWS;
   localparam int IN_W = $clog2(ITEMS + 1);
 
-  logic      [      PTR_W-1:0]             write_r;
-  logic      [     RPTR_W-1:0]             flip_row_r   [BANKS];
-  logic      [STORE_ROW_W-1:0]             head_row_r   [BANKS];
-  logic      [      PTR_W-1:0]             write_nxt;
-  logic      [      ITEMS-1:0][SLOT_W-1:0] slot;
-  logic      [       SPAN-1:0][ BANKS-1:0] fill_valid;
-  flip_req_t [       SPAN-1:0][ BANKS-1:0] fill_item;
-  flip_req_t [      BANKS-1:0][  ROWS-1:0] flip_store_r;
-  logic      [      BANKS-1:0][ PTR_W-1:0] ahead;
+  logic      [      PTR_W-1:0]                  write_r;
+  logic      [     RPTR_W-1:0]                  flip_row_r     [BANKS];
+  logic      [STORE_ROW_W-1:0]                  head_row_r     [BANKS];
+  logic      [      PTR_W-1:0]                  write_nxt;
+  logic      [      ITEMS-1:0][     SLOT_W-1:0] slot;
+  logic      [       SPAN-1:0][      BANKS-1:0] fill_valid;
+  flip_req_t [       SPAN-1:0][      BANKS-1:0] fill_item;
+  flip_req_t [      BANKS-1:0][       ROWS-1:0] flip_store_r;
+  logic      [      BANKS-1:0][      PTR_W-1:0] ahead;
+  logic      [       SPAN-1:0][STORE_ROW_W-1:0] fill_row;
+  macro_t    [      BANKS-1:0]                  head_macro_nxt;
+  macro_t    [      BANKS-1:0]                  head_macro_r;
 
   function automatic logic [STORE_ROW_W-1:0] store_row(logic [RPTR_W-1:0] row);
     return STORE_ROW_W'((row >= RPTR_W'(ROWS)) ? row - RPTR_W'(ROWS) : row);
   endfunction
 
-  // Write. The positions of a decode are contiguous from its first, so the
-  // slot of a position is its decode's offset plus its index, with offsets
-  // summed by decode rather than by a prefix over all positions. Slot
-  // numbers are unique, so every bank row has one writer.
+  // Offset of each decode behind the write pointer, for every pattern of
+  // earlier acceptances. It is summed in the check stage, so that the slots
+  // of the writes follow the registered acceptances through one select.
+  logic [DECODES-1:0][PATTERNS-1:0][IN_W-1:0] start_offset;
+  logic [DECODES-1:0][PATTERNS-1:0][IN_W-1:0] pend_start_r;
+
   always_comb begin
-    logic [IN_W-1:0] decode_start;
-    decode_start = '0;
     for (int e = 0; e < DECODES; e++) begin
-      for (int k = 0; k < POSITIONS; k++) begin
-        slot[e*POSITIONS+k] = SLOT_W'(write_r[BANK_W-1:0]) + SLOT_W'(decode_start) + SLOT_W'(k);
+      for (int p = 0; p < PATTERNS; p++) begin
+        start_offset[e][p] = '0;
+        for (int j = 0; j < e; j++) begin
+          if (p[j]) start_offset[e][p] = start_offset[e][p] + IN_W'(dec_items_r[j]);
+        end
       end
-      if (pend_accept_r[e]) decode_start = decode_start + IN_W'(pend_items_r[e]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pend_start_r <= start_offset;
+  end
+
+  // Write. The positions of a decode are contiguous from its first, so the
+  // slot of a position is its decode's offset plus its index. Slot numbers
+  // are unique, so every bank row has one writer.
+  always_comb begin
+    for (int e = 0; e < DECODES; e++) begin
+      logic [PATTERN_W-1:0] earlier;
+      for (int j = 0; j < PATTERN_W; j++) begin
+        earlier[j] = (j < e) && pend_accept_r[j];
+      end
+      for (int k = 0; k < POSITIONS; k++) begin
+        slot[e*POSITIONS+k] = SLOT_W'(write_r[BANK_W-1:0]) + SLOT_W'(pend_start_r[e][earlier]) +
+            SLOT_W'(k);
+      end
     end
 
     fill_valid = '0;
@@ -745,14 +850,20 @@ module zf_xupd_front
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     for (int offset = 0; offset < SPAN; offset++) begin
       logic [STORE_ROW_W:0] row;
       row = (STORE_ROW_W + 1)'(store_row(write_r[PTR_W-1:BANK_W])) + (STORE_ROW_W + 1)'(offset);
       if (row >= (STORE_ROW_W + 1)'(ROWS)) row = row - (STORE_ROW_W + 1)'(ROWS);
+      fill_row[offset] = STORE_ROW_W'(row);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int offset = 0; offset < SPAN; offset++) begin
       for (int bank = 0; bank < BANKS; bank++) begin
         if (fill_valid[offset][bank]) begin
-          flip_store_r[bank][STORE_ROW_W'(row)] <= fill_item[offset][bank];
+          flip_store_r[bank][fill_row[offset]] <= fill_item[offset][bank];
         end
       end
     end
@@ -780,15 +891,47 @@ module zf_xupd_front
     end
   end
 
+  // The macro of each head is also kept in a register of its own, so that
+  // the flip choice starts its macro compares from registers. It follows
+  // the row that the head has after this cycle's take, with this cycle's
+  // writes into that row, and the take only picks one of two.
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      logic   [STORE_ROW_W-1:0] next_row;
+      macro_t                   stay_macro;
+      macro_t                   step_macro;
+      next_row   = (head_row_r[bank] == STORE_ROW_W'(ROWS - 1)) ? '0 : head_row_r[bank] + 1'b1;
+      stay_macro = '0;
+      step_macro = '0;
+      for (int row = 0; row < ROWS; row++) begin
+        if (head_row_r[bank] == STORE_ROW_W'(row)) stay_macro = flip_store_r[bank][row].macro;
+        if (next_row == STORE_ROW_W'(row)) step_macro = flip_store_r[bank][row].macro;
+      end
+      for (int offset = 0; offset < SPAN; offset++) begin
+        if (fill_valid[offset][bank] && (fill_row[offset] == head_row_r[bank])) begin
+          stay_macro = fill_item[offset][bank].macro;
+        end
+        if (fill_valid[offset][bank] && (fill_row[offset] == next_row)) begin
+          step_macro = fill_item[offset][bank].macro;
+        end
+      end
+      head_macro_nxt[bank] = i_head_taken[bank] ? step_macro : stay_macro;
+    end
+  end
+
+  assign o_head_macro = head_macro_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      write_r <= '0;
+      write_r      <= '0;
+      head_macro_r <= '0;
       for (int bank = 0; bank < BANKS; bank++) begin
         flip_row_r[bank] <= '0;
         head_row_r[bank] <= '0;
       end
     end else begin
-      write_r <= write_nxt;
+      write_r      <= write_nxt;
+      head_macro_r <= head_macro_nxt;
       for (int bank = 0; bank < BANKS; bank++) begin
         if (i_head_taken[bank]) begin
           flip_row_r[bank] <= (flip_row_r[bank] == RPTR_W'(ROW_WRAP - 1)) ? '0 :
@@ -969,6 +1112,37 @@ module zf_xupd_front
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ctx3_r.valid |-> ((accept & ~ctx3_r.dec_valid) == '0))
   else $error("zf_xupd_front: accepted a decode that was not presented");
+
+  // A head flag of rank r marks an accepted crossing with exactly r
+  // accepted crossings of its group ahead of it.
+  logic [ITEMS-1:0][GROUP_RATE-1:0] head_expected;
+
+  always_comb begin
+    for (int x = 0; x < ITEMS; x++) begin
+      int seen;
+      seen = 0;
+      for (int y = 0; y < x; y++) begin
+        if (o_cross_valid[y] && (o_cross_item[y].target[GROUP_LSB+:3] ==
+                                 o_cross_item[x].target[GROUP_LSB+:3])) begin
+          seen++;
+        end
+      end
+      for (int r = 0; r < GROUP_RATE; r++) begin
+        head_expected[x][r] = o_cross_valid[x] && (seen == r);
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_head_macro_check
+    a_head_macro :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_head_valid[bank] |->
+      (o_head_macro[bank] == o_head_item[bank].macro))
+    else $error("zf_xupd_front: macro register of flip head %0d is stale", bank);
+  end
+
+  a_cross_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cross_head == head_expected)
+  else $error("zf_xupd_front: a head flag disagrees with the rank of its crossing");
 `endif
 
 endmodule

@@ -15,18 +15,19 @@ module zf_xupd_group
   localparam int POWER_W    = OUTER_BANK ? OUT_M : IN_M,
   localparam int SYN_W      = OUTER_BANK ? $bits(out_syn_t) : $bits(in_syn_t)
 ) (
-  input  logic                                      i_clk,
-  input  logic                                      i_rst_n,
+  input  logic                                         i_clk,
+  input  logic                                         i_rst_n,
   // Accepted crossings of one result, any group
-  input  logic        [     ITEMS-1:0]              i_cross_valid,
-  input  cross_item_t [     ITEMS-1:0]              i_cross_item,
+  input  logic        [     ITEMS-1:0]                 i_cross_valid,
+  input  cross_item_t [     ITEMS-1:0]                 i_cross_item,
+  input  logic        [     ITEMS-1:0][GROUP_RATE-1:0] i_cross_head,
   // Group port
-  output logic        [GROUP_RATE-1:0]              o_inc_valid,
-  output lane_t       [GROUP_RATE-1:0]              o_inc_lane,
-  output logic        [GROUP_RATE-1:0][INDEX_W-1:0] o_inc_index,
-  output logic        [GROUP_RATE-1:0][  SYN_W-1:0] o_inc,
+  output logic        [GROUP_RATE-1:0]                 o_inc_valid,
+  output lane_t       [GROUP_RATE-1:0]                 o_inc_lane,
+  output logic        [GROUP_RATE-1:0][   INDEX_W-1:0] o_inc_index,
+  output logic        [GROUP_RATE-1:0][     SYN_W-1:0] o_inc,
   // Lane activity
-  output logic        [           1:0]              o_busy
+  output logic        [           1:0]                 o_busy
 );
 
   localparam int RATE = GROUP_RATE;
@@ -206,45 +207,29 @@ module zf_xupd_group
     logic [INDEX_W-1:0] index;
   } head_t;
 
-  logic   [LEVEL_W-1:0]             behind;
-  logic   [   RATE-1:0]             stored_behind;
-  logic   [  ITEMS-1:0][TAKE_W-1:0] ahead;
-  entry_t [   RATE-1:0]             pick;
-  entry_t [   RATE-1:0]             head_nxt;
-  head_t  [   RATE-1:0]             head_r;
-
-  function automatic logic [TAKE_W-1:0] add_capped(logic [TAKE_W-1:0] a, logic [TAKE_W-1:0] b);
-    logic [TAKE_W:0] sum;
-    sum = (TAKE_W + 1)'(a) + (TAKE_W + 1)'(b);
-    return (sum > (TAKE_W + 1)'(RATE)) ? TAKE_W'(RATE) : TAKE_W'(sum);
-  endfunction
-
-  // Crossings ahead of each slot, counted up to RATE. The power tables
-  // follow the pick in the same cycle, so the pick uses this short count
-  // rather than the full rank.
-  always_comb begin
-    logic [ITEMS-1:0][TAKE_W-1:0] count;
-    for (int x = 0; x < ITEMS; x++) begin
-      count[x] = TAKE_W'(match[x]);
-    end
-    for (int s = 0; s < STEPS; s++) begin
-      for (int x = ITEMS - 1; x >= (1 << s); x--) begin
-        count[x] = add_capped(count[x], count[x-(1<<s)]);
-      end
-    end
-    ahead[0] = '0;
-    for (int x = 1; x < ITEMS; x++) begin
-      ahead[x] = count[x-1];
-    end
-  end
+  logic   [LEVEL_W-1:0] behind;
+  logic   [   RATE-1:0] stored_behind;
+  logic   [  ITEMS-1:0] own_group;
+  entry_t [   RATE-1:0] pick;
+  entry_t [   RATE-1:0] head_nxt;
+  head_t  [   RATE-1:0] head_r;
 
   assign behind = level_r - LEVEL_W'(take);
 
+  // The front end flags each crossing with its rank within its group, up
+  // to RATE, from registers. Only the group compare is left here.
   always_comb begin
+    for (int x = 0; x < ITEMS; x++) begin
+      if (OUTER_BANK) begin
+        own_group[x] = (i_cross_item[x].target[2:0] == 3'(GROUP));
+      end else begin
+        own_group[x] = (i_cross_item[x].target[7:5] == 3'(GROUP));
+      end
+    end
     for (int r = 0; r < RATE; r++) begin
       pick[r] = '0;
       for (int x = 0; x < ITEMS; x++) begin
-        if (match[x] && (ahead[x] == TAKE_W'(r))) pick[r] = pick[r] | item[x];
+        if (i_cross_head[x][r] && own_group[x]) pick[r] = pick[r] | item[x];
       end
     end
   end
