@@ -1155,7 +1155,7 @@ which every single-port macro without a write mask needs. The zf_xupd rows
 estimate the flip path of section 9 without flip stores. The RTL still keeps
 flip stores of 320 inner and 128 outer positions (section 9.2) and takes the
 count rules on four decodes a cycle as two pairs, and it synthesizes to
-205,454 cells. Its breakdown by structure is given in the zf_xupd unit
+205,167 cells. Its breakdown by structure is given in the zf_xupd unit
 documentation. The synthesized figures of each unit and of the full-size design
 are given in the README with the make target that measured them.
 
@@ -1175,7 +1175,7 @@ alone and in place (``make synth``, macros excluded).
    zf_sched         154,675     155,977     +1,302
    zf_inner         46,929      47,773      +844
    zf_outer         232,821     257,323     +24,502
-   zf_xupd          205,454     205,365     -89
+   zf_xupd          205,167     204,695     -472
    zf_bufctl        28,784      28,818      +34
    zf_rx_out        6,582       6,767       +185
    zf_regs          556         574         +18
@@ -1184,7 +1184,10 @@ alone and in place (``make synth``, macros excluded).
    Total            816,619     848,262     +31,643
    ===============  ==========  ==========  ==========
 
-None of the difference is structure that the unit runs leave out. zf_top
+The zf_xupd row comes from a later pair of runs than the other rows and the
+totals, after the head stage and the flip path of zf_xupd were reworked
+(zf_xupd unit documentation, section 6.3). None of the difference is
+structure that the unit runs leave out. zf_top
 itself holds 14 cells (the uncorrectable event and the gate of the Chien
 deferral count) and no register, and no pipeline register sits between the
 units. The wrappers are instantiated inside the units and are counted there in

@@ -43,10 +43,11 @@ The unit is split into the modules of the next table.
    ======================  ==========================================================
    Module                  Content
    ======================  ==========================================================
-   zf_xupd                 Lane placement, group ports, flip choice and flip port
-                           registers, counters, busy
+   zf_xupd                 Lane placement, group ports, flip choice, flip port
+                           and spare registers, counters, busy
    zf_xupd_front           Map pipeline, class, round, group and cap rooms and the
-                           in-order check, clears, crossing powers, flip store
+                           in-order check, clears, crossing powers, head flags,
+                           flip store and head macro registers
    zf_xupd_group           FIFO, head copies, power units, joins and port registers
                            of one group
    zf_xupd_map             Position to row bit, class, piece row and crossing
@@ -105,7 +106,8 @@ an input register, because both decoders drive them from registers.
 A flip is taken in a cycle in which ``o_flip_valid`` and ``i_flip_ready`` of
 its port are high. ``o_flip_valid`` and ``o_flip`` come from registers, and a
 flip stays on its port unchanged until it is taken. ``i_flip_ready`` may depend
-on ``o_flip`` of the same cycle. ``o_out_inc`` and ``o_in_inc`` come from
+on ``o_flip`` of the same cycle, and it drives only the port and spare
+registers of its port (section 3.5). ``o_out_inc`` and ``o_in_inc`` come from
 the port registers through one XOR, which adds the second power of a joined
 pair to the first (section 3.4), and the other increment outputs come from
 registers. Port ``g`` carries only codewords of group ``g``, on ``GROUP_RATE`` = 2
@@ -131,7 +133,8 @@ Cycle 0 is the cycle in which a result is at the input ports.
    2      Placement in the store, position counts by decode
    3      Class, group and cap loads of each decode, in-order check against
           the lane's rooms, rooms written back. Power ``a^d`` of every
-          crossing
+          crossing. Head flags and store offsets for every pattern of
+          earlier acceptances
    4      Clears out. Accepted positions written to the flip store and the
           crossings to the FIFOs of their groups, head copies, and the
           cube and squares of each head power
@@ -168,7 +171,10 @@ half still belongs to the old half.
 An inner payload position (codeword ``c``, degree ``D >= 40``) gives
 ``q = 995 - D`` and the stream index ``n`` as the concatenation of ``q`` and
 ``(c - q) mod 256``. The block row is the number of multiples of 30,592 from
-30,592 to 214,144 that ``n`` reaches, and ``p = n - 30592 r``. An inner parity
+30,592 to 214,144 that ``n`` reaches, and ``p = n - 30592 r``. Every row
+boundary has a low byte of 0 or 128, so the row and the bits of ``p`` above
+bit 7 are formed from ``q`` alone, and bit 7 of ``(c - q) mod 256``, which
+waits for the codeword, only selects between them at the end. An inner parity
 position takes ``r = c div 32`` as a bit slice and
 ``p = 31360 + 40 (c mod 32) + 39 - D``. An outer position (codeword ``J``,
 degree ``d``) takes ``r = J div 8`` and ``p`` as the concatenation of
@@ -259,10 +265,22 @@ of their own. Their powers go straight into the power units, whose
 registers take the place of the power copies. After the pops of a
 cycle, copy ``k`` takes the entry ``k`` places behind the new head, which is
 the stored entry while the ring holds one and otherwise the crossing of the
-cycle with the matching rank. That crossing is found from a count of earlier
-crossings that stops at two, and the choice between the two sources depends
-only on the level of the ring, so the pick and the table reads fit one
-cycle.
+cycle with the matching rank. The choice between the two sources depends
+only on the level of the ring.
+
+The rank of a crossing among the accepted crossings of its group, counted up
+to ``GROUP_RATE``, comes from the front end as a head flag per rank
+(``o_cross_head``). The rank depends on which earlier decodes of the result
+are accepted, which is known only at the end of the check stage. The front
+end therefore counts it in the check stage for every pattern of earlier
+acceptances (one for the first decode, two, four and eight for the others)
+from the registered groups and item flags, and registers all of them. In the
+head stage the registered acceptances pick one pattern for each crossing.
+A group port ANDs the flag with its own group compare and picks the power
+with an AND-OR over the crossings, so the cube and the squares of the head
+stage follow registers through a few gate levels, and the end of the
+in-order chain carries no extra load. ``a_cross_head`` checks every flag
+against a count over the accepted crossings.
 
 Any sub-port can carry any codeword of the group, but the sub-ports of one
 cycle must name distinct codewords of a lane, because a bank takes one
@@ -297,17 +315,33 @@ pointer in decode order, sit in distinct banks. The inner store has
 correction cap) and the outer store 16 rows. The pointers count positions
 modulo twice the store size, so a row count that is not a power of two wraps
 with one compare and subtract. Each bank also keeps its head row within the
-store, so the head is read by that row alone and never past the end.
+store, so the head is read by that row alone and never past the end. The
+offset of each decode behind the write pointer is summed in the check stage
+for every pattern of earlier acceptances, and the registered acceptances
+pick one, so the slot of a position is one select and one short add behind
+registers.
 
 The candidates are the oldest flips of the eight outer banks and of the eight
-inner banks, and bank ``b`` of either front end drives flip port ``b`` once
-the port register is free or taken in the cycle. A candidate waits while any
-port register names its macro. An outer candidate goes unless an earlier
-outer candidate names the same macro. An inner candidate goes if the outer
-candidate of its bank does not, and no outer candidate that goes and no
-earlier inner candidate whose port is free names the same macro. A flip
-leaves through the port register one cycle after its choice and stays there
-until it is taken.
+inner banks, and bank ``b`` of either front end drives flip port ``b`` while
+the port holds at most one flip. Each port has a port register, which drives
+``o_flip``, and a spare register behind it. A candidate waits while any port
+register or spare register names its macro. An outer candidate goes unless
+an earlier free outer candidate names the same macro. An inner candidate goes
+if the outer candidate of its bank is not free, and no free outer candidate
+and no earlier free inner candidate names the same macro. An outer
+candidate held back by an earlier one of its macro thus keeps its port and
+its macro from the inner candidates for one cycle.
+
+A chosen flip enters the port register when the port is empty or its flip
+is taken in the cycle, and the spare register otherwise. The spare moves up
+when the port register is taken. With ``i_flip_ready`` high, a flip leaves
+one cycle after its choice, as it did without the spare. The choice reads
+registers only, so ``i_flip_ready`` reaches neither the macro compares nor
+the head pointers of the stores. Each bank of a store also keeps the macro
+of its head in a register of its own, which follows the row that the head
+has after the take and the writes of the cycle. The macro compares of the
+choice start from these registers rather than from the read of the store.
+``a_head_macro`` checks the register against the store.
 
 3.6 Flip buffers per engine
 ---------------------------
@@ -374,9 +408,9 @@ The results of the two unit testbenches are listed in the next table, from
    The same, spread over the group's codewords           11 cycles (12 writes)
    Cycles with both sub-ports of a group written, unit   352 outer bank,
    testbench                                             156 inner bank
-   Inner flip store peak, unit testbench                 138
+   Inner flip store peak, unit testbench                 142
    Outer flip store peak, unit testbench                 45
-   Longest half start to both lanes idle, flips          154 cycles
+   Longest half start to both lanes idle, flips          161 cycles
    included, model-driven testbench
    ====================================================  ========================
 
@@ -401,6 +435,12 @@ The concurrent assertions are listed in the next table.
    a_count_by_decode        zf_xupd_front   Accepted positions counted by decode
                                             equal the accepted item bits
    a_taken_head             zf_xupd_front   Flips are taken from valid heads only
+   a_head_macro             zf_xupd_front   The macro register of a valid head
+                                            equals the macro of the head entry
+   a_cross_head             zf_xupd_front   Each head flag marks an accepted
+                                            crossing with exactly that many
+                                            accepted crossings of its group
+                                            ahead of it
    a_fifo_bound             zf_xupd_group   A group FIFO never holds more than its
                                             budget
    a_valid_count            zf_xupd_group   Entry valid bits agree with the level
@@ -424,6 +464,8 @@ The concurrent assertions are listed in the next table.
                                             ``i_out_done``
    a_flip_store_fill        zf_xupd         Flip store fill within its size
    a_flip_distinct          zf_xupd         Flip ports name distinct macros
+   a_spare_behind           zf_xupd         A spare flip waits only behind a flip
+                                            on its port
    a_flip_held              zf_xupd         A flip stays on its port until taken
    =======================  ==============  ============================================
 
@@ -571,15 +613,89 @@ apart. The crossing powers (zf_xupd_alpha) are counted in the front ends.
    Total                                                 205,048      197,385
    ====================================================  ===========  ===========
 
-The flat build (``make SYNTH_THREADS=2 build/synth/zf_xupd/synth.log``) now
-gives 199,202 cells and 26,074 registers. Its worst slack with an ideal clock
-is +60 ps, on the path from the result inputs into the first map stage of
-the inner front. With an ideal clock the head stage of the power units has
+The flat build (``make SYNTH_THREADS=2 build/synth/zf_xupd/synth.log``) then
+gave 199,202 cells and 26,074 registers. Its worst slack with an ideal clock
+was +60 ps, on the path from the result inputs into the first map stage of
+the inner front. With an ideal clock the head stage of the power units had
 83 ps to spare and the increment stage more than 470 ps. By the layout
-estimate of synthesis the clock is met with 3 ps to spare, and the latest
-path runs from a crossing of the inner front through the head-copy pick, the
+estimate of synthesis the clock was met with 3 ps to spare, and the latest
+path ran from a crossing of the inner front through the head-copy pick, the
 cube and the squares into the ``b^12`` register of a power unit. Synthesis trades any spare time for area, so the layout
 estimate stays within a few picoseconds of zero in every build.
+
+6.3 Timing in place
+-------------------
+
+In the full-size run (``make SYNTH_THREADS=2 build/synth/zf_top/synth.log``,
+every unit kept in place) the build of section 6.2 gave -221 ps with an
+ideal clock, on about twenty ``beta12_r`` endpoints of the outer-bank power
+units. The path ran from the accepted-position register of the inner front
+(``pend_item_r``, 90 loads) through the group match, the count of crossings
+ahead, the head-copy pick, the cube and two squares. A unit in place loses
+up to about 300 ps against the same unit alone, so every stage needs about
+that much spare time alone. The latencies stay as they are
+(``XUPD_INC_LATENCY`` and ``XUPD_FLIP_LATENCY`` = 6), so the work moved to
+stages that had time. The structures that were weighed are listed in the
+next table with their estimate by structure, counted as in section 6.2,
+with about five cells for each bit of a ring entry that a crossing can write.
+
+.. table:: Structures for the head stage and the flip path
+
+   ============================================  ===========  ==================
+   Structure                                     Estimate     Result
+   ============================================  ===========  ==================
+   ``b^3`` carried beside ``b`` from the front   +17,000      Not built
+   ends (24 cubes in the check stage, ring
+   entries and head picks 12 or 10 bits wider)
+   Head copy registered a cycle ahead of the     None         Not built, needs
+   power registers                                            a latency of 7
+   Head flags by acceptance pattern (section     +500         +1,564
+   3.4), in place of the count of crossings
+   ahead in every port
+   ``b^12`` as the product of ``b^4`` and        +4,800       +5,364, head stage
+   ``b^8``, beside the cube                                   -28 ps, not kept
+   Head macro registers (section 3.5)            +1,200       about +1,700
+   Spare register per flip port, flip choice     +900         about +1,600
+   from registers only
+   Inner row of the map from the column alone    +300         +578
+   (section 3.2)
+   Store offsets by acceptance pattern           +250         +253
+   ============================================  ===========  ==================
+
+The results are the differences between successive flat builds, so each
+carries the spread of synthesis (tens of cells). The head flags cost more
+than estimated because the group ports kept most of the count logic, which
+the ring writes still need. The flat build
+(``make SYNTH_THREADS=2 build/synth/zf_xupd/synth.log``) now gives 205,167
+cells and 26,492 registers, 5,965 more than before, against a budget of
+about 4,000. The cells by module of section 6.2 were not rebuilt. Its slack with an ideal clock is given in the next table, with
+the full-size run beside it (848,384 cells, zf_xupd 204,695 cells in place).
+
+.. table:: Slack with an ideal clock
+
+   ===========================================  =========  =========  =========
+   Path                                         Before,    Alone      In place
+                                                in place
+   ===========================================  =========  =========  =========
+   Inner map, result inputs to first stage      n/a        +135       >= +22
+   Head stage, front end to ``beta12_r``        -221       +146       -44
+   Ring writes of the outer-bank ports          n/a        +191       >= +22
+   Flip store writes and head macro registers   -181       >= +203    >= +22
+   Flip choice, head to head pointer            -105       >= +203    >= +22
+   ===========================================  =========  =========  =========
+
+A figure given as a bound is that of the last of the 20 worst endpoints
+that the report lists, which the path is not among. The "before" figures
+of the flip paths come from intermediate full-size builds of this rework,
+in which they had become the worst paths of the unit. By the layout
+estimate of synthesis the unit alone meets the clock with 12 ps to spare.
+
+In place, seven ``beta12_r`` endpoints of the outer-bank power units remain
+below zero (-44 to -12 ps), from the crossing powers of the inner front
+(``pend_power_r``) through the pick and the cube. The path from zf_bufctl
+into the flip registers and head pointers is not among the 20 worst
+endpoints. The ready inputs no longer reach the flip choice, so that path
+ends at the port and spare registers of its own port.
 
 7. Verification
 ===============

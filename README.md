@@ -76,18 +76,21 @@ specification.
 | zf_sched | 154,675 | 94,000 | +80 | +41 |
 | zf_inner | 46,929 | 47,000 | +11 | +27 |
 | zf_outer | 232,821 | 135,000 | +146 | +61 |
-| zf_xupd | 199,202 | 40,000 | +60 | +3 |
+| zf_xupd | 205,167 | 40,000 | +135 | +12 |
 | zf_bufctl | 28,784 | 20,000 | +273 | +223 |
 | zf_rx_out and zf_regs | 7,138 | 7,000 | +367 | +426 |
 | zf_tx | 58,237 | 40,000 | +617 | +335 |
-| Sum of units | 810,367 | 445,000 | | |
+| Sum of units | 816,332 | 445,000 | | |
 | Top level and wrappers | 31,643 | 4,000 | | |
 | zf_top, full size | 848,262 | 450,000 | -72 | +24 |
 
 The full-size design is synthesized with every unit kept in place. Its count
 less the sum of the units synthesized alone is given as the top level and
 wrappers. The full-size row and the top-level row are from the run before
-the rework of the zf_xupd power units. zf_top itself holds 14 cells, and most
+the rework of the zf_xupd power units, and the top-level row is taken
+against the sum of that run (810,367). The zf_xupd row and the sum of units
+are from the later rework of its head stage and flip path. zf_top itself
+holds 14 cells, and most
 of the difference is zf_outer, which maps to 257,323 cells in place
 (specification 14.2). The full-size design's worst paths with an ideal clock
 lie in zf_inner and zf_xupd, and zf_outer has +83 ps in place.
@@ -97,7 +100,7 @@ the limit of 1.1 Mbit.
 
 With the constraints that the layout uses, `make synth` gives zero or
 positive slack with an ideal clock for zf_rx_align (+889 ps), zf_rx_map
-(+296 ps), zf_inner (+11 ps), zf_xupd (+60 ps), zf_tx (+617 ps), zf_rx_out
+(+296 ps), zf_inner (+11 ps), zf_xupd (+135 ps), zf_tx (+617 ps), zf_rx_out
 (+367 ps) and zf_regs (+611 ps).
 
 The layout runs unit by unit. Each unit is synthesized alone and taken from
@@ -243,7 +246,7 @@ section 6).
   - zf_outer (232,821 against 135,000): four Chien engines of 128 positions
     and the four-path key-equation solver, which the lane bound needs at
     their rates.
-  - zf_xupd (205,454 against 40,000): the flip stores of 320 inner and 128
+  - zf_xupd (205,167 against 40,000): the flip stores of 320 inner and 128
     outer positions, the count rules of four decodes a cycle taken as two
     pairs, the group FIFOs and the 32 power units of two writes a port.
   - zf_bufctl (28,784 against 20,000): the stream path and the write path of
@@ -255,16 +258,18 @@ section 6).
     synthesis builds the XOR terms of its Chien engines and solver from
     two-input cells whenever the unit is kept as a module of its own (zf_outer
     microarchitecture, section 11.4).
-- Timing in `make synth` misses in two places with an ideal clock. zf_xupd
-  shows -41 ps (+7 ps by the layout estimate) from the power tables through
-  the two products of a power unit and the join of two sub-ports into the
-  port register. The full-size design shows -72 ps (+24 ps by the layout
-  estimate). Its worst paths with an ideal clock lie in zf_inner (-72 ps,
-  from the stage 1 denominator into the stage 2 degree register of a root
-  stage) and in zf_xupd (-67 ps in an outer group port from a power unit into
-  the increment register, and -45 ps from zf_bufctl into the flip register).
-  zf_inner meets the clock alone (+11 ps). Every other unit is at zero or
-  positive slack.
+- Timing in `make synth` misses with an ideal clock in the full-size design.
+  The full-size row of the table shows -72 ps (+24 ps by the layout
+  estimate), with its worst paths in zf_inner (-72 ps, from the stage 1
+  denominator into the stage 2 degree register of a root stage) and in
+  zf_xupd. A later full-size run, after the rework of the head stage and the
+  flip path of zf_xupd, gave 848,384 cells and -189 ps (+16 ps by the layout
+  estimate). In that run zf_xupd shows -44 to -12 ps on seven endpoints, from
+  the crossing powers of the inner front through the head-copy pick and the
+  cube into the b^12 registers of outer-bank power units (zf_xupd
+  microarchitecture, section 6.3), zf_rx_out -189 ps into `o_saturated` and
+  zf_inner -13 ps. zf_xupd and zf_inner meet the clock alone (+135 ps and
+  +11 ps). Every other unit is at zero or positive slack.
 - The layout (`make pnr`) of zf_sched misses hold by 506 ps at the slow
   corner and 265 ps at the fast one, and setup by 19 ps at the slow corner,
   from the clock insertion delay through the bank clock gates in a core that
