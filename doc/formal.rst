@@ -397,8 +397,8 @@ result at its input, free in every cycle, and assume only what the group
 budget provides: the crossings owed to the port and those arriving never pass
 its FIFO depth. The harness forms the head flags of the crossings (the rank
 of each valid crossing within its group, up to two) from the same inputs, as
-the front ends do. Whether the front ends form them right is checked by
-``a_cross_head`` in simulation and by the proofs of the whole unit.
+the front ends do. That the front ends form them the same way is checked
+by ``a_cross_head`` in simulation only.
 ``zf_xupd_group_props`` then proves that nothing leaves that
 is not owed, that a crossing picked by a free input leaves exactly once,
 after the crossings ahead of it, with its own lane and codeword, that every
