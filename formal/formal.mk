@@ -1,6 +1,6 @@
 # ============================================================================
 # formal.mk
-# Proofs of zf_sched and zf_xupd
+# Proofs of zf_sched, zf_xupd and zf_bufctl
 # ============================================================================
 
 # Each proof is an sby file and one of its tasks. A proof passes only when
@@ -27,6 +27,7 @@ FORMAL_TIMEOUT_sched_lane_bound      ?= 1800
 formal_record_limit = $(shell echo $$(( $(or $(FORMAL_TIMEOUT_$(1)),$(FORMAL_TIMEOUT)) + 60 )))
 
 FORMAL_SCHED_RTL := rtl/zf_pkg.sv rtl/zf_sched_lane.sv rtl/zf_sched_ctrl.sv rtl/zf_sched.sv
+FORMAL_BUFCTL_RTL := rtl/zf_pkg.sv rtl/zf_flip_engine.sv rtl/zf_bufctl.sv
 FORMAL_XUPD_RTL  := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_gf_pow_pkg.sv rtl/zf_xupd_map.sv \
                     rtl/zf_xupd_front.sv rtl/zf_xupd_group.sv \
                     rtl/zf_xupd_power12.sv rtl/zf_xupd_power10.sv rtl/zf_xupd.sv
@@ -64,6 +65,9 @@ FORMAL_PROOFS := \
   xupd_drain:formal/zf_xupd_updates.sby:drain \
   xupd_updates:formal/zf_xupd_updates.sby:full \
   xupd_updates_short:formal/zf_xupd_updates.sby:full_short \
+  bufctl_queue_7:formal/zf_bufctl_flip.sby:queue_7 \
+  bufctl_queue_6:formal/zf_bufctl_flip.sby:queue_6 \
+  bufctl_port_wait:formal/zf_bufctl_flip.sby:port_wait \
   sched_window:formal/zf_sched_window.sby:window \
   sched_window_full:formal/zf_sched_window.sby:full \
   sched_outer_contract:formal/zf_sched_window.sby:late \
@@ -114,12 +118,14 @@ $(addprefix formal-,$(FORMAL_NAMES)): formal-%: $(FORMAL_STAMP)
 
 # The copies are written once, before any proof reads them, so proofs that
 # run in parallel never see a file being written.
-$(FORMAL_STAMP): $(sort $(FORMAL_SCHED_RTL) $(FORMAL_XUPD_RTL)) formal/strip_sva.py formal/formal.mk
+$(FORMAL_STAMP): $(sort $(FORMAL_SCHED_RTL) $(FORMAL_XUPD_RTL) $(FORMAL_BUFCTL_RTL)) formal/strip_sva.py \
+                 formal/formal.mk
 	@$(MAKE) --no-print-directory formal-sources
 	@touch $@
 
 formal-sources:
-	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip $(sort $(FORMAL_SCHED_RTL) $(FORMAL_XUPD_RTL)) > /dev/null
+	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip \
+	  $(sort $(FORMAL_SCHED_RTL) $(FORMAL_XUPD_RTL) $(FORMAL_BUFCTL_RTL)) > /dev/null
 	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip_contract $(FORMAL_CONTRACT_SET) $(FORMAL_SCHED_RTL) > /dev/null
 	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip_full $(FORMAL_FULL_SET) $(FORMAL_SCHED_RTL) > /dev/null
 	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip_small $(FORMAL_SMALL_SET) $(FORMAL_SCHED_RTL) > /dev/null
