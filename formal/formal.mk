@@ -39,6 +39,17 @@ FORMAL_XUPD_RTL  := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_gf_pow_pkg.sv rtl/zf
 FORMAL_XUPD_SMALL_SET := --set IN_QUEUE_ROWS=4 --set OUT_QUEUE_ROWS=2 --set GROUP_BUDGET_IN=4 \
                          --set GROUP_BUDGET_OUT=3 --set RX_MACROS=4
 
+# Flip stores with two banks, so that a bank sees what a bank of the full
+# store sees: the inner one at a quarter of the time scale (inner cap of 10,
+# so 10 rows, and two decodes a result), the outer one at the full time
+# scale with its 16 rows. One macro class and one update group keep the
+# rooms of the count rules small.
+FORMAL_STORE_INNER_SET := --set FLIP_PORTS=2 --set INNER_CAP=10 --set INNER_ENGINES=2 \
+                          --set RX_MACROS=1 --set UPD_GROUPS=1
+FORMAL_STORE_OUTER_SET := --set FLIP_PORTS=2 --set RX_MACROS=1 --set UPD_GROUPS=1
+FORMAL_STORE_RTL       := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_gf_pow_pkg.sv rtl/zf_xupd_map.sv \
+                          rtl/zf_xupd_front.sv
+
 # Reduced scheduler sizes: 4 inner and 4 outer codewords in one update group,
 # one read of each, an inner latency of 1 and a 10-word slot, which leaves the
 # same kind of slack as the full slot budget. Both half bounds are the slot
@@ -65,6 +76,9 @@ FORMAL_PROOFS := \
   xupd_drain:formal/zf_xupd_updates.sby:drain \
   xupd_updates:formal/zf_xupd_updates.sby:full \
   xupd_updates_short:formal/zf_xupd_updates.sby:full_short \
+  xupd_store_inner:formal/zf_xupd_store.sby:inner \
+  xupd_store_inner_fill:formal/zf_xupd_store.sby:inner_fill \
+  xupd_store_outer:formal/zf_xupd_store.sby:outer \
   bufctl_queue_7:formal/zf_bufctl_flip.sby:queue_7 \
   bufctl_queue_6:formal/zf_bufctl_flip.sby:queue_6 \
   bufctl_port_wait:formal/zf_bufctl_flip.sby:port_wait \
@@ -130,3 +144,7 @@ formal-sources:
 	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip_full $(FORMAL_FULL_SET) $(FORMAL_SCHED_RTL) > /dev/null
 	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip_small $(FORMAL_SMALL_SET) $(FORMAL_SCHED_RTL) > /dev/null
 	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip_xupd_small $(FORMAL_XUPD_SMALL_SET) $(FORMAL_XUPD_RTL) > /dev/null
+	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip_xupd_store_inner $(FORMAL_STORE_INNER_SET) \
+	  $(FORMAL_STORE_RTL) > /dev/null
+	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip_xupd_store_outer $(FORMAL_STORE_OUTER_SET) \
+	  $(FORMAL_STORE_RTL) > /dev/null

@@ -21,4 +21,6 @@ formal/zf_xupd_props.sv
 formal/zf_xupd_bind.sv
 formal/zf_xupd_group_props.sv
 formal/zf_xupd_group_bind.sv
+formal/zf_xupd_store_props.sv
+formal/zf_xupd_store_bind.sv
 dv/unit/zf_formal_sva/tb_zf_formal_sva.sv

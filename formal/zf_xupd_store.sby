@@ -1,0 +1,68 @@
+# ============================================================================
+# zf_xupd_store.sby
+# Flip store overwrite proof of the front ends
+# ============================================================================
+
+# Task inner proves the inner store by k-induction at a quarter of the time
+# scale with two banks, and inner_fill shows that a bank of it reaches 7 of
+# its 10 rows. Task outer checks the outer store with two banks at the full
+# time scale to a depth of 150 cycles. Section 4.2 of the formal proofs page
+# gives the sizes and the rules.
+
+[tasks]
+inner in_front
+inner_fill in_front
+outer out_front
+
+[options]
+inner: mode prove
+inner: depth 8
+inner_fill: mode cover
+inner_fill: depth 50
+outer: mode bmc
+outer: depth 150
+
+[engines]
+inner: smtbmc yices
+inner_fill: smtbmc yices
+outer: abc bmc3
+
+[script]
+in_front: read_slang -DZF_FORMAL -DSYNTHESIS -f sources.f --top zf_xupd_store_fv_top -G OUTER=0 -G SLOT=34 -G FIRST=4 -G LAST=21 -G GAP=2 -G TAKE=6 -G FILL=7
+out_front: read_slang -DZF_FORMAL -DSYNTHESIS -f sources.f --top zf_xupd_store_fv_top -G OUTER=1 -G SLOT=136 -G FIRST=20 -G LAST=130 -G GAP=4 -G TAKE=4 -G HALF_DECODES=16 -G CHIEN=4 -G CHIEN_FIRST=34 -G ROUND=31
+hierarchy -top zf_xupd_store_fv_top
+setundef -undriven -anyseq
+prep -top zf_xupd_store_fv_top
+flatten
+opt -fast
+
+[file sources.f]
+in_front: store_inner/zf_pkg.sv
+in_front: store_inner/zf_xupd_pkg.sv
+in_front: store_inner/zf_gf_pow_pkg.sv
+in_front: store_inner/zf_xupd_map.sv
+in_front: store_inner/zf_xupd_front.sv
+out_front: store_outer/zf_pkg.sv
+out_front: store_outer/zf_xupd_pkg.sv
+out_front: store_outer/zf_gf_pow_pkg.sv
+out_front: store_outer/zf_xupd_map.sv
+out_front: store_outer/zf_xupd_front.sv
+zf_xupd_store_props.sv
+zf_xupd_store_bind.sv
+zf_xupd_store_fv_top.sv
+
+[files]
+in_front: store_inner/zf_pkg.sv build/formal/strip_xupd_store_inner/zf_pkg.sv
+in_front: store_inner/zf_xupd_pkg.sv build/formal/strip_xupd_store_inner/zf_xupd_pkg.sv
+in_front: store_inner/zf_gf_pow_pkg.sv build/formal/strip_xupd_store_inner/zf_gf_pow_pkg.sv
+in_front: store_inner/zf_xupd_map.sv build/formal/strip_xupd_store_inner/zf_xupd_map.sv
+in_front: store_inner/zf_xupd_front.sv build/formal/strip_xupd_store_inner/zf_xupd_front.sv
+out_front: store_outer/zf_pkg.sv build/formal/strip_xupd_store_outer/zf_pkg.sv
+out_front: store_outer/zf_xupd_pkg.sv build/formal/strip_xupd_store_outer/zf_xupd_pkg.sv
+out_front: store_outer/zf_gf_pow_pkg.sv build/formal/strip_xupd_store_outer/zf_gf_pow_pkg.sv
+out_front: store_outer/zf_xupd_map.sv build/formal/strip_xupd_store_outer/zf_xupd_map.sv
+out_front: store_outer/zf_xupd_front.sv build/formal/strip_xupd_store_outer/zf_xupd_front.sv
+formal/zf_fv_macros.svh
+formal/zf_xupd_store_props.sv
+formal/zf_xupd_store_bind.sv
+formal/zf_xupd_store_fv_top.sv
