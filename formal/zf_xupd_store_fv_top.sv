@@ -18,6 +18,7 @@ module zf_xupd_store_fv_top
   parameter  int CHIEN_FIRST  = 34,   // first of those, cycles after the boundary
   parameter  int ROUND        = 31,   // cycles from one of those to the next
   parameter  int FILL         = 1,    // rows that a bank is shown to reach
+  parameter  int CARRY        = 0,    // with a slot step, rows owed at a boundary
   localparam int DECODES      = OUTER ? 1 : INNER_ENGINES,
   localparam int POSITIONS    = OUTER ? OUT_POS : IN_POS,
   localparam int POS_W        = OUTER ? $bits(out_deg_t) : $bits(in_deg_t),
@@ -51,13 +52,17 @@ module zf_xupd_store_fv_top
   // ==========================================================================
 
   // Reset is asserted in the first cycle only. A later reset empties the
-  // store, so it can only help.
+  // store, so it can only help. With CARRY set, the check is a slot step
+  // instead: there is no reset, and the first cycle is a boundary at which
+  // each bank owes at most CARRY rows, with no half open, the front end
+  // empty and the pointers in range. Every other register starts free.
   logic started_r = 1'b0;
 
   always_ff @(posedge i_clk) started_r <= 1'b1;
 
   always_comb begin
-    assume (i_rst_n == started_r);
+    if (CARRY == 0) assume (i_rst_n == started_r);
+    else assume (i_rst_n);
   end
 
   // ==========================================================================
@@ -149,7 +154,10 @@ module zf_xupd_store_fv_top
   // HALF_DECODES decodes, of which at most CHIEN have four or more
   // positions. Those are the Chien decodes, which follow every closed-form
   // decode of the half, and the k-th of them comes no earlier than
-  // CHIEN_FIRST + k ROUND cycles after the boundary. Closed-form decodes
+  // CHIEN_FIRST + k ROUND cycles after the boundary. Rounds search one after
+  // the other, so a Chien decode comes ROUND cycles after the one before it
+  // unless the closed-form decodes held both, in which case it follows them
+  // within a slot of GAP cycles for each Chien decode. Closed-form decodes
   // take one slot of GAP cycles each from FIRST on, and a slot without a
   // decode is a rejected locator, so the slots up to the last closed-form
   // decode and the Chien decodes together take at most one codeword each.
@@ -157,6 +165,8 @@ module zf_xupd_store_fv_top
   logic   [COUNT_W-1:0] decodes_r;
   logic   [COUNT_W-1:0] closed_slots_r;
   logic   [COUNT_W-1:0] slots_now;
+  logic   [ SLOT_W-1:0] closed_end_r;
+  logic   [ SLOT_W-1:0] chien_time_r;
   logic   [COUNT_W-1:0] chien_r;
   logic                 chien_now;
 
@@ -169,6 +179,8 @@ module zf_xupd_store_fv_top
       decodes_r      <= '0;
       chien_r        <= '0;
       closed_slots_r <= '0;
+      closed_end_r   <= SLOT_W'(FIRST);
+      chien_time_r   <= '0;
     end else begin
       if (i_valid) since_result_r <= GAP_W'(1);
       else if (since_result_r != GAP_W'(GAP)) since_result_r <= since_result_r + 1'b1;
@@ -176,10 +188,13 @@ module zf_xupd_store_fv_top
         decodes_r      <= '0;
         chien_r        <= '0;
         closed_slots_r <= '0;
+        closed_end_r   <= SLOT_W'(FIRST);
       end else if (i_valid) begin
         decodes_r <= decodes_r + 1'b1;
         chien_r   <= chien_r + COUNT_W'(chien_now);
         if (!chien_now) closed_slots_r <= slots_now;
+        if (!chien_now) closed_end_r <= slot_r;
+        if (chien_now) chien_time_r <= slot_r;
       end
     end
   end
@@ -199,6 +214,10 @@ module zf_xupd_store_fv_top
             assume (chien_r < COUNT_W'(CHIEN));
             assume (int'(slot_r) >= CHIEN_FIRST + ROUND * int'(chien_r));
             assume (int'(closed_slots_r) + int'(chien_r) < HALF_DECODES);
+            if (chien_r != '0) begin
+              assume ((int'(slot_r) >= int'(chien_time_r) + ROUND) ||
+                      (int'(slot_r) <= int'(closed_end_r) + GAP * (int'(chien_r) + 1)));
+            end
           end else begin
             assume (chien_r == '0);
             assume (int'(slots_now) <= HALF_DECODES);
@@ -269,6 +288,28 @@ module zf_xupd_store_fv_top
       l_slot : assert (int'(slot_r) < SLOT);
       l_write : assert (int'(u_front.write_r) < 2 * BANKS * ROWS);
       l_drained : assert ((slot_r <= SLOT_W'(LAST_WRITE)) || (in_flight == '0));
+    end
+  end
+
+  if (CARRY != 0) begin : g_step
+    always_comb begin
+      if (!started_r) begin
+        assume ((slot_r == '0) && !open_r && !u_front.ctx1_r.valid && !u_front.ctx2_r.valid);
+        assume (!u_front.ctx3_r.valid && !u_front.pend_valid_r && (u_front.pend_accept_r == '0));
+        assume (int'(u_front.write_r) < 2 * BANKS * ROWS);
+        for (int bank = 0; bank < BANKS; bank++) begin
+          assume (int'(u_front.flip_row_r[bank]) < 2 * ROWS);
+          assume (owed[bank] <= OWED_W'(CARRY));
+          assume (head_valid[bank] == (owed[bank] != '0));
+          assume ((wait_r[bank] < TAKE_W'(TAKE)) && (head_valid[bank] || (wait_r[bank] == '0)));
+        end
+      end
+    end
+
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      always_ff @(posedge i_clk) begin
+        if (started_r && (slot_r == '0)) l_carry : assert (owed[bank] <= OWED_W'(CARRY));
+      end
     end
   end
 
