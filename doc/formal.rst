@@ -1,7 +1,7 @@
 ..
    ==========================================================================
    formal.rst
-   Formal proofs of zf_sched and zf_xupd
+   Formal proofs of zf_sched, zf_xupd and zf_bufctl
    ==========================================================================
 
 ###################################
@@ -11,9 +11,10 @@ Formal proofs
 1. Design
 =========
 
-Two units carry formal properties: zf_sched, which must finish every block
-within its window, and zf_xupd, which must lose and duplicate no update. The
-proofs run in SymbiYosys on the Yosys SystemVerilog front end. That front end
+Three units carry formal properties: zf_sched, which must finish every block
+within its window, zf_xupd, which must lose and duplicate no update, and the
+flip path of zf_xupd and zf_bufctl, which must never overwrite a stored flip
+nor leave one owed when its word is read. The proofs run in SymbiYosys on the Yosys SystemVerilog front end. That front end
 takes immediate assertions only, so every property is written once through
 the macro ``ZF_PROPERTY`` of ``formal/zf_fv_macros.svh``. With ``ZF_FORMAL``
 defined it becomes an immediate assertion under the clock. Otherwise it
@@ -27,7 +28,10 @@ writes into ``build/formal``, with every ``assert property`` statement
 removed and nothing else changed. A reduced-size copy also sets package
 constants. Modules that only carry data are replaced by stand-ins or cut
 with ``cutpoint``, so their outputs take a free value in every cycle, and
-the proofs hold for any value of those outputs.
+the proofs hold for any value of those outputs. The front end flattens the
+design unless it is read with ``--keep-hierarchy``, and a ``cutpoint`` on a
+module type then selects nothing. The flip path proofs that cut engines read
+the design with that option.
 
 The files are listed in the next table.
 
@@ -54,7 +58,20 @@ The files are listed in the next table.
    formal/zf_xupd_group_bind.sv    Bind into every zf_xupd_group
    formal/zf_xupd_group_fv_top.sv  Group port harness
    formal/zf_xupd_group.sby        Group port proof tasks
+   formal/zf_xupd_store_props.sv   Overwrite check of one flip store
+   formal/zf_xupd_store_bind.sv    Bind into both front ends
+   formal/zf_xupd_store_fv_top.sv  Flip store harness, rules and lemmas
+   formal/zf_xupd_store.sby        Flip store proof tasks
+   formal/zf_flip_engine_props.sv  Queue wait and queue lemmas of one engine
+   formal/zf_bufctl_room_props.sv  Engine room of the flip ports
+   formal/zf_bufctl_port_props.sv  Wait bound of the flip ports
+   formal/zf_bufctl_queue_bind.sv  Binds into every engine and zf_bufctl
+   formal/zf_bufctl_port_bind.sv   Bind of the port wait into zf_bufctl
+   formal/zf_bufctl_stubs.sv       Free-valued RAM wrapper
+   formal/zf_bufctl_fv_top.sv      Store harness and flip port rules
+   formal/zf_bufctl_flip.sby       Engine queue and port proof tasks
    dv/unit/zf_formal_sva           Simulation of the same properties
+   dv/unit/zf_bufctl_ports         Simulation of the port wait bound
    ==============================  ===============================================
 
 2. Scheduler window
@@ -288,7 +305,237 @@ one write, so the increments number at most the crossings. The value of each
 joined increment is checked by the unit testbench of zf_xupd, as a sum per
 codeword.
 
-4. Results
+4. Flip path
+============
+
+4.1 Argument
+------------
+
+Every accepted position becomes a flip in the flip store of the front end
+that accepted it (specification 9.1). Each store is kept in eight banks of
+decode order, and each bank offers its oldest flip. zf_xupd moves a bank
+head into the register of its flip port, and zf_bufctl takes the flip from
+the port into the queue of the read-modify-write engine that owns its macro.
+Two faults are possible on this path: a store write reaches a flip that is
+still owed, which fails ``a_no_overwrite`` of zf_xupd_front, and a word is
+read while a flip for it is still owed, which fails ``a_no_pending_at_read``
+of zf_bufctl. The argument that neither happens has the links of the next
+table. ``TAKE`` is the number of cycles within which a bank head must be
+taken, 6 for the inner store and 4 for the outer one (section 4.2).
+
+.. table:: Links of the flip path argument
+
+   ====  ======================================  ==========================  ==============
+   Link  Statement                               Proof                       Result
+   ====  ======================================  ==========================  ==============
+   1     With every bank head taken within       xupd_store_inner,           Proved at
+         ``TAKE`` cycles, no store write         xupd_store_outer,           reduced size,
+         reaches an owed flip                    xupd_store_outer_step       unbounded
+   2     A bank head reaches its port register   None                        Not proved
+         within ``TAKE`` cycles
+   3     A port's flip is taken within           bufctl_port_wait            Fails
+         4 cycles
+   4     A taken flip lands within 15 cycles     bufctl_queue_7,             Proved,
+                                                 bufctl_queue_6              unbounded
+   5     No flip is owed when its word is read   None                        Not proved
+   ====  ======================================  ==========================  ==============
+
+Links 2 and 3 do not hold for the design as built, so the chain is open and
+both assertions of the flip path still rest on simulation. Three waits are
+bounded by no count rule:
+
+- A port's flip waits for room in its engine queue, and the queue takes at
+  most ``FLIP_PUSH`` = 2 flips a cycle, lowest port first. While two lower
+  ports keep offering flips to the same engine, a higher port waits for as
+  long as they do. bufctl_port_wait finds such a case five cycles after
+  reset, and the unit test ``zf_bufctl_ports`` drives it in simulation.
+- A bank is read in decode order. A head whose macro is named by a port
+  register, or whose engine queue is full, holds every later flip of its
+  bank, whatever their macros (head-of-line blocking). Up to 13 outer flips
+  of a half may name one macro, and that macro lands one flip in about 2.6
+  cycles beside the stream.
+- Port ``b`` carries bank ``b`` of both stores, the outer one first, so an
+  inner head waits as long as the outer bank ``b`` offers flips.
+
+Link 4 and the deadline of specification 9.3 would give link 5 for every
+flip taken at least 16 cycles before its word is read, but the time from a
+flip's acceptance to its take is what links 2 and 3 leave unbounded.
+
+4.2 Flip store
+--------------
+
+The harness ``zf_xupd_store_fv_top`` contains one zf_xupd_front, with its
+position map, count rules and flip store, and the property module
+``zf_xupd_store_props``, which repeats the count of ``a_no_overwrite`` as
+``p_no_overwrite`` for every bank. Positions are free, so the classes,
+groups and crossings of a result follow the map from any positions. The
+copy has one macro class and one update group, and a class index past the
+first counts in no class, so no class, round or group budget limits the
+stream that the harness can choose. The harness assumes the rules of the
+next table.
+
+.. table:: Environment of the flip store proofs
+
+   ==================  ==========================================================
+   Input               Rule
+   ==================  ==========================================================
+   Reset               In the first cycle only. A later reset empties the store.
+   Half start          At a slot boundary, for the lane whose turn it is. Halves
+                       of one kind alternate between the lanes, one a slot.
+   Results             Only in a slot whose half has started, for its lane, from
+                       ``FIRST`` to ``LAST`` cycles after the boundary, spaced by
+                       ``GAP`` cycles
+   Inner results       At most ``INNER_CAP`` positions in a half. The cap of the
+                       front end defers the rest, and a stream without the
+                       deferred decodes is accepted alike.
+   Outer results       At most ``HALF_DECODES`` codewords a half. Closed-form
+                       decodes (up to 3 positions) take one slot of ``GAP``
+                       cycles each from ``FIRST`` on, and a slot without a
+                       decode is a rejected locator, which takes a codeword.
+                       At most ``CHIEN`` Chien decodes (4 to 8 positions) follow
+                       every closed-form decode of the half. Chien decode ``k``
+                       comes no earlier than ``CHIEN_FIRST + k ROUND`` cycles
+                       after the boundary, and ``ROUND`` cycles after decode
+                       ``k - 1`` unless the closed-form decodes held both and
+                       they follow them directly.
+   Bank heads          Taken only when offered. A head offered for ``TAKE``
+                       cycles is taken in the last of them.
+   ==================  ==========================================================
+
+The outer rules follow zf_outer (the zf_outer unit page, section 3):
+closed-form decodes leave one a cycle from cycle 20 after the commit, Chien
+decodes follow them in job order, and round ``r`` of four Chien jobs ends its
+search no earlier than cycle ``31 r + 28``, so its decodes leave from cycle
+``31 r + 34``. Rounds search one after the other, and the decodes of a round
+leave once it ends, unless closed-form decodes are still leaving. Every
+commit comes at its boundary (specification 8.3).
+
+Each bank of a store receives a contiguous share of the positions, so a bank
+of the full store sees an eighth of the stream. The proofs keep what one
+bank sees: the flips it receives in a half, the rate at which they come, the
+rows it holds and ``TAKE``. The inner proof does so at a quarter of the time
+scale, with two banks. The outer proof keeps the full time scale, because
+the round time of 31 cycles is fixed, and lets one reduced Chien decode of 8
+positions stand for a round of four. The sizes are given in the next table.
+
+.. table:: Sizes of the flip store proofs
+
+   ==================================  ===========  ===========  ===========  ===========
+   Quantity                            Inner, full  Inner proof  Outer, full  Outer proof
+   ==================================  ===========  ===========  ===========  ===========
+   Banks (``FLIP_PORTS``)              8            2            8            2
+   Rows a bank                         40           10           16           16
+   Positions a half, at most           160          10           272          68
+   Flips a bank a half, at most        20           5            34           34
+   Slot (cycles)                       136          34           136          136
+   Results, cycles after boundary      14 to 86     4 to 21      20 to 130    20 to 130
+   Cycles from result to result        1            2            1            4
+   Positions a result, at most         16           8            8            8
+   Codewords a half                    256          any          64           16
+   Chien decodes a half                none         none         16           4
+   ``TAKE`` (cycles)                   6            6            4            4
+   ==================================  ===========  ===========  ===========  ===========
+
+``TAKE`` is the slowest service per bank for which the store can keep up
+with a full stream. An inner bank receives 20 flips a slot and must take
+them in 136 cycles, so ``TAKE`` is at most 6. An outer bank receives 34
+flips a slot, which needs ``TAKE`` of 4. With ``TAKE`` = 7 the induction of
+the inner proof fails.
+
+The inner proof is a k-induction of depth 8 with the lemmas of the next
+table, proved with the property. The potential of a bank is ``TAKE`` cycles
+for every row it owes, less the cycles its head has waited. It falls by one
+in every cycle in which the bank owes a row and rises by ``TAKE`` for every
+flip written to the bank.
+
+.. table:: Lemmas of the flip store proofs
+
+   ===========  ==============================================================
+   Lemma        Check
+   ===========  ==============================================================
+   l_slot       The slot counter stays within the slot
+   l_write      The write pointer stays within twice the store
+   l_row        Each bank's read pointer stays within twice its rows
+   l_owed       A bank owes at most its rows, and its head is offered exactly
+                when it owes one
+   l_wait       A head waits less than ``TAKE`` cycles, and none waits while
+                the bank owes nothing
+   l_drained    No result is in the front end after the last write cycle of
+                the slot
+   l_written    Inner: positions written in the slot and those in the front
+                end never exceed those offered
+   l_potential  Inner: until the last write cycle, the potential less the
+                cycles to it, plus ``TAKE`` for each flip that the half can
+                still bring to the bank, is at most ``TAKE`` times the bank's
+                share of the cap. After it, the potential falls by one a cycle
+                from that value.
+   ===========  ==============================================================
+
+At the last write cycle a bank may have received its whole share, so its
+potential is at most 30 (inner proof) and falls to 22 by the next boundary,
+which leaves room for the next half's share. The lemma limits a bank to 8 of
+its 10 rows, and xupd_store_inner_fill reaches 7.
+
+4.3 Engine queues and ports
+---------------------------
+
+The harness ``zf_bufctl_fv_top`` contains the full-size zf_bufctl with its
+eight engines and stream pipeline. The RAM wrapper is replaced by a stand-in
+whose read data is free, since no property of the flip path depends on the
+data. A word is written in every cycle after reset, which is the stream
+access pattern of specification 9.3. A flip stays on its port with the same
+macro until it is taken, the flips of one cycle name distinct macros and
+every flip lies within the store, as zf_xupd provides. Nothing limits how
+many flips a macro receives, so the queue bound holds for any load.
+
+The properties are listed in the next table. ``zf_flip_engine_props`` is
+bound into every engine, ``zf_bufctl_room_props`` and
+``zf_bufctl_port_props`` into zf_bufctl.
+
+.. table:: Engine queue and port properties
+
+   ============  ====================  ==========================================
+   Property      Module                Check
+   ============  ====================  ==========================================
+   p_queue_wait  zf_flip_engine        Every queue entry leaves within 12 cycles
+                                       of its push (``QUEUE_WAIT``)
+   p_queue_used  zf_flip_engine        The queue holds at most its depth
+   p_queue_held  zf_flip_engine        Valid entries lie between head and tail
+   p_room        zf_bufctl             The flips taken in the last cycle fit the
+                                       free entries of their engine
+   p_port_wait   zf_bufctl             A flip offered for 4 cycles is taken in
+                                       the last of them (``PORT_WAIT``)
+   ============  ====================  ==========================================
+
+An entry leaves in the cycle of its pick, or of its merge into a pick of the
+same piece. A flip taken at a port in cycle ``y`` is pushed in ``y + 1``, is
+valid from ``y + 2``, is picked by ``y + 13`` and written by ``y + 15``.
+
+The queue proofs keep the engine of macro 0 (seven macros, queue_7) or of
+macro 4 (six macros, queue_6) and cut the other engines, whose free entries
+and macro ports then take free values. Engines of the same size differ only
+in the phase of the stream, and the induction covers every pointer value. Both are k-inductions of depth 20. p_queue_used, p_queue_held
+and p_room are proved with p_queue_wait and make it inductive.
+
+The stream holds a macro for a read and a write in two consecutive cycles
+every 10 or 11 cycles. During a gap in the input the engines keep the macros
+of the word at the pointer busy, so a gap of ``g`` cycles can hold a flip
+``g`` cycles longer. The queue bound is therefore proved at full rate only.
+The unit testbench of zf_bufctl, which has gaps, passes p_queue_wait in both
+simulators.
+
+4.4 Decode hold
+---------------
+
+zf_outer's decode hold ``i_dec_hold`` is tied low at the top level: zf_top
+connects the port of its only zf_outer instance to a constant 0, and nothing
+else drives it (no bind, force or second instance). The assertion
+``a_hold_guard_never_raised`` of zf_outer therefore holds by construction in
+the design, and no sequential proof is run for it. The assertion is active
+in every top-level test, and the zf_outer unit testbench, which drives the
+hold, turns it off with ``HOLD_GUARD``.
+
+5. Results
 ==========
 
 ``make formal`` runs the proofs of the next table in turn, each under a limit
@@ -341,6 +588,22 @@ sched_outer_contract 847 s, which sets their limit of 1,800 s.
                                                                        cycles
    xupd_updates_short     abc bmc3     Full                            Bounded, 9        Pass        about
                                                                        cycles                        4 min
+   xupd_store_inner       smtbmc       Inner front end, 2 banks of 10  k-induction,      Pass        18 s
+                          yices        rows, quarter time scale,       depth 8
+                                       TAKE 6
+   xupd_store_inner_fill  smtbmc       As xupd_store_inner             Cover, 50 cycles  Pass,       101 s
+                          yices                                                          step 47
+   xupd_store_outer       abc bmc3     Outer front end, 2 banks of 16  Bounded, 150      Pass        81 s
+                                       rows, full time scale, TAKE 4   cycles
+   xupd_store_outer_step  abc bmc3     As xupd_store_outer, one slot   Slot step, 138    Pass        560 s
+                                       from a boundary with up to 8    cycles
+                                       rows owed a bank
+   bufctl_queue_7         smtbmc       Full size, full rate, engine    k-induction,      Pass        152 s
+                          yices        of macro 0 kept                 depth 20
+   bufctl_queue_6         smtbmc       Full size, full rate, engine    k-induction,      Pass        56 s
+                          yices        of macro 4 kept                 depth 20
+   bufctl_port_wait       abc bmc3     Full size, full rate            Bounded, 24       Fail,       19 s
+                                                                       cycles            step 5
    =====================  ===========  ==============================  ================  ==========  ========
 
 The reduced sizes of sched_window keep one inner group and one solver read
@@ -428,30 +691,83 @@ by the result ahead of it in the check. xupd_updates covers that case to 10
 cycles, for the bounds of section 3.2 but not for the settled balances, and
 the unit testbenches of zf_xupd cover it in simulation.
 
-5. Simulation
+xupd_store_inner proves link 1 of section 4.1 for the inner store without a
+bound on time. Its basecase covers the first 8 cycles from reset and the
+lemmas of section 4.2 carry the rest. xupd_store_inner_fill shows that the
+proof is not vacuous: a bank reaches 7 of its 10 rows at step 47, in the
+second slot, where the share of the previous half has not yet drained.
+
+xupd_store_outer checks the outer store from reset to 150 cycles, which
+covers one outer half from an empty store, with its last write at cycle 134
+of the slot. It does not cover a half that starts while the previous half
+still owes rows. xupd_store_outer_step covers that case: it starts at a
+boundary from any state in which each bank owes at most 8 rows (``CARRY``),
+no half is open, the front end is empty and the pointers are in range, runs
+one slot and checks the overwrite property and the lemmas of section 4.2 in
+every cycle and the bound of 8 rows at the next boundary. Every register of
+the front end that these conditions leave out starts free. The store is
+empty at reset, so the two together prove link 1 for the outer store
+without a bound on time, by induction over slots. Only the bound of 8 rows
+was run with these rules, so a smaller one may hold as well. The step took
+560 s on a machine with a load average of about 19, close to its limit of
+600 s.
+
+The outer store needs a service of 4 cycles a bank head, which is exactly
+the rate at which a full stream brings flips (34 flips a bank in 136
+cycles), so it has no margin in rate. The property engine did not decide the
+outer store in a run by hand that was stopped after about three minutes,
+and the lemmas of the inner proof do not carry over, because the outer
+stream is bounded by rates and not by a cap, hence the step over slots.
+
+bufctl_queue_7 and bufctl_queue_6 prove link 4 for every engine without a
+bound on time. The basecases cover 20 cycles from reset, in which the stream
+has filled no word yet, and the induction covers every later state. Only the
+bound of 12 cycles was run, so it is not known whether a smaller one holds.
+
+bufctl_port_wait fails at step 5. Ports 0 and 1 offer flips to one engine in
+every cycle and take its two pushes, and port 2, which offers a flip to the
+same engine, is not taken in 4 cycles. The case stays within every count
+rule, since a macro receives at most one flip a cycle. It is listed as a
+known failure with the unit test ``zf_bufctl_ports``, which drives the same
+case in simulation.
+
+6. Simulation
 =============
 
 The testbench ``dv/unit/zf_formal_sva`` binds the same property modules, in
 their concurrent form, into the real zf_sched and zf_xupd with all their
-submodules. zf_sched is driven by ``zf_sched_fv_env`` with random choices at
-full size (``OUTER_SPAN`` 130, and ``XUPD_TAIL`` and ``XUPD_IN_TAIL`` from
-the drain of a full group budget at the package's ``GROUP_RATE``), 90 % word
-rate and rare relocks. zf_xupd receives random inner groups and outer decodes that keep
-the rules of section 3.1, including clean codewords, rejected decodes and
-budget deferrals. A reset in mid-traffic is applied. The assumption of a
-proof is an assertion in simulation. The results are listed in the next
-table.
+submodules, ``zf_xupd_store_props`` into both front ends included. zf_sched
+is driven by ``zf_sched_fv_env`` with random choices at full size
+(``OUTER_SPAN`` 130, and ``XUPD_TAIL`` and ``XUPD_IN_TAIL`` from the drain of
+a full group budget at the package's ``GROUP_RATE``), 90 % word rate and rare
+relocks. zf_xupd receives random inner groups and outer decodes that keep the
+rules of section 3.1, including clean codewords, rejected decodes and budget
+deferrals. A reset in mid-traffic is applied. The assumption of a proof is
+an assertion in simulation.
+
+The unit testbench of zf_bufctl binds the queue checks of section 4.3
+(p_queue_wait, p_queue_used, p_queue_held and p_room) into the store it
+drives, with gaps, bursts on one macro and a reset under traffic. The unit
+test ``dv/unit/zf_bufctl_ports`` binds the same checks and p_port_wait into
+zf_bufctl at full rate, and offers flips to one engine on ports 0 to 2 as
+bufctl_port_wait does. The results are listed in the next table.
 
 .. table:: Simulation runs
 
-   =================  ==========  ============================================================
+   =================  ==========  ===============================================================
    Simulator          Result      Target
-   =================  ==========  ============================================================
+   =================  ==========  ===============================================================
    Event-driven       Pass        ``make build/test/results/unit.zf_formal_sva.sim.res``
    Verilator          Pass        ``make build/test/results/unit.zf_formal_sva.verilator.res``
-   =================  ==========  ============================================================
+   Event-driven       Pass        ``make build/test/results/unit.zf_bufctl.sim.res``
+   Verilator          Pass        ``make build/test/results/unit.zf_bufctl.verilator.res``
+   Event-driven       Fail        ``make build/test/results/unit.zf_bufctl_ports.sim.res``
+   Verilator          Fail        ``make build/test/results/unit.zf_bufctl_ports.verilator.res``
+   =================  ==========  ===============================================================
 
-Both runs pass with the late-half properties of section 2.2 bound into
-zf_sched. The scheduler's own concurrent assertions, among them
+Both zf_formal_sva runs pass with the late-half properties of section 2.2
+bound into zf_sched. The scheduler's own concurrent assertions, among them
 ``a_half_bound`` and ``a_late_in_slot``, also run in the zf_sched unit
-testbench and in every top-level test.
+testbench and in every top-level test. Both zf_bufctl_ports runs stop at
+p_port_wait of port 2 a few cycles into the burst, and are listed as known
+failures.
