@@ -591,11 +591,11 @@ sched_outer_contract 847 s, which sets their limit of 1,800 s.
    xupd_store_inner       smtbmc       Inner front end, 2 banks of 10  k-induction,      Pass        18 s
                           yices        rows, quarter time scale,       depth 8
                                        TAKE 6
-   xupd_store_inner_fill  smtbmc       As xupd_store_inner             Cover, 50 cycles  Pass,       101 s
+   xupd_store_inner_fill  smtbmc       As xupd_store_inner             Cover, 50 cycles  Pass,       127 s
                           yices                                                          step 47
    xupd_store_outer       abc bmc3     Outer front end, 2 banks of 16  Bounded, 150      Pass        81 s
                                        rows, full time scale, TAKE 4   cycles
-   xupd_store_outer_step  abc bmc3     As xupd_store_outer, one slot   Slot step, 138    Pass        560 s
+   xupd_store_outer_step  abc bmc3     As xupd_store_outer, one slot   Slot step, 138    Pass        432 s
                                        from a boundary with up to 8    cycles
                                        rows owed a bank
    bufctl_queue_7         smtbmc       Full size, full rate, engine    k-induction,      Pass        152 s
@@ -709,8 +709,8 @@ the front end that these conditions leave out starts free. The store is
 empty at reset, so the two together prove link 1 for the outer store
 without a bound on time, by induction over slots. Only the bound of 8 rows
 was run with these rules, so a smaller one may hold as well. The step took
-560 s on a machine with a load average of about 19, close to its limit of
-600 s.
+432 s at a load average of about 15, and 560 s in a run by hand at about 19,
+close to its limit of 600 s.
 
 The outer store needs a service of 4 cycles a bank head, which is exactly
 the rate at which a full stream brings flips (34 flips a bank in 136
