@@ -598,9 +598,9 @@ sched_outer_contract 847 s, which sets their limit of 1,800 s.
    xupd_store_outer_step  abc bmc3     As xupd_store_outer, one slot   Slot step, 138    Pass        432 s
                                        from a boundary with up to 8    cycles
                                        rows owed a bank
-   bufctl_queue_7         smtbmc       Full size, full rate, engine    k-induction,      Pass        152 s
+   bufctl_queue_7         smtbmc       Full size, full rate, engine    k-induction,      Pass        65 s
                           yices        of macro 0 kept                 depth 20
-   bufctl_queue_6         smtbmc       Full size, full rate, engine    k-induction,      Pass        56 s
+   bufctl_queue_6         smtbmc       Full size, full rate, engine    k-induction,      Pass        40 s
                           yices        of macro 4 kept                 depth 20
    bufctl_port_wait       abc bmc3     Full size, full rate            Bounded, 24       Fail,       19 s
                                                                        cycles            step 5
@@ -720,9 +720,13 @@ and the lemmas of the inner proof do not carry over, because the outer
 stream is bounded by rates and not by a cap, hence the step over slots.
 
 bufctl_queue_7 and bufctl_queue_6 prove link 4 for every engine without a
-bound on time. The basecases cover 20 cycles from reset, in which the stream
-has filled no word yet, and the induction covers every later state. Only the
-bound of 12 cycles was run, so it is not known whether a smaller one holds.
+bound on time. The basecases cover 20 cycles from reset, and the induction
+covers every later state. Runs by hand with the same tasks proved a bound of
+11 cycles as well, but an entry waited longer than 11 cycles in the
+Verilator run of the zf_bufctl unit testbench, in a phase with gaps in the
+stream, so the property keeps 12 cycles, which both simulators pass. With a bound of 10
+cycles the induction fails at the same depth while a bounded check from
+reset to 40 cycles finds no counterexample.
 
 bufctl_port_wait fails at step 5. Ports 0 and 1 offer flips to one engine in
 every cycle and take its two pushes, and port 2, which offers a flip to the
