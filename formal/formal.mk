@@ -1,6 +1,6 @@
 # ============================================================================
 # formal.mk
-# Proofs of zf_sched and zf_xupd
+# Proofs of zf_sched, zf_xupd and zf_bufctl
 # ============================================================================
 
 # Each proof is an sby file and one of its tasks. A proof passes only when
@@ -27,6 +27,7 @@ FORMAL_TIMEOUT_sched_lane_bound      ?= 1800
 formal_record_limit = $(shell echo $$(( $(or $(FORMAL_TIMEOUT_$(1)),$(FORMAL_TIMEOUT)) + 60 )))
 
 FORMAL_SCHED_RTL := rtl/zf_pkg.sv rtl/zf_sched_lane.sv rtl/zf_sched_ctrl.sv rtl/zf_sched.sv
+FORMAL_BUFCTL_RTL := rtl/zf_pkg.sv rtl/zf_flip_engine.sv rtl/zf_bufctl.sv
 FORMAL_XUPD_RTL  := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_gf_pow_pkg.sv rtl/zf_xupd_map.sv \
                     rtl/zf_xupd_alpha.sv rtl/zf_xupd_front.sv rtl/zf_xupd_group.sv \
                     rtl/zf_xupd_power12.sv rtl/zf_xupd_power10.sv rtl/zf_xupd.sv
@@ -37,6 +38,17 @@ FORMAL_XUPD_RTL  := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_gf_pow_pkg.sv rtl/zf
 # which keeps the class rooms of the count rules small.
 FORMAL_XUPD_SMALL_SET := --set IN_QUEUE_ROWS=4 --set OUT_QUEUE_ROWS=2 --set GROUP_BUDGET_IN=4 \
                          --set GROUP_BUDGET_OUT=3 --set RX_MACROS=4
+
+# Flip stores with two banks, so that a bank sees what a bank of the full
+# store sees: the inner one at a quarter of the time scale (inner cap of 10,
+# so 10 rows, and two decodes a result), the outer one at the full time
+# scale with its 16 rows. One macro class and one update group keep the
+# rooms of the count rules small.
+FORMAL_STORE_INNER_SET := --set FLIP_PORTS=2 --set INNER_CAP=10 --set INNER_ENGINES=2 \
+                          --set RX_MACROS=1 --set UPD_GROUPS=1
+FORMAL_STORE_OUTER_SET := --set FLIP_PORTS=2 --set RX_MACROS=1 --set UPD_GROUPS=1
+FORMAL_STORE_RTL       := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_gf_pow_pkg.sv rtl/zf_xupd_map.sv \
+                          rtl/zf_xupd_front.sv
 
 # Reduced scheduler sizes: 4 inner and 4 outer codewords in one update group,
 # one read of each, an inner latency of 1 and a 10-word slot, which leaves the
@@ -64,6 +76,13 @@ FORMAL_PROOFS := \
   xupd_drain:formal/zf_xupd_updates.sby:drain \
   xupd_updates:formal/zf_xupd_updates.sby:full \
   xupd_updates_short:formal/zf_xupd_updates.sby:full_short \
+  xupd_store_inner:formal/zf_xupd_store.sby:inner \
+  xupd_store_inner_fill:formal/zf_xupd_store.sby:inner_fill \
+  xupd_store_outer:formal/zf_xupd_store.sby:outer \
+  xupd_store_outer_step:formal/zf_xupd_store.sby:outer_step \
+  bufctl_queue_7:formal/zf_bufctl_flip.sby:queue_7 \
+  bufctl_queue_6:formal/zf_bufctl_flip.sby:queue_6 \
+  bufctl_port_wait:formal/zf_bufctl_flip.sby:port_wait \
   sched_window:formal/zf_sched_window.sby:window \
   sched_window_full:formal/zf_sched_window.sby:full \
   sched_outer_contract:formal/zf_sched_window.sby:late \
@@ -114,13 +133,19 @@ $(addprefix formal-,$(FORMAL_NAMES)): formal-%: $(FORMAL_STAMP)
 
 # The copies are written once, before any proof reads them, so proofs that
 # run in parallel never see a file being written.
-$(FORMAL_STAMP): $(sort $(FORMAL_SCHED_RTL) $(FORMAL_XUPD_RTL)) formal/strip_sva.py formal/formal.mk
+$(FORMAL_STAMP): $(sort $(FORMAL_SCHED_RTL) $(FORMAL_XUPD_RTL) $(FORMAL_BUFCTL_RTL)) formal/strip_sva.py \
+                 formal/formal.mk
 	@$(MAKE) --no-print-directory formal-sources
 	@touch $@
 
 formal-sources:
-	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip $(sort $(FORMAL_SCHED_RTL) $(FORMAL_XUPD_RTL)) > /dev/null
+	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip \
+	  $(sort $(FORMAL_SCHED_RTL) $(FORMAL_XUPD_RTL) $(FORMAL_BUFCTL_RTL)) > /dev/null
 	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip_contract $(FORMAL_CONTRACT_SET) $(FORMAL_SCHED_RTL) > /dev/null
 	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip_full $(FORMAL_FULL_SET) $(FORMAL_SCHED_RTL) > /dev/null
 	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip_small $(FORMAL_SMALL_SET) $(FORMAL_SCHED_RTL) > /dev/null
 	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip_xupd_small $(FORMAL_XUPD_SMALL_SET) $(FORMAL_XUPD_RTL) > /dev/null
+	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip_xupd_store_inner $(FORMAL_STORE_INNER_SET) \
+	  $(FORMAL_STORE_RTL) > /dev/null
+	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip_xupd_store_outer $(FORMAL_STORE_OUTER_SET) \
+	  $(FORMAL_STORE_RTL) > /dev/null
