@@ -186,6 +186,24 @@ the case they build. Outer group ``g`` is the outer codewords with index
                              engine of block 3's first word, and block 3 as an odd block of
                              flip_tail_read_first. The shortest stream found that overflows
                              the outer flip store
+   flip_cluster_inner        The loads of flip_engine_flood with the inner loads of every
+                             round placed in macro order. The loads of one macro take
+                             consecutive codewords, then those of the next macro, and odd
+                             rounds take the macros in reverse order
+   flip_cluster_both         flip_cluster_inner with every Chien load of an outer half on one
+                             macro of pick slot 0. The eight loads of a half carry 8, 8, 8, 8,
+                             5, 5, 5 and 5 errors on the macros A, B, C, D, D, C, B and A
+   flip_port_share           Even blocks run six iterations with the inner loads of
+                             flip_cluster_inner and no Chien load. Odd blocks run one
+                             iteration. Their outer half, the last, puts 248 flips on the
+                             macros of engines 1 to 7, the class budget on as many macros as
+                             the bits allow, with its first Chien round on block words 0 to
+                             10, while the even block before runs its inner half 5
+   flip_port_share_gaps      The load of flip_port_share with OTU4-rate gaps
+   flip_share_short          The odd block of flip_port_share alone, as block 3
+   flip_share_light          flip_port_share with odd blocks of 104 flips, which fit the
+                             outer flip store: closed-form decodes of outer codewords 16 to
+                             39 and one Chien round on block words 0 to 10
    ========================  ================================================================
 
 All 52 macro classes cannot reach their flip budget in one half. The
@@ -272,6 +290,31 @@ loads. In ``flip_tail_read_first`` the odd blocks have sinks at outer
 codewords 4 to 11, so that their Chien jobs run in the order of the loads,
 and the testbench writes the iteration count in the middle of every block.
 
+The scenarios from ``flip_cluster_inner`` on aim at the order in which the
+flip stores release their flips, rather than at their size alone. The stores
+keep eight banks in decode order, each bank offers its oldest flip on one
+port, and the ports of one cycle name distinct macros. When the decodes of a
+half put their flips on one macro after another, the heads of all eight banks
+can name the same macro, and only one flip a cycle can leave, at the landing
+rate of that macro. The clustered inner loads do this in every inner half of
+both lanes and of consecutive blocks, and ``flip_cluster_both`` does the
+same with the Chien rounds of the outer halves. The inner loads are placed
+greedily, each on the next codeword with room for it, and between 8 and 28
+loads of a block find none and are left out, which the channel script
+reports. ``flip_cluster_both`` has six pinned inner codewords a group, so that
+an outer codeword holds eight pinned bits of one class.
+
+The outer front goes first on a port. In ``flip_port_share`` the last outer
+half of an odd block keeps the ports busy with flips for other engines while
+the inner half of the even block in the other lane waits behind them, and
+the odd block's first words are read soon after that half. Its flips take the
+class with the most flips that still has room, so they are held by few
+macros. The closed-form decodes use outer parity bits only, which cross no
+codeword, so the group budgets are left to the Chien decodes.
+``flip_share_light`` keeps the outer half within the 128 positions of the
+outer flip store, so that a failure there comes from the sharing of the
+ports and not from the size of the store.
+
 The largest loads that a half of each pattern reaches are given in the next
 table, from the model's block decoder run on every errored block of the
 pattern alone with the scenario's seed. The tool is
@@ -310,6 +353,10 @@ blocks.
    flip_inner_store_short  12      16          16, 11          20, 13
    flip_outer_store_short  12, 2   16          15, 12          20, 13
    ======================  ======  ==========  ==============  ==============
+
+The scenarios from ``flip_cluster_inner`` on were not run through the tool
+and are not in the table. Their loads are checked in the testbench from the
+model's records, as given further below.
 
 At the end of each of these scenarios the testbench reads the model's block
 records and fails the run if the case was not reached. Every errored block
@@ -377,7 +424,24 @@ that a relock cuts is checked for the halves that it ran, and blocks 7 and
                                                           engine
    flip_outer_store_short  Block 2, 12 halves             Outer halves as flip_engine_flood
    flip_outer_store_short  Block 3, 2 halves              As the odd blocks of flip_tail_read_first
+   flip_cluster_inner,     Every errored block, 12        As flip_engine_flood
+   flip_cluster_both       halves each
+   flip_port_share,        Even, 12 halves                Inner halves as flip_engine_flood, outer
+   flip_port_share_gaps,                                  halves not checked
+   flip_share_light
+   flip_port_share,        Odd, 2 halves                  No inner flip, at least 240 outer flips,
+   flip_port_share_gaps,                                  none on engine 0, and at least 16 macros
+   flip_share_short                                       at 13
+   flip_share_light        Odd, 2 halves                  No inner flip, at least 100 outer flips,
+                                                          none on engine 0, and at least 5 macros
+                                                          at 13
    ======================  =============================  ==========================================
+
+The testbench prints, with the engine loads of every half, its flips on all
+52 macros, and for the odd blocks of the port sharing scenarios the flips of
+the outer half on every macro that has one. A shorter stream of the
+scenarios from ``flip_cluster_inner`` on runs with ``+blocks=N`` and the
+channel script's ``--blocks N``.
 
 The testbench drives and observes zf_top at its ports only. The half bounds
 (specification 8.3), the landing of every flip before its word is read and
@@ -547,6 +611,12 @@ were not measured.
    stress_flip_engine      24      21, fails         75, fails
    flip_inner_store_short  2       15, fails         6, fails
    flip_outer_store_short  2       25, fails         5, fails
+   flip_cluster_inner      12      39, fails         11, fails
+   flip_cluster_both       12      43, fails         6, fails
+   flip_port_share         12      35, fails         7, fails
+   flip_port_share_gaps    12      16, fails         6, fails
+   flip_share_short        2       16, fails         3, fails
+   flip_share_light        12      33                20
    ======================  ======  ================  =============
 
 The latest lane step of each run is given in the verification section of the

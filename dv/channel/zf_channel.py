@@ -1473,7 +1473,7 @@ class EngineLoad:
     next inner half. Chien loads of eight errors sit on pinned inner
     codewords, and the class budget of 13 takes seven of them a half."""
 
-    def __init__(self, rng, block, engine, sinks=ENGINE_SINKS):
+    def __init__(self, rng, block, engine, sinks=ENGINE_SINKS, group_pins=ENGINE_PINS_PER_GROUP):
         self.rng = rng
         self.block = block
         macros = engine_macros(engine)
@@ -1485,7 +1485,7 @@ class EngineLoad:
         self.group_use = np.zeros(8, dtype=np.int64)
         pins = []
         for group in range(8):
-            picks = rng.choice(32, ENGINE_PINS_PER_GROUP, replace=False)
+            picks = rng.choice(32, group_pins, replace=False)
             pins += [32 * group + int(k) for k in picks]
         self.load.pin(sorted(pins))
         self.load.held = list(sinks)
@@ -1524,7 +1524,7 @@ class EngineLoad:
                      if c == target and (word, bit) not in self.parity_used)
         return crossing + parity
 
-    def inner_loads(self):
+    def inner_items(self):
         items = {r: [] for r in range(ROUNDS)}
         for shift, target in enumerate(self.slot0 + self.slot1):
             if target in self.slot0:
@@ -1537,6 +1537,10 @@ class EngineLoad:
                 rounds = spread_rounds(len(counts), shift)
                 for rnd, count in zip(rounds, counts):
                     items[rnd].append((target, count))
+        return items
+
+    def inner_loads(self):
+        items = self.inner_items()
         for rnd in range(ROUNDS):
             free = [c for c in range(32 * rnd, 32 * rnd + 32) if c not in self.load.pinned]
             wanted = items[rnd]
@@ -1804,6 +1808,250 @@ def scenario_flip_engine_relock(rng, pattern):
         flip_mfas(pattern, frame, frame + 1)
 
 
+# ============================================================================
+# Flip order by macro
+# ============================================================================
+
+CLUSTER_PINS_PER_GROUP = 6
+CLUSTER_DRAWS = 40
+
+# Chien loads of one outer half in decode order, as (class index within pick
+# slot 0, errors). Each decode puts all its flips on one macro, and the
+# second round turns back, so the class budget of 13 is reached on every
+# macro of the slot.
+CLUSTER_CHIEN = [(0, 8), (1, 8), (2, 8), (3, 8), (3, 5), (2, 5), (1, 5), (0, 5)]
+
+
+class ClusterLoad(EngineLoad):
+    """The loads of EngineLoad, placed so that the decodes of every inner
+    round take the macros of the engine one after the other, each macro's
+    loads on consecutive codewords. Odd rounds turn the order back, so the
+    last macro of a round is also the first of the next."""
+
+    def __init__(self, rng, block, engine, group_pins=ENGINE_PINS_PER_GROUP):
+        super().__init__(rng, block, engine, group_pins=group_pins)
+
+    def order(self, rnd):
+        classes = self.slot0 + self.slot1
+        return classes if rnd % 2 == 0 else classes[::-1]
+
+    def inner_loads(self):
+        """Each round takes its loads in the macro order, every load on the
+        next codeword with room for it. A load that finds none is left out,
+        and the testbench checks the loads that the model applied."""
+        items = self.inner_items()
+        self.left_out = 0
+        for rnd in range(ROUNDS):
+            free = [c for c in range(32 * rnd, 32 * rnd + 32) if c not in self.load.pinned]
+            order = self.order(rnd)
+            wanted = sorted(items[rnd], key=lambda item: order.index(item[0]))
+            last = -1
+            for target, count in wanted:
+                fits = [c for c in free if c > last and self.room(c, target) >= count]
+                if not fits:
+                    self.left_out += 1
+                    continue
+                if not self.inner_item(fits[0], target, count):
+                    raise NoRoom(f"cluster load: codeword {fits[0]} lacks bits of class {target}")
+                last = fits[0]
+
+    def chien_loads(self):
+        """Chien loads of eight or five errors on one macro each, on pinned
+        bits, eight a half in the order of CLUSTER_CHIEN."""
+        on_pins = np.isin(MAP["inner"], self.load.pinned) & SAFE
+        outers = [j for j in range(OUT_CW) if j not in ENGINE_SINKS]
+        group_use = np.zeros(8, dtype=np.int64)
+        for index, outer in enumerate(outers):
+            if index % len(CLUSTER_CHIEN) == 0:
+                group_use[:] = 0
+            slot, count = CLUSTER_CHIEN[index % len(CLUSTER_CHIEN)]
+            target = self.slot0[slot]
+            for _ in range(count):
+                bits = OUTER_BITS[outer]
+                bits = bits[on_pins[bits] & (MAP["class"][bits] == target) & ~self.load.used[bits]]
+                if len(bits) == 0:
+                    raise NoRoom(f"cluster load: outer codeword {outer} lacks pinned bits "
+                                 f"of class {target}")
+                use = group_use[MAP["inner"][bits] // 32]
+                choice = int(self.rng.choice(bits[use == use.min()]))
+                self.load.used[choice] = True
+                group_use[MAP["inner"][choice] // 32] += 1
+            if group_use.max() > GROUP_BUDGET_OUT:
+                raise NoRoom(f"cluster load: Chien loads put {group_use.max()} crossings "
+                             "on an inner group")
+
+
+def cluster_block(rng, block, chien):
+    """A block of ClusterLoad with the Chien loads of EngineLoad ("flood"),
+    of ClusterLoad ("cluster") or none."""
+    load = ClusterLoad(rng, block, FLIP_ENGINE,
+                       CLUSTER_PINS_PER_GROUP if chien == "cluster" else ENGINE_PINS_PER_GROUP)
+    load.inner_loads()
+    if chien == "cluster":
+        load.chien_loads()
+    elif chien == "flood":
+        EngineLoad.chien_loads(load)
+    print(f"block {block}: {load.left_out} inner loads without a codeword", file=sys.stderr)
+    return load
+
+
+def scenario_flip_cluster_inner(rng, pattern):
+    # The loads of flip_engine_flood with every inner round taking the
+    # engine's macros one after the other.
+    for block in blocks():
+        drawn(block, lambda: cluster_block(rng, block, "flood")).write(pattern)
+
+
+def scenario_flip_cluster_both(rng, pattern):
+    # flip_cluster_inner, with every Chien decode of an outer half on one
+    # macro, in the order of CLUSTER_CHIEN.
+    for block in blocks():
+        drawn(block, lambda: cluster_block(rng, block, "cluster")).write(pattern)
+
+
+# ============================================================================
+# Port sharing of the two flip stores
+# ============================================================================
+
+SHARE_SINKS = list(range(56, 64))
+SHARE_CHIEN = range(0, 16)
+SHARE_CLOSED = range(16, 56)
+SHARE_FIRST_ROUND = range(0, 4)
+SHARE_LIGHT_CLOSED = range(16, 40)
+FLIP_BUDGET_OUT = 13
+FLIP_ROUND_OUT = 8
+
+
+def outer_parity_bits(outer):
+    """Block word, bus bit and class of the 96 parity bits of a block-wide
+    outer codeword."""
+    row = outer // 8
+    bits = []
+    for position in range(PAYLOAD_BITS + outer % 8, 31360, 8):
+        word = ROW_WORDS * row + position // WORD_W
+        piece = (position % WORD_W) // PIECE_W
+        bits.append((word, WORD_W - 1 - position % WORD_W, (5 * word + piece) % RX_MACROS))
+    return bits
+
+
+class ShareLoad:
+    """A block of one iteration whose outer half, its last, fills as many
+    macros of the other seven engines as the budgets allow: closed-form
+    decodes of three errors on 16 to 55 and Chien decodes of eight on 0 to
+    15, the first Chien round on block words 0 to 10. Each flip takes the
+    class with the most flips that still has room, so the half puts the
+    class budget on about 19 macros. Flips sit on pinned inner codewords,
+    at most the group budget on each inner group, or on the codeword's own
+    parity bits, which cross nothing."""
+
+    def __init__(self, rng, block, engine, closed=SHARE_CLOSED, chien=SHARE_CHIEN):
+        self.rng = rng
+        self.block = block
+        self.closed = closed
+        self.chien = chien
+        self.load = BlockLoad(rng, SHARE_SINKS)
+        pins = []
+        for group in range(8):
+            picks = rng.choice(32, ENGINE_PINS_PER_GROUP, replace=False)
+            pins += [32 * group + int(k) for k in picks]
+        self.load.pin(sorted(pins))
+        self.allowed = np.array([(c + 5 * (BLOCK_WORDS * block + ALIGN_LAG)) % RX_MACROS
+                                 % FLIP_ENGINES != engine for c in range(RX_MACROS)])
+        self.parity = []
+        self.half_use = np.zeros(RX_MACROS, dtype=np.int64)
+        self.group_use = np.zeros(8, dtype=np.int64)
+
+    def put(self, outer, count, round_use, where, parity_ok):
+        on_pins = np.isin(MAP["inner"], self.load.pinned) & SAFE & where
+        own_parity = [(w, b, c) for w, b, c in outer_parity_bits(outer)
+                      if (w, b) not in self.parity] if parity_ok else []
+        for _ in range(count):
+            bits = OUTER_BITS[outer]
+            bits = bits[on_pins[bits] & ~self.load.used[bits]]
+            groups = MAP["inner"][bits] // 32
+            bits = bits[self.group_use[groups] < GROUP_BUDGET_OUT]
+            candidates = [(int(MAP["class"][n]), ("payload", int(n))) for n in bits]
+            candidates += [(c, ("parity", (w, b))) for w, b, c in own_parity
+                           if (w, b) not in self.parity]
+            candidates = [(c, what) for c, what in candidates if self.allowed[c]
+                          and self.half_use[c] < FLIP_BUDGET_OUT
+                          and round_use.get(c, 0) < FLIP_ROUND_OUT]
+            if not candidates:
+                raise NoRoom(f"share load: outer codeword {outer} has no bit with room")
+            most = max(self.half_use[c] for c, _ in candidates)
+            best = [what for c, what in candidates if self.half_use[c] == most]
+            kind, value = best[int(self.rng.integers(len(best)))]
+            if kind == "payload":
+                self.load.used[value] = True
+                self.group_use[MAP["inner"][value] // 32] += 1
+                target = int(MAP["class"][value])
+            else:
+                self.parity.append(value)
+                target = next(c for w, b, c in own_parity if (w, b) == value)
+            self.half_use[target] += 1
+            round_use[target] = round_use.get(target, 0) + 1
+
+    def outer_loads(self):
+        # Closed-form decodes on parity bits alone, which leaves the group
+        # budgets to the Chien decodes
+        nowhere = np.zeros(BLOCK_PAYLOAD, dtype=bool)
+        for outer in self.closed:
+            self.put(outer, 3, {}, nowhere, True)
+        early_words = MAP["word"] < READ_FIRST_WORDS
+        anywhere = np.ones(BLOCK_PAYLOAD, dtype=bool)
+        for first in range(self.chien.start, self.chien.stop, 4):
+            round_use = {}
+            for outer in range(first, first + 4):
+                if outer in SHARE_FIRST_ROUND:
+                    self.put(outer, 8, round_use, early_words, False)
+                else:
+                    self.put(outer, 8, round_use, anywhere, True)
+
+    def write(self, pattern):
+        self.load.secure_pins()
+        pattern.flip_payload(self.block, self.load.all_bits())
+        base = self.block * BLOCK_WORDS
+        for word, bit in self.parity:
+            pattern.flip_word_bit(base + word, bit)
+
+
+def share_block(rng, block, closed=SHARE_CLOSED, chien=SHARE_CHIEN):
+    load = ShareLoad(rng, block, FLIP_ENGINE, closed, chien)
+    load.outer_loads()
+    return load
+
+
+def scenario_flip_share_short(rng, pattern):
+    # The odd block of flip_port_share alone, as block 3
+    drawn(3, lambda: share_block(rng, 3)).write(pattern)
+
+
+def scenario_flip_share_light(rng, pattern):
+    # flip_port_share with odd blocks of 104 flips, which the outer flip
+    # store can hold: closed-form decodes of 16 to 39 and the first Chien
+    # round alone
+    for block in blocks():
+        if block % 2 == 0:
+            load = drawn(block, lambda: cluster_block(rng, block, "none"))
+        else:
+            load = drawn(block, lambda: share_block(rng, block, SHARE_LIGHT_CLOSED,
+                                                    SHARE_FIRST_ROUND))
+        load.write(pattern)
+
+
+def scenario_flip_port_share(rng, pattern):
+    # Even blocks run six iterations with the inner loads of
+    # flip_cluster_inner and no Chien loads. Odd blocks run one iteration, whose outer half keeps the ports busy
+    # with flips for other engines while the even block before runs its
+    # inner half 5 in the other lane.
+    for block in blocks():
+        if block % 2 == 0:
+            load = drawn(block, lambda: cluster_block(rng, block, "none"))
+        else:
+            load = drawn(block, lambda: share_block(rng, block))
+        load.write(pattern)
+
+
 def scenario_none(rng, pattern):
     del rng, pattern
 
@@ -1873,6 +2121,12 @@ SCENARIOS = {
     "flip_tail_read_first": scenario_flip_tail_read_first,
     "flip_inner_store_short": scenario_flip_inner_store_short,
     "flip_outer_store_short": scenario_flip_outer_store_short,
+    "flip_cluster_inner": scenario_flip_cluster_inner,
+    "flip_cluster_both": scenario_flip_cluster_both,
+    "flip_port_share": scenario_flip_port_share,
+    "flip_port_share_gaps": scenario_flip_port_share,
+    "flip_share_short": scenario_flip_share_short,
+    "flip_share_light": scenario_flip_share_light,
 }
 
 

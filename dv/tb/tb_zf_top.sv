@@ -1153,6 +1153,10 @@ module tb_zf_top;
   localparam longint LOS_BLOCK = 12;  // lost signal from word 50 on
   localparam int ENGINE_CUT_LEAST = 1;
   localparam int FLIP_ENGINE_MACROS = 7;  // macros of engines 0 to 3
+  localparam int SHARE_OUTER_LEAST = 240;
+  localparam int SHARE_FULL_MACROS = 16;
+  localparam int SHARE_LIGHT_LEAST = 100;
+  localparam int SHARE_LIGHT_FULL = 5;
 
   // Class whose pieces a macro holds in a block. Store word a puts piece j
   // in macro (5a + j) mod 52, so a block turns its classes by five macros
@@ -1199,6 +1203,7 @@ module tb_zf_top;
     int          engine;
     int          flips        [FLIP_ENGINE_MACROS];
     int          total;
+    int          every;
     string       loads;
     forever begin
       wait_cycles(SLOT_WORDS);
@@ -1214,9 +1219,13 @@ module tb_zf_top;
           for (int k = 0; k < FLIP_ENGINE_MACROS; k++) begin
             if (engine + k * FLIP_ENGINES < RX_MACROS) loads = {loads, $sformatf(" %2d", flips[k])};
           end
-          $display("[%0d] block %0d %s half %0d: engine %0d flips by macro%s, %0d in all", cycle,
-                   stream_block, half % 2 == 0 ? "inner" : "outer", half / 2 + 1, engine, loads,
-                   total);
+          every = 0;
+          for (int macro = 0; macro < RX_MACROS; macro++) begin
+            every += zfm_rx_half_class_flips(index, half, macro_class(info.first_word, macro));
+          end
+          $display("[%0d] block %0d %s half %0d: engine %0d flips by macro%s, %0d in all, %0d on every macro",
+                   cycle, stream_block, half % 2 == 0 ? "inner" : "outer", half / 2 + 1, engine,
+                   loads, total, every);
         end
         printed[index] = info.halves;
       end
@@ -1226,7 +1235,8 @@ module tb_zf_top;
   // The engine loads of every half of a stream block: the outer class
   // budget on every macro of pick slot 0 in every outer half, and at least
   // ENGINE_INNER_LEAST on the engine in every inner half that is loaded
-  function automatic void check_engine_loads(longint stream_block, bit inner_loaded = 1'b1);
+  function automatic void check_engine_loads(longint stream_block, bit inner_loaded = 1'b1,
+                                            bit outer_loaded = 1'b1);
     block_info_t info;
     int          index;
     int          engine;
@@ -1257,7 +1267,7 @@ module tb_zf_top;
              ENGINE_INNER_LEAST
              ));
       end
-      if (half % 2 == 1 && short_macros != 0) begin
+      if (outer_loaded && half % 2 == 1 && short_macros != 0) begin
         fail($sformatf(
              "block %0d outer half %0d leaves %0d macros of pick slot 0 below %0d flips",
              stream_block,
@@ -1317,6 +1327,55 @@ module tb_zf_top;
            stream_block,
            first,
            FLIP_ROUND_OUT
+           ));
+    end
+  endfunction
+
+  // A one-iteration block of flip_port_share: no inner flip, and an outer
+  // half of at least least_flips on the other engines' macros, least_full of
+  // them at the class budget
+  function automatic void check_port_share(longint stream_block, int least_flips, int least_full);
+    block_info_t info;
+    int          index;
+    int          flips;
+    int          inner_total;
+    int          outer_total;
+    int          engine_total;
+    int          full;
+    string       loads;
+
+    index = record_of(stream_block);
+    if (index < 0) begin
+      fail($sformatf("no block starts at stream block %0d", stream_block));
+      return;
+    end
+    info         = model_block(index);
+    inner_total  = 0;
+    outer_total  = 0;
+    engine_total = 0;
+    full         = 0;
+    loads        = "";
+    for (int macro = 0; macro < RX_MACROS; macro++) begin
+      inner_total += zfm_rx_half_class_flips(index, 0, macro_class(info.first_word, macro));
+      flips = zfm_rx_half_class_flips(index, 1, macro_class(info.first_word, macro));
+      outer_total += flips;
+      if (macro % FLIP_ENGINES == LOAD_ENGINE) engine_total += flips;
+      if (flips == FLIP_BUDGET_OUT) full++;
+      if (flips != 0) loads = {loads, $sformatf(" %0d:%0d", macro, flips)};
+    end
+    $display("block %0d outer half 1: %0d flips, %0d macros at %0d, macro:flips%s", stream_block,
+             outer_total, full, FLIP_BUDGET_OUT, loads);
+    if (inner_total != 0 || engine_total != 0 || outer_total < least_flips || full < least_full)
+    begin
+      fail($sformatf(
+           "block %0d: %0d inner flips, %0d outer flips, %0d on engine %0d, %0d macros at %0d",
+           stream_block,
+           inner_total,
+           outer_total,
+           engine_total,
+           LOAD_ENGINE,
+           full,
+           FLIP_BUDGET_OUT
            ));
     end
   endfunction
@@ -1443,7 +1502,8 @@ module tb_zf_top;
       "stress_random", "stress_awgn_5e3", "stress_awgn_1e2": begin
         if (full < blocks) fail($sformatf("%0d of %0d blocks ran all halves", full, blocks));
       end
-      "flip_engine_flood", "flip_engine_gaps", "stress_flip_engine": begin
+      "flip_engine_flood", "flip_engine_gaps", "stress_flip_engine", "flip_cluster_inner",
+      "flip_cluster_both": begin
         for (longint block = FIRST_ERROR_BLOCK; block < FIRST_ERROR_BLOCK + blocks; block++) begin
           expect_block(block, STOP_ITERATIONS, 2 * MAX_ITER, -1);
           check_engine_loads(block);
@@ -1459,6 +1519,24 @@ module tb_zf_top;
             check_read_first(block);
           end
         end
+      end
+      "flip_port_share", "flip_port_share_gaps", "flip_share_light": begin
+        for (longint block = FIRST_ERROR_BLOCK; block < FIRST_ERROR_BLOCK + blocks; block++) begin
+          if (block % 2 == 0) begin
+            expect_block(block, STOP_ITERATIONS, 2 * MAX_ITER, -1);
+            check_engine_loads(block, 1'b1, 1'b0);
+          end else if (test_name == "flip_share_light") begin
+            expect_block(block, STOP_ITERATIONS, 2, -1);
+            check_port_share(block, SHARE_LIGHT_LEAST, SHARE_LIGHT_FULL);
+          end else begin
+            expect_block(block, STOP_ITERATIONS, 2, -1);
+            check_port_share(block, SHARE_OUTER_LEAST, SHARE_FULL_MACROS);
+          end
+        end
+      end
+      "flip_share_short": begin
+        expect_block(FIRST_ERROR_BLOCK + 1, STOP_ITERATIONS, 2, -1);
+        check_port_share(FIRST_ERROR_BLOCK + 1, SHARE_OUTER_LEAST, SHARE_FULL_MACROS);
       end
       "flip_inner_store_short": begin
         expect_block(FIRST_ERROR_BLOCK, STOP_ITERATIONS, 2 * MAX_ITER, -1);
@@ -1693,6 +1771,25 @@ module tb_zf_top;
       "flip_inner_store_short": begin
         engine_loads = 1'b1;
         blocks       = 2;
+      end
+      // A shorter stream of the same loads runs with +blocks and the
+      // channel script's --blocks.
+      "flip_cluster_inner", "flip_cluster_both": begin
+        engine_loads = 1'b1;
+        blocks       = 12;
+        void'($value$plusargs("blocks=%d", blocks));
+      end
+      "flip_port_share", "flip_port_share_gaps", "flip_share_light": begin
+        engine_loads   = 1'b1;
+        block_settings = 1'b1;
+        gaps           = test_name == "flip_port_share_gaps";
+        blocks         = 12;
+        void'($value$plusargs("blocks=%d", blocks));
+      end
+      "flip_share_short": begin
+        engine_loads   = 1'b1;
+        block_settings = 1'b1;
+        blocks         = 2;
       end
       "flip_outer_store_short": begin
         engine_loads   = 1'b1;
