@@ -200,7 +200,11 @@ the case they build. Outer group ``g`` is the outer codewords with index
                              the bits allow, with its first Chien round on block words 0 to
                              10, while the even block before runs its inner half 5
    flip_port_share_gaps      The load of flip_port_share with OTU4-rate gaps
-   flip_share_short          The odd block of flip_port_share alone, as block 3
+   flip_share_short          The odd block of flip_port_share alone, as block 3, with two
+                             Chien rounds instead of four (184 flips). The smallest load of
+                             that block found to overflow the outer flip store with the
+                             scenario's seed, where one Chien round (152 flips) or the Chien
+                             decodes alone (128) do not. Another draw of 152 flips does
    flip_share_light          flip_port_share with odd blocks of 104 flips, which fit the
                              outer flip store: closed-form decodes of outer codewords 16 to
                              39 and one Chien round on block words 0 to 10
@@ -314,6 +318,12 @@ codeword, so the group budgets are left to the Chien decodes.
 ``flip_share_light`` keeps the outer half within the 128 positions of the
 outer flip store, so that a failure there comes from the sharing of the
 ports and not from the size of the store.
+
+With the flip path as built, ``flip_share_short`` shows that the outer flip
+store overflows from one outer half of 184 flips with no other load, so the
+port sharing scenarios fail on the size of the store before the sharing of
+the ports matters. ``flip_share_light`` passes in both simulators, and
+``a_no_pending_at_read`` fired in none of these runs.
 
 The largest loads that a half of each pattern reaches are given in the next
 table, from the model's block decoder run on every errored block of the
@@ -430,8 +440,11 @@ that a relock cuts is checked for the halves that it ran, and blocks 7 and
    flip_port_share_gaps,                                  halves not checked
    flip_share_light
    flip_port_share,        Odd, 2 halves                  No inner flip, at least 240 outer flips,
-   flip_port_share_gaps,                                  none on engine 0, and at least 16 macros
-   flip_share_short                                       at 13
+   flip_port_share_gaps                                   none on engine 0, and at least 16 macros
+                                                          at 13
+   flip_share_short        Block 3, 2 halves              No inner flip, at least 184 outer flips,
+                                                          none on engine 0, and at least 10 macros
+                                                          at 13
    flip_share_light        Odd, 2 halves                  No inner flip, at least 100 outer flips,
                                                           none on engine 0, and at least 5 macros
                                                           at 13
@@ -615,8 +628,8 @@ were not measured.
    flip_cluster_both       12      43, fails         6, fails
    flip_port_share         12      35, fails         7, fails
    flip_port_share_gaps    12      16, fails         6, fails
-   flip_share_short        2       16, fails         3, fails
-   flip_share_light        12      33                20
+   flip_share_short        2       14, fails         4, fails
+   flip_share_light        12      18                27
    ======================  ======  ================  =============
 
 The latest lane step of each run is given in the verification section of the

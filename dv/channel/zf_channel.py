@@ -1917,6 +1917,7 @@ SHARE_SINKS = list(range(56, 64))
 SHARE_CHIEN = range(0, 16)
 SHARE_CLOSED = range(16, 56)
 SHARE_FIRST_ROUND = range(0, 4)
+SHARE_SHORT_CHIEN = range(0, 8)
 SHARE_LIGHT_CLOSED = range(16, 40)
 FLIP_BUDGET_OUT = 13
 FLIP_ROUND_OUT = 8
@@ -2022,14 +2023,18 @@ def share_block(rng, block, closed=SHARE_CLOSED, chien=SHARE_CHIEN):
 
 
 def scenario_flip_share_short(rng, pattern):
-    # The odd block of flip_port_share alone, as block 3
-    drawn(3, lambda: share_block(rng, 3)).write(pattern)
+    # The odd block of flip_port_share alone, as block 3, with its first
+    # two Chien rounds only. This is the smallest of its loads found to
+    # overflow the outer flip store with this seed, where one round (152
+    # flips) or the Chien decodes alone (128) do not.
+    drawn(3, lambda: share_block(rng, 3, SHARE_CLOSED, SHARE_SHORT_CHIEN)).write(pattern)
 
 
 def scenario_flip_share_light(rng, pattern):
     # flip_port_share with odd blocks of 104 flips, which the outer flip
     # store can hold: closed-form decodes of 16 to 39 and the first Chien
-    # round alone
+    # round alone. Odd blocks of 152 flips, with all the closed-form
+    # decodes, were seen to overflow it with some draws.
     for block in blocks():
         if block % 2 == 0:
             load = drawn(block, lambda: cluster_block(rng, block, "none"))

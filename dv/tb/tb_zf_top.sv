@@ -1157,6 +1157,8 @@ module tb_zf_top;
   localparam int SHARE_FULL_MACROS = 16;
   localparam int SHARE_LIGHT_LEAST = 100;
   localparam int SHARE_LIGHT_FULL = 5;
+  localparam int SHARE_SHORT_LEAST = 184;
+  localparam int SHARE_SHORT_FULL = 10;
 
   // Class whose pieces a macro holds in a block. Store word a puts piece j
   // in macro (5a + j) mod 52, so a block turns its classes by five macros
@@ -1536,7 +1538,7 @@ module tb_zf_top;
       end
       "flip_share_short": begin
         expect_block(FIRST_ERROR_BLOCK + 1, STOP_ITERATIONS, 2, -1);
-        check_port_share(FIRST_ERROR_BLOCK + 1, SHARE_OUTER_LEAST, SHARE_FULL_MACROS);
+        check_port_share(FIRST_ERROR_BLOCK + 1, SHARE_SHORT_LEAST, SHARE_SHORT_FULL);
       end
       "flip_inner_store_short": begin
         expect_block(FIRST_ERROR_BLOCK, STOP_ITERATIONS, 2 * MAX_ITER, -1);
