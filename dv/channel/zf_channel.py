@@ -32,6 +32,8 @@ OUT_CW = 64
 RX_MACROS = 52
 PIECE_W = 64
 FLIP_BUDGET_IN = 20
+FLIP_BUDGET_OUT = 13
+FLIP_ROUND_OUT = 8
 GROUP_BUDGET_OUT = 12
 
 CODE_RATE = 3824 / 4080
@@ -1813,7 +1815,6 @@ def scenario_flip_engine_relock(rng, pattern):
 # ============================================================================
 
 CLUSTER_PINS_PER_GROUP = 6
-CLUSTER_DRAWS = 40
 
 # Chien loads of one outer half in decode order, as (class index within pick
 # slot 0, errors). Each decode puts all its flips on one macro, and the
@@ -1919,8 +1920,6 @@ SHARE_CLOSED = range(16, 56)
 SHARE_FIRST_ROUND = range(0, 4)
 SHARE_SHORT_CHIEN = range(0, 8)
 SHARE_LIGHT_CLOSED = range(16, 40)
-FLIP_BUDGET_OUT = 13
-FLIP_ROUND_OUT = 8
 
 
 def outer_parity_bits(outer):
@@ -2046,9 +2045,9 @@ def scenario_flip_share_light(rng, pattern):
 
 def scenario_flip_port_share(rng, pattern):
     # Even blocks run six iterations with the inner loads of
-    # flip_cluster_inner and no Chien loads. Odd blocks run one iteration, whose outer half keeps the ports busy
-    # with flips for other engines while the even block before runs its
-    # inner half 5 in the other lane.
+    # flip_cluster_inner and no Chien loads. Odd blocks run one iteration,
+    # whose outer half keeps the ports busy with flips for other engines
+    # while the even block before runs its inner half 5 in the other lane.
     for block in blocks():
         if block % 2 == 0:
             load = drawn(block, lambda: cluster_block(rng, block, "none"))

@@ -1225,9 +1225,10 @@ module tb_zf_top;
           for (int macro = 0; macro < RX_MACROS; macro++) begin
             every += zfm_rx_half_class_flips(index, half, macro_class(info.first_word, macro));
           end
-          $display("[%0d] block %0d %s half %0d: engine %0d flips by macro%s, %0d in all, %0d on every macro",
-                   cycle, stream_block, half % 2 == 0 ? "inner" : "outer", half / 2 + 1, engine,
-                   loads, total, every);
+          $display(
+            "[%0d] block %0d %s half %0d: engine %0d flips by macro%s, %0d in all, %0d on every macro",
+            cycle, stream_block, half % 2 == 0 ? "inner" : "outer", half / 2 + 1, engine, loads,
+            total, every);
         end
         printed[index] = info.halves;
       end
@@ -1238,7 +1239,7 @@ module tb_zf_top;
   // budget on every macro of pick slot 0 in every outer half, and at least
   // ENGINE_INNER_LEAST on the engine in every inner half that is loaded
   function automatic void check_engine_loads(longint stream_block, bit inner_loaded = 1'b1,
-                                            bit outer_loaded = 1'b1);
+                                             bit outer_loaded = 1'b1);
     block_info_t info;
     int          index;
     int          engine;
