@@ -29,7 +29,10 @@ def main():
     parser.add_argument("--stages", required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--lib", action="append", required=True)
-    parser.add_argument("--wall", default="3600")
+    # make passes its EQ_WALL, EQ_RSS_GB and EQ_THREADS through the environment
+    parser.add_argument("--wall", default=os.environ.get("EQ_WALL", "3600"))
+    parser.add_argument("--rss", default=os.environ.get("EQ_RSS_GB", "8"))
+    parser.add_argument("--threads", default=os.environ.get("EQ_THREADS", "2"))
     args = parser.parse_args()
 
     # ========================================================================
@@ -88,6 +91,8 @@ def main():
         handle.write("reset_cycles: 2\n")
         handle.write("hints: ['net/stages']\n")
         handle.write(f"budget_wall_s: {args.wall}\n")
+        handle.write(f"budget_rss_gb: {args.rss}\n")
+        handle.write(f"threads: {args.threads}\n")
         handle.write("report_json: report.json\n")
 
     status = run(["eqcheck", "--config", "job.yaml"], work, os.path.join(work, "eq.log"))
