@@ -34,14 +34,22 @@ set_clock_gating_check -setup 50 -hold 20 [get_clocks core_clk]
 # ============================================================================
 
 # Unit ports face registers or short glue in the neighbouring unit, so each
-# side gets a quarter of the period. The neighbouring register hangs on the
-# same clock tree as the unit's own, so its data leaves no earlier than part
-# of that tree's insertion delay plus its clock-to-output time. The minimum
-# input delay counts 100 ps of that, and the top level checks the rest.
+# side gets a quarter of the period.
 set INPUT_DELAY_MAX  [expr {0.25 * $CLOCK_PERIOD}]
-set INPUT_DELAY_MIN  100
 set OUTPUT_DELAY_MAX [expr {0.25 * $CLOCK_PERIOD}]
 set OUTPUT_DELAY_MIN 0
+
+# The neighbouring register hangs on the same balanced clock tree, so its data
+# leaves no earlier than the clock reaches this unit's registers, plus its
+# clock-to-output time. The minimum input delay is therefore referred to the
+# clock pin of one of the unit's own registers, which carries the insertion
+# delay once the tree is built. 30 ps lies below the smallest register's
+# clock-to-output at the fast corner (about 34 ps), and the hold uncertainty
+# covers the skew between leaves. Referred to the clock port instead, the
+# minimum delay left 500 ps of the tree's delay to hold buffers in zf_sched.
+set INPUT_DELAY_MIN  30
+set reference_registers [get_cells -filter "ref_name =~ DFF*" [all_registers -edge_triggered]]
+set REFERENCE_PIN    [lindex [get_pins -of_objects $reference_registers -filter "is_clock"] 0]
 
 set data_inputs [list]
 foreach port [all_inputs] {
@@ -52,7 +60,7 @@ foreach port [all_inputs] {
 }
 
 set_input_delay  -max $INPUT_DELAY_MAX  -clock core_clk $data_inputs
-set_input_delay  -min $INPUT_DELAY_MIN  -clock core_clk $data_inputs
+set_input_delay  -min $INPUT_DELAY_MIN  -clock core_clk -reference_pin $REFERENCE_PIN $data_inputs
 set_output_delay -max $OUTPUT_DELAY_MAX -clock core_clk [all_outputs]
 set_output_delay -min $OUTPUT_DELAY_MIN -clock core_clk [all_outputs]
 
@@ -66,7 +74,8 @@ set_output_delay -min $OUTPUT_DELAY_MIN -clock core_clk [all_outputs]
 # the buffer tree exists (ZF_RESET_TIMED, set by the layout settings).
 if {[info exists ::env(ZF_RESET_TIMED)] && $::env(ZF_RESET_TIMED)} {
   set_input_delay -max $INPUT_DELAY_MAX -clock core_clk [get_ports $RESET_PORT]
-  set_input_delay -min $INPUT_DELAY_MIN -clock core_clk [get_ports $RESET_PORT]
+  set_input_delay -min $INPUT_DELAY_MIN -clock core_clk -reference_pin $REFERENCE_PIN \
+    [get_ports $RESET_PORT]
 } else {
   set_false_path -from [get_ports $RESET_PORT]
 }
