@@ -43,6 +43,8 @@ next table.
    ``CORE_UTILIZATION``   10           zf_regs only, whose 631 ports need the edge
    ``CORE_UTILIZATION``   7            zf_rx_map only, whose 16,755 ports need the
                                        edge
+   ``CORE_UTILIZATION``   12           zf_sched only, whose 18,076 ports need the
+                                       edge
    ``PLACE_DENSITY``      0.55         Spreads the datapaths for routing
    ``HOLD_SLACK_MARGIN``  20 ps        Hold repair aims past zero
    ``TNS_END_PERCENT``    100          Setup repair works on every failing endpoint
@@ -69,15 +71,23 @@ constraints are given in the next table.
    Setup uncertainty          50          ``core_clk``
    Hold uncertainty           20          ``core_clk``
    Input delay, maximum       588         Every input but ``i_clk``
-   Input delay, minimum       100         Every input but ``i_clk``
+   Input delay, minimum       30          Every input but ``i_clk``, from the
+                                          clock at a register of the unit
    Output delay, maximum      588         Every output
    Output delay, minimum      0           Every output
    Clock gating setup, hold   50, 20      Gate enables in zf_sched
    =========================  ==========  ======================================
 
 Each side of a unit port gets a quarter of the period. The minimum input
-delay stands for a register of the neighbouring unit, which is clocked from
-the same tree and so launches after part of the tree's insertion delay. Hold
+delay stands for a register of the neighbouring unit, which hangs on the same
+balanced clock tree and so launches when the clock reaches the unit's own
+registers. It is therefore referred to the clock pin of one register of the
+unit (``set_input_delay -reference_pin``), so that it carries the insertion
+delay of the tree once the tree is built. The 30 ps lie below the fast
+corner's clock-to-output time of the smallest register (about 34 ps), and the
+hold uncertainty covers the skew between leaves. The constraints pick the
+first standard-cell register that the timer lists. The maximum delays and the
+minimum output delay are referred to the clock edge at ``i_clk``. Hold
 uncertainty leaves out the period jitter, because launch and capture of a
 hold check see the same edge.
 
@@ -106,21 +116,51 @@ A routed netlist is compared with the RTL of its unit from a reset, with
 ``i_rst_n`` held low for two cycles, because the layout merges and rebuilds
 registers that then match the RTL only from a reset state. It passes only
 when the equivalence checker ends with a proof. A run that ends without an
-answer, or past its budget of one hour, fails.
+answer, or past its budget of time or memory, fails. The budgets are one hour
+and 8 GB unless ``EQ_WALL`` (seconds) or ``EQ_RSS_GB`` give others.
 
 5. Results
 ==========
 
-The results of the last run are given in the README, with the command that
-measured them.
+The units were laid out one at a time by ``make pnr`` (``make
+build/pnr/<unit>/pnr.res`` for one unit), and each routed netlist was proved
+equal to its RTL by ``make build/pnr/<unit>/eq.res``. The next table gives
+the results, with the commit whose RTL and constraints each layout came
+from. Slack is given in ps, and the proof time is the equivalence checker's
+own wall time. Every unit has all nets routed and no DRC violation.
+
+.. table:: Layout results
+
+   ===========  =======  =======  ==========  ========  =======  ========  =======  =========
+   Unit         Commit   Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  Proof (s)
+   ===========  =======  =======  ==========  ========  =======  ========  =======  =========
+   zf_rx_out    bc33574  9,681    1,232       +486      +44      +1431     +19      2
+   zf_regs      bc33574  1,223    131         +700      +39      +921      +21      1
+   zf_rx_align  bc33574  19,617   2,842       +1150     +40      +1503     +18      9
+   zf_inner     bc33574  51,492   6,594       +526      +37      +1390     +16      9
+   zf_tx        bc33574  66,485   11,497      +1061     +19      +1421     +8       15
+   zf_rx_map    bc33574  106,569  15,944      +484      +21      +1127     +18      27
+   zf_bufctl    bc33574  38,444   5,258       +428      +19      +784      +16      10
+   zf_sched     bc33574  252,473  35,051      +227      +45      +867      +15      97
+   zf_outer     bc33574  285,046  39,462      +317      +16      +1110     +8       438
+   zf_xupd      bc33574  222,383  29,307      +438      +37      +1137     +17      243
+   ===========  =======  =======  ==========  ========  =======  ========  =======  =========
 
 6. Limits
 =========
 
-The minimum input delay covers only part of the neighbour's clock insertion,
-so hold across a unit boundary must be checked again when the units are laid
-out together. The flow meets the rest with hold buffers at the inputs, which
-are counted in each unit's cells.
+Each unit is timed against its own clock tree. The minimum input delay
+assumes that the neighbouring register sees the clock within the hold
+uncertainty of the unit's own registers, and the maximum delays take no
+account of the insertion delay. Input paths are therefore timed with the
+insertion delay to spare and output paths with it lost. Setup and hold across
+a unit boundary must be checked again when the units are laid out together.
+
+On the global routes of zf_sched, hold repair finds 21,559 endpoints short by
+up to 36 ps, the worst in the syndrome banks, and stops at the flow's
+limit of 45,281 buffers. After detailed routing every path meets hold, with
+the worst on an input of the banks, but the buffers stay and are counted in
+its cells.
 
 zf_rx_map alone is set by its ports, so its core is mostly empty and its
 ports lie far from its logic. The buffers on those long wires are counted in

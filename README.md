@@ -103,52 +103,40 @@ positive slack with an ideal clock for zf_rx_align (+889 ps), zf_rx_map
 The layout runs unit by unit. Each unit is synthesized alone and taken from
 its netlist through the router under the stock OpenROAD flow, with the same
 flow settings and constraints for every unit, at 425 MHz and at the slow
-(WC) and fast (BC) corners (doc/layout.rst). All ten units ran, in the
-order of the table: first the units that the lane rework leaves alone, then
-zf_bufctl with its 52 macros, then zf_sched, zf_outer and zf_xupd. The last
-four were laid out from their RTL before the lane rework (solver at four
-codewords a cycle, group ports of two writes a cycle, admission by slots)
-was merged, and have not been laid out since. The next
-table is the one that `make pnr` printed. Cells are the standard cells of the routed unit
-without taps and fill. They include the buffers that the layout adds for
-hold, long wires and the reset, so they exceed the synthesis counts above.
-Slack is taken after routing, with parasitics extracted from the wires.
+(WC) and fast (BC) corners (doc/layout.rst). All ten units were laid out
+from the present RTL, and section 5 of doc/layout.rst gives the commit of
+each. The next table is the one that `make pnr` printed. Cells are the
+standard cells of the routed unit without taps and fill. They include the
+buffers that the layout adds for hold, long wires and the reset, so they
+exceed the synthesis counts above. Slack is taken after routing, with
+parasitics extracted from the wires.
 
 | Unit | Cells | Macros | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
-| zf_rx_out | 10,134 | 0 | 1,266 | +479 | +34 | +1429 | +19 | 0 | 0 | met |
-| zf_regs | 1,223 | 0 | 131 | +700 | +71 | +921 | +22 | 0 | 0 | met |
-| zf_rx_align | 20,428 | 0 | 2,912 | +1150 | +45 | +1493 | +18 | 0 | 0 | met |
-| zf_inner | 52,788 | 0 | 6,700 | +537 | +62 | +1361 | +18 | 0 | 0 | met |
-| zf_tx | 69,629 | 15 | 11,806 | +1040 | +52 | +1416 | +7 | 0 | 0 | met |
-| zf_rx_map | 112,254 | 0 | 16,534 | +114 | +58 | +1025 | +20 | 0 | 0 | met |
-| zf_bufctl | 45,476 | 52 | 5,891 | +242 | +51 | +695 | +15 | 0 | 0 | met |
-| zf_sched | 292,970 | 0 | 37,991 | -19 | -506 | +889 | -265 | 0 | 0 | missed: setup WC, hold WC, hold BC |
-| zf_outer | 229,320 | 0 | 31,692 | +237 | +45 | +1040 | +15 | 0 | 0 | met |
-| zf_xupd | 189,256 | 0 | 24,815 | +104 | +45 | +989 | +17 | 0 | 0 | met |
+| zf_rx_out | 9,681 | 0 | 1,232 | +486 | +44 | +1431 | +19 | 0 | 0 | met |
+| zf_regs | 1,223 | 0 | 131 | +700 | +39 | +921 | +21 | 0 | 0 | met |
+| zf_rx_align | 19,617 | 0 | 2,842 | +1150 | +40 | +1503 | +18 | 0 | 0 | met |
+| zf_inner | 51,492 | 0 | 6,594 | +526 | +37 | +1390 | +16 | 0 | 0 | met |
+| zf_tx | 66,485 | 15 | 11,497 | +1061 | +19 | +1421 | +8 | 0 | 0 | met |
+| zf_rx_map | 106,569 | 0 | 15,944 | +484 | +21 | +1127 | +18 | 0 | 0 | met |
+| zf_bufctl | 38,444 | 52 | 5,258 | +428 | +19 | +784 | +16 | 0 | 0 | met |
+| zf_sched | 252,473 | 0 | 35,051 | +227 | +45 | +867 | +15 | 0 | 0 | met |
+| zf_outer | 285,046 | 0 | 39,462 | +317 | +16 | +1110 | +8 | 0 | 0 | met |
+| zf_xupd | 222,383 | 0 | 29,307 | +438 | +37 | +1137 | +17 | 0 | 0 | met |
 
-Every unit met but zf_sched. The results of zf_bufctl, zf_sched, zf_outer
-and zf_xupd are provisional, because they are those of the RTL before the
-lane rework. zf_sched
-ran once and misses hold by 506 ps at the slow corner and 265 ps at the fast
-one, and setup by 19 ps at the slow corner. Its 18,076 ports set a core of
-12% utilization, where the clock reaches the bank registers about 640 ps
-after the clock port at the slow corner, through their clock gates. The
-minimum input delay covers 100 ps of that, and hold repair stops at the
-flow's buffer limit.
-zf_regs, zf_rx_map and zf_sched have larger cores than the others for the
-same reason (doc/layout.rst, section 2).
+Every unit met. The minimum input delays are referred to the clock at one
+of the unit's own registers, because the neighbouring register hangs on the
+same clock tree (doc/layout.rst, section 3). Referred to the clock port, as
+they were before, they left zf_sched short of hold by 506 ps at the slow
+corner. Its 18,076 ports set a core of 12% utilization, where the clock
+reaches the registers about 600 ps after the port. zf_regs, zf_rx_map and
+zf_sched have larger cores than the others for the same reason
+(doc/layout.rst, section 2).
 
-The equivalence checker proved the routed netlists of zf_rx_out, zf_regs,
-zf_rx_align, zf_inner, zf_tx, zf_rx_map, zf_bufctl and zf_outer equal to
-their RTL from a reset, with the macros of zf_tx and zf_bufctl compared at
-their pins (`make build/pnr/<unit>/eq.res`). The longest of these proofs, of
-zf_outer, took 78 s.
-The proofs of zf_xupd and zf_sched count as failed. The proof of zf_xupd
-had found no answer after 34 minutes and was stopped, and without the reset
-it ended with no answer after about 2 minutes. The proof of zf_sched, whose
-layout misses timing, was stopped after a minute to keep within the
-machine's memory.
+The equivalence checker proved the routed netlist of every unit equal to its
+RTL from a reset, with the macros of zf_tx and zf_bufctl compared at their
+pins (`make build/pnr/<unit>/eq.res`). The longest proofs were those of
+zf_outer (438 s), zf_xupd (243 s) and zf_sched (97 s).
 
 The operating point is a raw bit error rate of 3.83 x 10^-3 (specification
 7.6). The next table gives the residual payload bit errors of the model with
@@ -265,14 +253,10 @@ section 6).
   the increment register, and -45 ps from zf_bufctl into the flip register).
   zf_inner meets the clock alone (+11 ps). Every other unit is at zero or
   positive slack.
-- The layout (`make pnr`) of zf_sched misses hold by 506 ps at the slow
-  corner and 265 ps at the fast one, and setup by 19 ps at the slow corner,
-  from the clock insertion delay through the bank clock gates in a core that
-  its 18,076 ports make sparse. zf_bufctl, zf_sched, zf_outer and zf_xupd
-  were laid out from their RTL before the lane rework and not since. The
-  equivalence proofs of the routed zf_xupd and zf_sched did not finish and
-  count as failed. Hold across unit boundaries is budgeted by the minimum
-  port delays and not checked at the top level.
+- Each unit is laid out against its own clock tree. Setup and hold across
+  unit boundaries are budgeted by the port delays and not checked at the top
+  level, and the maximum port delays take no account of the insertion delay
+  (doc/layout.rst, section 6).
 - The flip path keeps the flip stores of zf_xupd. A narrow buffer per flip
   engine that no stream within the count rules can fill needs 205 to 231
   entries with up to 24 pushes a cycle, about 284,000 cells by structure
