@@ -74,20 +74,23 @@ specification.
 | zf_rx_align | 16,572 | 17,000 | +889 | +569 |
 | zf_rx_map | 66,009 | 45,000 | +296 | +241 |
 | zf_sched | 154,675 | 94,000 | +80 | +41 |
-| zf_inner | 46,929 | 47,000 | +11 | +27 |
+| zf_inner | 47,496 | 47,000 | +267 | +2 |
 | zf_outer | 232,821 | 135,000 | +146 | +61 |
-| zf_xupd | 199,202 | 40,000 | +60 | +3 |
+| zf_xupd | 205,167 | 40,000 | +135 | +12 |
 | zf_bufctl | 28,784 | 20,000 | +273 | +223 |
 | zf_rx_out and zf_regs | 7,138 | 7,000 | +367 | +426 |
 | zf_tx | 58,237 | 40,000 | +617 | +335 |
-| Sum of units | 810,367 | 445,000 | | |
+| Sum of units | 816,899 | 445,000 | | |
 | Top level and wrappers | 31,643 | 4,000 | | |
 | zf_top, full size | 848,262 | 450,000 | -72 | +24 |
 
 The full-size design is synthesized with every unit kept in place. Its count
 less the sum of the units synthesized alone is given as the top level and
 wrappers. The full-size row and the top-level row are from the run before
-the rework of the zf_xupd power units. zf_top itself holds 14 cells, and most
+the rework of the zf_xupd power units, and the top-level row is taken
+against the sum of that run (810,367). The zf_xupd row and the sum of units
+are from the later rework of its head stage and flip path. zf_top itself
+holds 14 cells, and most
 of the difference is zf_outer, which maps to 257,323 cells in place
 (specification 14.2). The full-size design's worst paths with an ideal clock
 lie in zf_inner and zf_xupd, and zf_outer has +83 ps in place.
@@ -97,7 +100,7 @@ the limit of 1.1 Mbit.
 
 With the constraints that the layout uses, `make synth` gives zero or
 positive slack with an ideal clock for zf_rx_align (+889 ps), zf_rx_map
-(+296 ps), zf_inner (+11 ps), zf_xupd (+60 ps), zf_tx (+617 ps), zf_rx_out
+(+296 ps), zf_inner (+267 ps), zf_xupd (+135 ps), zf_tx (+617 ps), zf_rx_out
 (+367 ps) and zf_regs (+611 ps).
 
 The layout runs unit by unit. Each unit is synthesized alone and taken from
@@ -167,7 +170,7 @@ so the receive delay of 26 rows meets that target.
 ## Verification status
 
 `make ci` runs lint, synthesis lint, the model tests, the galois cross-check,
-every unit testbench and 57 top-level scenarios in both simulators, nine
+every unit testbench and 64 top-level scenarios in both simulators, nine
 proofs, the mutants of the joined units, the equivalence proof of mutant m47,
 the x-start check of the netlist and the coverage report. Every
 top-level scenario starts from a random state of every flop and RAM model,
@@ -176,8 +179,9 @@ transfer and mid-transmit block with an access in the first cycle after it
 (doc/verification.rst). Tests that fail for a known cause are listed in
 `dv/tests/known_failures.txt` and reported as XFAIL.
 
-Every top-level scenario but `flip_engine_tail` passes in both simulators,
-bit exact against the model on every output word and counter (`make test`).
+Every top-level scenario but `flip_engine_tail` and six of the flip engine
+scenarios passes in both simulators, bit exact against the model on every
+output word and counter (`make test`).
 That includes the directed full-rate scenarios of the review findings
 (doc/design_review.rst): both worst-case halves of a lane in every
 iteration, eight flips a round on one macro in every half, group bursts in
@@ -191,6 +195,16 @@ after its slot boundary, which was 0 cycles in each (doc/units/sched.rst).
 `flip_engine_tail` is bit exact too, but its check that the pattern reached
 its case fails, because the round budgets defer the flip tail that it
 builds.
+The flip engine scenarios load the seven macros of one flip engine from
+both lanes in every half, within every count rule. In `flip_engine_flood`,
+`flip_engine_gaps` and `stress_flip_engine` the inner flip store of zf_xupd
+overflows (`a_no_overwrite`) once two loaded blocks decode together, and in
+`flip_tail_read_first` the outer flip store does, after a block's last half
+has put the flips of its first words behind flips to their engine. The
+output then differs from the model. `flip_inner_store_short` and
+`flip_outer_store_short` are the shortest streams found for each store, two
+blocks each. `flip_engine_relock`, with the load on every other block and
+two relocks under gaps, passes.
 Over the passing Verilator runs of `make test`, `make coverage` reports 98.4%
 of lines and 97.2% of branches of the RTL, every unit at 90% or more, and 88
 of 88 cover bins.
@@ -219,7 +233,8 @@ section 6).
 
 - The cell count is over the limit: 848,262 cells for the full-size design
   and 816,619 for the units against 450,000 (`make synth`). Only zf_rx_align
-  and zf_inner are within their shares. The lane rework added about 59,000
+  is within its share, and zf_inner is 496 cells over its share of 47,000
+  after its timing rework. The lane rework added about 59,000
   cells to zf_outer (four solver paths) and about 40,000 to zf_xupd (a second
   power unit in every group port), which the lane bound needs. The
   structures that set each miss are these (specification 14):
@@ -231,7 +246,7 @@ section 6).
   - zf_outer (232,821 against 135,000): four Chien engines of 128 positions
     and the four-path key-equation solver, which the lane bound needs at
     their rates.
-  - zf_xupd (205,454 against 40,000): the flip stores of 320 inner and 128
+  - zf_xupd (205,167 against 40,000): the flip stores of 320 inner and 128
     outer positions, the count rules of four decodes a cycle taken as two
     pairs, the group FIFOs and the 32 power units of two writes a port.
   - zf_bufctl (28,784 against 20,000): the stream path and the write path of
@@ -243,16 +258,18 @@ section 6).
     synthesis builds the XOR terms of its Chien engines and solver from
     two-input cells whenever the unit is kept as a module of its own (zf_outer
     microarchitecture, section 11.4).
-- Timing in `make synth` misses in two places with an ideal clock. zf_xupd
-  shows -41 ps (+7 ps by the layout estimate) from the power tables through
-  the two products of a power unit and the join of two sub-ports into the
-  port register. The full-size design shows -72 ps (+24 ps by the layout
-  estimate). Its worst paths with an ideal clock lie in zf_inner (-72 ps,
-  from the stage 1 denominator into the stage 2 degree register of a root
-  stage) and in zf_xupd (-67 ps in an outer group port from a power unit into
-  the increment register, and -45 ps from zf_bufctl into the flip register).
-  zf_inner meets the clock alone (+11 ps). Every other unit is at zero or
-  positive slack.
+- Timing in `make synth` misses with an ideal clock in the full-size design.
+  The full-size row of the table shows -72 ps (+24 ps by the layout
+  estimate), with its worst paths in zf_inner (-72 ps, from the stage 1
+  denominator into the stage 2 degree register of a root stage) and in
+  zf_xupd. A later full-size run, after the rework of the head stage and the
+  flip path of zf_xupd, gave 848,384 cells and -189 ps (+16 ps by the layout
+  estimate). In that run zf_xupd shows -44 to -12 ps on seven endpoints, from
+  the crossing powers of the inner front through the head-copy pick and the
+  cube into the b^12 registers of outer-bank power units (zf_xupd
+  microarchitecture, section 6.3), zf_rx_out -189 ps into `o_saturated` and
+  zf_inner -13 ps. zf_xupd and zf_inner meet the clock alone (+135 ps and
+  +11 ps). Every other unit is at zero or positive slack.
 - Each unit is laid out against its own clock tree. Setup and hold across
   unit boundaries are budgeted by the port delays and not checked at the top
   level, and the maximum port delays take no account of the insertion delay
@@ -263,10 +280,11 @@ section 6).
   (specification 9.2), so it was not built. The stores have no proved bound,
   and the flip deadline of specification 9.3 (B+198 against the first read
   at B+206) covers the engine queues only. The deadline of the RTL therefore
-  rests on `a_no_pending_at_read` and on the store's `a_no_overwrite`, which
-  have not fired in any scenario, the worst-case and stress runs included.
-  The proofs that no flip is pending at a block's first read and that no
-  buffer overflows are not built.
+  rests on `a_no_pending_at_read` and on the store's `a_no_overwrite`.
+  `a_no_overwrite` fires in six flip engine scenarios, whose streams keep
+  every count rule, and words of the decoded blocks then leave with flips
+  lost (data corruption, see below). The proofs that no flip is pending at a
+  block's first read and that no buffer overflows are not built.
 - Both worst-case halves of a lane take 266 of the lane's 272 cycles, 6 to
   spare against the 8 that the target of 264 would leave (specification
   8.3). The group budgets stay at 16 and 12.
@@ -291,6 +309,10 @@ section 6).
   210,000 to 320,000 cells of split test pipelines. With group budgets of
   64 the inner cap of 160 defers about 60 decodes a block.
 - The scenario `flip_engine_tail` fails its case check (see above).
+- The scenarios `flip_engine_flood`, `flip_engine_gaps`,
+  `stress_flip_engine`, `flip_tail_read_first`, `flip_inner_store_short` and
+  `flip_outer_store_short` fail in both simulators: a flip store of zf_xupd
+  overflows and output words differ from the model.
 - The corrected-bit counters count payload bits only, and count a bit that is
   flipped twice (a miscorrection restored by a later decode) two times. An
   exact count needs a second bit plane of about 0.8 Mbit that the storage
