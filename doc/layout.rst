@@ -127,7 +127,8 @@ build/pnr/<unit>/pnr.res`` for one unit), and each routed netlist was proved
 equal to its RTL by ``make build/pnr/<unit>/eq.res``. The next table gives
 the results, with the commit whose RTL and constraints each layout came
 from. Slack is given in ps, and the proof time is the equivalence checker's
-own wall time. Every unit has all nets routed and no DRC violation.
+own wall time. Every unit has all nets routed and no DRC violation. The RTL
+and constraints of the units laid out at bc33574 are unchanged at b705e22.
 
 .. table:: Layout results
 
@@ -137,13 +138,13 @@ own wall time. Every unit has all nets routed and no DRC violation.
    zf_rx_out    bc33574  9,681    1,232       +486      +44      +1431     +19      2
    zf_regs      bc33574  1,223    131         +700      +39      +921      +21      1
    zf_rx_align  bc33574  19,617   2,842       +1150     +40      +1503     +18      9
-   zf_inner     bc33574  51,492   6,594       +526      +37      +1390     +16      9
+   zf_inner     b705e22  51,805   6,670       +707      +41      +1412     +19      8
    zf_tx        bc33574  66,485   11,497      +1061     +19      +1421     +8       15
    zf_rx_map    bc33574  106,569  15,944      +484      +21      +1127     +18      27
    zf_bufctl    bc33574  38,444   5,258       +428      +19      +784      +16      10
    zf_sched     bc33574  252,473  35,051      +227      +45      +867      +15      97
    zf_outer     bc33574  285,046  39,462      +317      +16      +1110     +8       438
-   zf_xupd      bc33574  222,383  29,307      +438      +37      +1137     +17      243
+   zf_xupd      b705e22  225,833  29,982      +515      +34      +1166     +12      80
    ===========  =======  =======  ==========  ========  =======  ========  =======  =========
 
 6. Limits

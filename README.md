@@ -119,13 +119,13 @@ parasitics extracted from the wires.
 | zf_rx_out | 9,681 | 0 | 1,232 | +486 | +44 | +1431 | +19 | 0 | 0 | met |
 | zf_regs | 1,223 | 0 | 131 | +700 | +39 | +921 | +21 | 0 | 0 | met |
 | zf_rx_align | 19,617 | 0 | 2,842 | +1150 | +40 | +1503 | +18 | 0 | 0 | met |
-| zf_inner | 51,492 | 0 | 6,594 | +526 | +37 | +1390 | +16 | 0 | 0 | met |
+| zf_inner | 51,805 | 0 | 6,670 | +707 | +41 | +1412 | +19 | 0 | 0 | met |
 | zf_tx | 66,485 | 15 | 11,497 | +1061 | +19 | +1421 | +8 | 0 | 0 | met |
 | zf_rx_map | 106,569 | 0 | 15,944 | +484 | +21 | +1127 | +18 | 0 | 0 | met |
 | zf_bufctl | 38,444 | 52 | 5,258 | +428 | +19 | +784 | +16 | 0 | 0 | met |
 | zf_sched | 252,473 | 0 | 35,051 | +227 | +45 | +867 | +15 | 0 | 0 | met |
 | zf_outer | 285,046 | 0 | 39,462 | +317 | +16 | +1110 | +8 | 0 | 0 | met |
-| zf_xupd | 222,383 | 0 | 29,307 | +438 | +37 | +1137 | +17 | 0 | 0 | met |
+| zf_xupd | 225,833 | 0 | 29,982 | +515 | +34 | +1166 | +12 | 0 | 0 | met |
 
 Every unit met. The minimum input delays are referred to the clock at one
 of the unit's own registers, because the neighbouring register hangs on the
@@ -139,7 +139,7 @@ zf_sched have larger cores than the others for the same reason
 The equivalence checker proved the routed netlist of every unit equal to its
 RTL from a reset, with the macros of zf_tx and zf_bufctl compared at their
 pins (`make build/pnr/<unit>/eq.res`). The longest proofs were those of
-zf_outer (438 s), zf_xupd (243 s) and zf_sched (97 s).
+zf_outer (438 s), zf_sched (97 s) and zf_xupd (80 s).
 
 The operating point is a raw bit error rate of 3.83 x 10^-3 (specification
 7.6). The next table gives the residual payload bit errors of the model with
