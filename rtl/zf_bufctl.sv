@@ -6,27 +6,27 @@
 module zf_bufctl
   import zf_pkg::*;
 (
-  input  logic                       i_clk,
-  input  logic                       i_rst_n,
+  input  logic                         i_clk,
+  input  logic                         i_rst_n,
   // Write stream
-  input  logic                       i_wr_valid,
-  input  word_t                      i_wr_data,
-  output rx_addr_t                   o_wr_addr,
+  input  logic                         i_wr_valid,
+  input  word_t                        i_wr_data,
+  output rx_addr_t                     o_wr_addr,
   // Read stream
-  output logic                       o_rd_valid,
-  output word_t                      o_rd_data,
+  output logic                         o_rd_valid,
+  output word_t                        o_rd_data,
   // Flips
-  input  logic      [FLIP_PORTS-1:0] i_flip_valid,
-  input  flip_req_t [FLIP_PORTS-1:0] i_flip,
-  output logic      [FLIP_PORTS-1:0] o_flip_ready,
-  output logic      [           5:0] o_corr_ones,
-  output logic      [           5:0] o_corr_zeros
+  input  logic      [  FLIP_PORTS-1:0] i_flip_valid,
+  input  flip_req_t [  FLIP_PORTS-1:0] i_flip,
+  output logic      [  FLIP_PORTS-1:0] o_flip_ready,
+  output logic      [CORR_EVENT_W-1:0] o_corr_ones,
+  output logic      [CORR_EVENT_W-1:0] o_corr_zeros
 );
 
   typedef logic [RX_MACROS-1:0] macro_mask_t;
   typedef logic [PIECE_W-1:0] piece_t;
 
-  localparam int CORR_W = 6;
+  localparam int CORR_W = CORR_EVENT_W;
 
   // Macros are taken four at a time. A word's five pieces then always lie in
   // two neighbouring quads, at slots 0 to 7 of the pair.
@@ -265,65 +265,63 @@ module zf_bufctl
   // Flip ports
   // ==========================================================================
 
-  // Engine e owns macros e, e + 8, e + 16 and so on. A port's flip is taken
-  // when fewer than FLIP_PUSH lower ports offer to the same engine and the
-  // engine has room for it and for those. Taken flips are registered and
-  // enter their queues in the next cycle, so the room of an engine counts the
-  // registered flips that are still on their way.
+  // Every macro has its own engine. A port's flip is taken when the queue of
+  // its macro has room and no lower port offers a flip to the same macro.
+  // Taken flips are registered and enter their queues in the next cycle, so
+  // the room of a queue counts a registered flip that is still on its way.
 
-  localparam int ENGINE_W = $clog2(FLIP_ENGINES);
-  localparam int SUB_W = 3;
   localparam int FREE_W = $clog2(FLIP_QUEUE_DEPTH + 1);
-  localparam int RANK_W = $clog2(FLIP_PORTS);
+  localparam int MACRO_CODES = 1 << $bits(macro_t);
 
-  typedef logic [ENGINE_W-1:0] engine_t;
-  typedef logic [SUB_W-1:0] sub_t;
+  typedef logic [MACRO_CODES-1:0] macro_code_mask_t;
 
-  function automatic int engine_macros(int engine);
-    return (RX_MACROS - engine + FLIP_ENGINES - 1) / FLIP_ENGINES;
-  endfunction
-
-  // Rank of each port among the valid lower ports of its engine
-  function automatic logic [FLIP_PORTS-1:0][RANK_W-1:0] port_ranks(logic [FLIP_PORTS-1:0] valid,
-                                                                   flip_req_t [FLIP_PORTS-1:0] req);
-    logic [FLIP_PORTS-1:0][RANK_W-1:0] rank;
-    for (int p = 0; p < FLIP_PORTS; p++) begin
-      rank[p] = '0;
-      for (int q = 0; q < p; q++) begin
-        if (valid[q] && (engine_t'(req[q].macro) == engine_t'(req[p].macro))) begin
-          rank[p] = rank[p] + 1'b1;
-        end
-      end
-    end
-    return rank;
-  endfunction
-
-  logic       [  FLIP_PORTS-1:0]                flip_ready;
-  logic       [  FLIP_PORTS-1:0][   RANK_W-1:0] port_rank;
-  logic       [FLIP_ENGINES-1:0][   FREE_W-1:0] engine_free;
-  logic       [FLIP_ENGINES-1:0][   FREE_W-1:0] engine_room;
-  logic       [  FLIP_PORTS-1:0]                take_r;
-  flip_req_t  [  FLIP_PORTS-1:0]                take_item_r;
-  logic       [  FLIP_PORTS-1:0][   RANK_W-1:0] take_rank;
-  logic       [FLIP_ENGINES-1:0][FLIP_PUSH-1:0] push_valid;
-  sub_t       [FLIP_ENGINES-1:0][FLIP_PUSH-1:0] push_sub;
-  macro_row_t [FLIP_ENGINES-1:0][FLIP_PUSH-1:0] push_row;
-  piece_bit_t [FLIP_ENGINES-1:0][FLIP_PUSH-1:0] push_bit;
-  logic       [FLIP_ENGINES-1:0][FLIP_PUSH-1:0] push_payload;
+  logic             [FLIP_PORTS-1:0]             flip_ready;
+  logic             [FLIP_PORTS-1:0]             port_first;
+  logic             [ RX_MACROS-1:0][FREE_W-1:0] engine_free;
+  macro_code_mask_t                              engine_room;
+  macro_mask_t                                   push_valid;
+  logic             [FLIP_PORTS-1:0]             take_r;
+  flip_req_t        [FLIP_PORTS-1:0]             take_item_r;
+  macro_code_mask_t [FLIP_PORTS-1:0]             take_onehot;
+  macro_row_t       [ RX_MACROS-1:0]             push_row;
+  piece_bit_t       [ RX_MACROS-1:0]             push_bit;
+  logic             [ RX_MACROS-1:0]             push_payload;
 
   always_comb begin
-    for (int e = 0; e < FLIP_ENGINES; e++) begin
-      engine_room[e] = engine_free[e];
+    for (int p = 0; p < FLIP_PORTS; p++) begin
+      take_onehot[p]                       = '0;
+      take_onehot[p][take_item_r[p].macro] = take_r[p];
+    end
+  end
+
+  // Room of each queue, and the push of a registered take. Takes of one
+  // cycle name distinct macros. Codes past the last macro have no room.
+  always_comb begin
+    engine_room  = '0;
+    push_valid   = '0;
+    push_row     = '0;
+    push_bit     = '0;
+    push_payload = '0;
+    for (int m = 0; m < RX_MACROS; m++) begin
       for (int p = 0; p < FLIP_PORTS; p++) begin
-        if (take_r[p] && (engine_t'(take_item_r[p].macro) == engine_t'(e))) begin
-          engine_room[e] = engine_room[e] - 1'b1;
+        if (take_onehot[p][m]) begin
+          push_valid[m] = 1'b1;
+          push_row[m] |= take_item_r[p].row;
+          push_bit[m] |= take_item_r[p].bit_index;
+          push_payload[m] |= take_item_r[p].payload;
         end
       end
+      engine_room[m] = (engine_free[m] > FREE_W'(push_valid[m]));
     end
-    port_rank = port_ranks(i_flip_valid, i_flip);
+  end
+
+  always_comb begin
     for (int p = 0; p < FLIP_PORTS; p++) begin
-      flip_ready[p] = i_rst_n && (port_rank[p] < RANK_W'(FLIP_PUSH)) &&
-          (port_rank[p] < engine_room[engine_t'(i_flip[p].macro)]);
+      port_first[p] = 1'b1;
+      for (int q = 0; q < p; q++) begin
+        if (i_flip_valid[q] && (i_flip[q].macro == i_flip[p].macro)) port_first[p] = 1'b0;
+      end
+      flip_ready[p] = i_rst_n && port_first[p] && engine_room[i_flip[p].macro];
     end
   end
 
@@ -341,50 +339,27 @@ module zf_bufctl
     take_item_r <= i_flip;
   end
 
-  always_comb begin
-    take_rank    = port_ranks(take_r, take_item_r);
-    push_valid   = '0;
-    push_sub     = '0;
-    push_row     = '0;
-    push_bit     = '0;
-    push_payload = '0;
-    for (int e = 0; e < FLIP_ENGINES; e++) begin
-      for (int k = 0; k < FLIP_PUSH; k++) begin
-        for (int p = 0; p < FLIP_PORTS; p++) begin
-          if (take_r[p] && (engine_t'(take_item_r[p].macro) == engine_t'(e)) &&
-              (take_rank[p] == RANK_W'(k))) begin
-            push_valid[e][k] = 1'b1;
-            push_sub[e][k] |= sub_t'(take_item_r[p].macro >> ENGINE_W);
-            push_row[e][k] |= take_item_r[p].row;
-            push_bit[e][k] |= take_item_r[p].bit_index;
-            push_payload[e][k] |= take_item_r[p].payload;
-          end
-        end
-      end
-    end
-  end
-
   // ==========================================================================
   // Engines and macros
   // ==========================================================================
 
-  macro_mask_t                         stream_rd;
-  macro_mask_t                         stream_wr;
-  macro_mask_t                         busy_r;
-  macro_mask_t                         busy_next;
-  macro_mask_t                         busy_later;
-  macro_mask_t                         busy_later_nxt;
-  macro_mask_t                         busy_soon;
-  macro_mask_t                         flip_en;
-  macro_mask_t                         flip_we;
-  macro_mask_t                         flip_two;
-  piece_t      [   RX_MACROS-1:0]      flip_wdata;
-  macro_row_t  [   RX_MACROS-1:0]      flip_row;
-  piece_t      [   RX_MACROS-1:0]      ram_rdata;
-  macro_row_t  [   RX_MACROS-1:0]      ram_row;
+  macro_mask_t                      stream_rd;
+  macro_mask_t                      stream_wr;
+  macro_mask_t                      busy_r;
+  macro_mask_t                      busy_next;
+  macro_mask_t                      busy_later;
+  macro_mask_t                      busy_later_nxt;
+  macro_mask_t                      busy_soon;
+  macro_mask_t                      flip_en;
+  macro_mask_t                      flip_we;
+  macro_mask_t                      flip_two;
+  piece_t      [RX_MACROS-1:0]      flip_wdata;
+  macro_row_t  [RX_MACROS-1:0]      flip_row;
+  piece_t      [RX_MACROS-1:0]      ram_rdata;
+  macro_row_t  [RX_MACROS-1:0]      ram_row;
 
-  logic        [FLIP_ENGINES-1:0][2:0] land_ones;
-  logic        [FLIP_ENGINES-1:0][2:0] land_zeros;
+  logic        [RX_MACROS-1:0][1:0] land_ones;
+  logic        [RX_MACROS-1:0][1:0] land_zeros;
 
   assign stream_rd = s2_read_r ? s2_win_r : '0;
   assign stream_wr = s3_win;
@@ -420,52 +395,25 @@ module zf_bufctl
     end
   end
 
-  for (genvar e = 0; e < FLIP_ENGINES; e++) begin : g_engine
-    localparam int MACROS = engine_macros(e);
-
-    logic       [MACROS-1:0] engine_busy_next;
-    logic       [MACROS-1:0] engine_busy_later;
-    piece_t     [MACROS-1:0] engine_rdata;
-    logic       [MACROS-1:0] engine_en;
-    logic       [MACROS-1:0] engine_we;
-    logic       [MACROS-1:0] engine_two;
-    macro_row_t [MACROS-1:0] engine_row;
-    piece_t     [MACROS-1:0] engine_wdata;
-
-    for (genvar s = 0; s < MACROS; s++) begin : g_sub
-      localparam int M = FLIP_ENGINES * s + e;
-
-      assign engine_busy_next[s]  = busy_soon[M];
-      assign engine_busy_later[s] = busy_later[M];
-      assign engine_rdata[s]      = ram_rdata[M];
-      assign flip_en[M]           = engine_en[s];
-      assign flip_we[M]           = engine_we[s];
-      assign flip_two[M]          = engine_two[s];
-      assign flip_row[M]          = engine_row[s];
-      assign flip_wdata[M]        = engine_wdata[s];
-    end
-
-    zf_flip_engine #(
-      .MACROS(MACROS)
-    ) u_engine (
+  for (genvar m = 0; m < RX_MACROS; m++) begin : g_engine
+    zf_flip_engine u_engine (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_push_valid  (push_valid[e]),
-      .i_push_sub    (push_sub[e]),
-      .i_push_row    (push_row[e]),
-      .i_push_bit    (push_bit[e]),
-      .i_push_payload(push_payload[e]),
-      .o_free        (engine_free[e]),
-      .i_busy_next   (engine_busy_next),
-      .i_busy_later  (engine_busy_later),
-      .i_rdata       (engine_rdata),
-      .o_ram_en      (engine_en),
-      .o_ram_we      (engine_we),
-      .o_ram_row     (engine_row),
-      .o_ram_wdata   (engine_wdata),
-      .o_land_two    (engine_two),
-      .o_land_ones   (land_ones[e]),
-      .o_land_zeros  (land_zeros[e])
+      .i_push_valid  (push_valid[m]),
+      .i_push_row    (push_row[m]),
+      .i_push_bit    (push_bit[m]),
+      .i_push_payload(push_payload[m]),
+      .o_free        (engine_free[m]),
+      .i_busy_next   (busy_soon[m]),
+      .i_busy_later  (busy_later[m]),
+      .i_rdata       (ram_rdata[m]),
+      .o_ram_en      (flip_en[m]),
+      .o_ram_we      (flip_we[m]),
+      .o_ram_row     (flip_row[m]),
+      .o_ram_wdata   (flip_wdata[m]),
+      .o_land_two    (flip_two[m]),
+      .o_land_ones   (land_ones[m]),
+      .o_land_zeros  (land_zeros[m])
     );
   end
 
@@ -578,21 +526,21 @@ module zf_bufctl
   // ==========================================================================
 
   // Parity flips land like any other but are left out of the counts. The
-  // counts of each engine are registered before the sum, which keeps the
+  // counts of each macro are registered before the sum, which keeps the
   // landed-bit selects and the adder in separate cycles.
-  logic [FLIP_ENGINES-1:0][2:0] land_ones_r;
-  logic [FLIP_ENGINES-1:0][2:0] land_zeros_r;
-  logic [      CORR_W-1:0]      corr_ones_r;
-  logic [      CORR_W-1:0]      corr_zeros_r;
-  logic [      CORR_W-1:0]      corr_ones_nxt;
-  logic [      CORR_W-1:0]      corr_zeros_nxt;
+  logic [RX_MACROS-1:0][1:0] land_ones_r;
+  logic [RX_MACROS-1:0][1:0] land_zeros_r;
+  logic [   CORR_W-1:0]      corr_ones_r;
+  logic [   CORR_W-1:0]      corr_zeros_r;
+  logic [   CORR_W-1:0]      corr_ones_nxt;
+  logic [   CORR_W-1:0]      corr_zeros_nxt;
 
   always_comb begin
     corr_ones_nxt  = '0;
     corr_zeros_nxt = '0;
-    for (int e = 0; e < FLIP_ENGINES; e++) begin
-      corr_ones_nxt += CORR_W'(land_ones_r[e]);
-      corr_zeros_nxt += CORR_W'(land_zeros_r[e]);
+    for (int m = 0; m < RX_MACROS; m++) begin
+      corr_ones_nxt += CORR_W'(land_ones_r[m]);
+      corr_zeros_nxt += CORR_W'(land_zeros_r[m]);
     end
   end
 
@@ -622,10 +570,24 @@ module zf_bufctl
     a_quads :
     assert ((RX_MACROS % QUAD_MACROS == 0) && (PIECES <= QUAD_MACROS + 1))
     else $fatal(1, "zf_bufctl: a word must fit in two neighbouring quads");
-    a_engines :
-    assert ((FLIP_ENGINES == 1 << ENGINE_W) && (engine_macros(0) < (1 << SUB_W)))
-    else $fatal(1, "zf_bufctl: engines must be a power of two with at most 8 macros each");
+    a_corr_width :
+    assert (2 * RX_MACROS < (1 << CORR_W))
+    else $fatal(1, "zf_bufctl: the correction counts cannot hold two landings per macro");
   end
+
+  a_takes_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) takes_distinct(take_onehot))
+  else $error("zf_bufctl: two flips taken for one macro in a cycle");
+
+  function automatic logic takes_distinct(macro_code_mask_t [FLIP_PORTS-1:0] onehot);
+    macro_code_mask_t seen;
+    seen = '0;
+    for (int p = 0; p < FLIP_PORTS; p++) begin
+      if ((seen & onehot[p]) != '0) return 1'b0;
+      seen |= onehot[p];
+    end
+    return 1'b1;
+  endfunction
 
   a_stream_disjoint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (stream_rd & stream_wr) == '0)

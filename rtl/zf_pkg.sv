@@ -107,10 +107,7 @@ package zf_pkg;
   localparam int CHIEN_WIDTH     = 128;                   // positions per cycle and engine
   localparam int UPDATE_PORTS    = 8;                     // syndrome increments per bank and cycle
   localparam int FLIP_PORTS      = 8;                     // flip requests per cycle
-  localparam int FLIP_ENGINES    = 8;                     // read-modify-write engines, macro m to m mod 8
-  localparam int FLIP_QUEUE_DEPTH = 4;                    // queue entries per engine
-  localparam int FLIP_PUSH       = 2;                     // flips taken per engine and cycle
-  localparam int FLIP_ISSUE      = 2;                     // flips started per engine and cycle
+  localparam int FLIP_QUEUE_DEPTH = 4;                    // queue entries per macro engine
 
   // Update groups. Outer group g holds the outer codewords with cw mod 8 = g
   // and inner group g the inner codewords 32g to 32g+31, so the crossings of
@@ -237,9 +234,12 @@ package zf_pkg;
   // Counter events, summed by zf_rx_out every cycle
   // ==========================================================================
 
+  // Every macro engine can land two flips in one cycle
+  localparam int CORR_EVENT_W = 7;
+
   typedef struct packed {
-    logic [5:0]           corr_ones;
-    logic [5:0]           corr_zeros;
+    logic [CORR_EVENT_W-1:0] corr_ones;
+    logic [CORR_EVENT_W-1:0] corr_zeros;
     logic [MAX_ITER-1:0][5:0] corr_iter;
     logic [8:0]           uncorr_inner;
     logic [6:0]           uncorr_outer;

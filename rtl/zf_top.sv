@@ -127,14 +127,14 @@ module zf_top
   // Receive store
   // ==========================================================================
 
-  rx_addr_t                   store_wr_addr;
-  logic                       store_rd_valid;
-  word_t                      store_rd_data;
-  logic      [FLIP_PORTS-1:0] flip_valid;
-  flip_req_t [FLIP_PORTS-1:0] flip;
-  logic      [FLIP_PORTS-1:0] flip_ready;
-  logic      [           5:0] corr_ones;
-  logic      [           5:0] corr_zeros;
+  rx_addr_t                     store_wr_addr;
+  logic                         store_rd_valid;
+  word_t                        store_rd_data;
+  logic      [  FLIP_PORTS-1:0] flip_valid;
+  flip_req_t [  FLIP_PORTS-1:0] flip;
+  logic      [  FLIP_PORTS-1:0] flip_ready;
+  logic      [CORR_EVENT_W-1:0] corr_ones;
+  logic      [CORR_EVENT_W-1:0] corr_zeros;
 
   zf_bufctl u_bufctl (
     .i_clk       (i_clk),

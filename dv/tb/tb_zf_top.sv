@@ -1152,7 +1152,12 @@ module tb_zf_top;
   localparam longint MFAS_LOADED_BLOCK = 8;  // loaded, and a frame carries a moved MFAS
   localparam longint LOS_BLOCK = 12;  // lost signal from word 50 on
   localparam int ENGINE_CUT_LEAST = 1;
-  localparam int FLIP_ENGINE_MACROS = 7;  // macros of engines 0 to 3
+  localparam int FLIP_ENGINE_MACROS = 7;  // macros of a loaded set 0 to 3
+
+  // The scenarios load the macros m with m mod 8 = e, and the outer loads
+  // cover every other macro of that set.
+  localparam int LOAD_STRIDE = 8;
+  localparam int OUTER_LOAD_STEP = 2;
 
   // Class whose pieces a macro holds in a block. Store word a puts piece j
   // in macro (5a + j) mod 52, so a block turns its classes by five macros
@@ -1163,7 +1168,7 @@ module tb_zf_top;
 
   // Engine of the macro that holds piece 0 of the word stored first
   function automatic int first_word_engine(int first_word);
-    return 5 * (first_word % RX_DELAY) % RX_MACROS % FLIP_ENGINES;
+    return 5 * (first_word % RX_DELAY) % RX_MACROS % LOAD_STRIDE;
   endfunction
 
   // Engine that a block's loads aim at. In flip_tail_read_first and
@@ -1182,7 +1187,7 @@ module tb_zf_top;
     int macro;
     total = 0;
     for (int k = 0; k < FLIP_ENGINE_MACROS; k++) begin
-      macro = engine + k * FLIP_ENGINES;
+      macro = engine + k * LOAD_STRIDE;
       flips[k] = macro < RX_MACROS ?
         zfm_rx_half_class_flips(index, half, macro_class(first_word, macro)) : 0;
       total += flips[k];
@@ -1212,7 +1217,7 @@ module tb_zf_top;
           engine_flips(index, info.first_word, half, engine, flips, total);
           loads = "";
           for (int k = 0; k < FLIP_ENGINE_MACROS; k++) begin
-            if (engine + k * FLIP_ENGINES < RX_MACROS) loads = {loads, $sformatf(" %2d", flips[k])};
+            if (engine + k * LOAD_STRIDE < RX_MACROS) loads = {loads, $sformatf(" %2d", flips[k])};
           end
           $display("[%0d] block %0d %s half %0d: engine %0d flips by macro%s, %0d in all", cycle,
                    stream_block, half % 2 == 0 ? "inner" : "outer", half / 2 + 1, engine, loads,
@@ -1224,7 +1229,7 @@ module tb_zf_top;
   endtask
 
   // The engine loads of every half of a stream block: the outer class
-  // budget on every macro of pick slot 0 in every outer half, and at least
+  // budget on every other macro of the set in every outer half, and at least
   // ENGINE_INNER_LEAST on the engine in every inner half that is loaded
   function automatic void check_engine_loads(longint stream_block, bit inner_loaded = 1'b1);
     block_info_t info;
@@ -1244,8 +1249,8 @@ module tb_zf_top;
     for (int half = 0; half < info.halves; half++) begin
       engine_flips(index, info.first_word, half, engine, flips, total);
       short_macros = 0;
-      for (int k = 0; k < FLIP_ENGINE_MACROS; k += FLIP_ISSUE) begin
-        if (engine + k * FLIP_ENGINES < RX_MACROS && flips[k] != FLIP_BUDGET_OUT) short_macros++;
+      for (int k = 0; k < FLIP_ENGINE_MACROS; k += OUTER_LOAD_STEP) begin
+        if (engine + k * LOAD_STRIDE < RX_MACROS && flips[k] != FLIP_BUDGET_OUT) short_macros++;
       end
       if (inner_loaded && half % 2 == 0 && total < ENGINE_INNER_LEAST) begin
         fail($sformatf(
@@ -1259,7 +1264,7 @@ module tb_zf_top;
       end
       if (half % 2 == 1 && short_macros != 0) begin
         fail($sformatf(
-             "block %0d outer half %0d leaves %0d macros of pick slot 0 below %0d flips",
+             "block %0d outer half %0d leaves %0d even macros of the set below %0d flips",
              stream_block,
              half / 2 + 1,
              short_macros,
@@ -1287,12 +1292,12 @@ module tb_zf_top;
     engine = loaded_engine(stream_block, info.first_word);
     engine_flips(index, info.first_word, 0, engine, flips, total);
     for (int k = 0; k < FLIP_ENGINE_MACROS; k++) begin
-      if (engine + k * FLIP_ENGINES < RX_MACROS && flips[k] != FLIP_BUDGET_IN) begin
+      if (engine + k * LOAD_STRIDE < RX_MACROS && flips[k] != FLIP_BUDGET_IN) begin
         fail($sformatf(
              "block %0d inner half puts %0d flips on macro %0d, not %0d",
              stream_block,
              flips[k],
-             engine + k * FLIP_ENGINES,
+             engine + k * LOAD_STRIDE,
              FLIP_BUDGET_IN
              ));
       end

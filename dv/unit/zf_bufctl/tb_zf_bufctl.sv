@@ -13,10 +13,8 @@ module tb_zf_bufctl;
   localparam int CONFLICT_PCT = 40;
   localparam int PAYLOAD_PCT = 75;  // share of random flips marked as payload
 
-  localparam int BURST_ENGINE = BURST_MACRO % FLIP_ENGINES;
-
   // Least flips that one macro lands in any window of L cycles at full rate
-  // while its engine holds flips for it, 20 * L / 52 - 1 (specification
+  // while its queue holds flips for it, 20 * L / 52 - 1 (specification
   // section 9.3), and the windows that the burst measures
   localparam int SERVICE_LEAD = 12;
   localparam int SERVICE_ROUND = 20;
@@ -24,27 +22,28 @@ module tb_zf_bufctl;
   // Tail of a block's last half (specification section 9.3): its last flips
   // are offered 133 cycles after the half's boundary, the block's first word
   // is read 73 cycles later, and the queue and the round budgets put at most
-  // 20 flips on one macro from then on, which land within 62 cycles.
+  // 20 flips on one macro from then on, which land within L(20) + 4 = 59
+  // cycles.
   localparam int TAIL_FLIPS = FLIP_QUEUE_DEPTH + FLIP_ROUND_IN + FLIP_ROUND_OUT;
   localparam int TAIL_READ = 73;
-  localparam int TAIL_BOUND = 62;
+  localparam int TAIL_BOUND = 59;
 
   // ==========================================================================
   // Clock, reset and design
   // ==========================================================================
 
-  logic                       clk;
-  logic                       rst_n;
-  logic                       wr_valid;
-  word_t                      wr_data;
-  rx_addr_t                   wr_addr;
-  logic                       rd_valid;
-  word_t                      rd_data;
-  logic      [FLIP_PORTS-1:0] flip_valid;
-  flip_req_t [FLIP_PORTS-1:0] flip;
-  logic      [FLIP_PORTS-1:0] flip_ready;
-  logic      [           5:0] corr_ones;
-  logic      [           5:0] corr_zeros;
+  logic                         clk;
+  logic                         rst_n;
+  logic                         wr_valid;
+  word_t                        wr_data;
+  rx_addr_t                     wr_addr;
+  logic                         rd_valid;
+  word_t                        rd_data;
+  logic      [  FLIP_PORTS-1:0] flip_valid;
+  flip_req_t [  FLIP_PORTS-1:0] flip;
+  logic      [  FLIP_PORTS-1:0] flip_ready;
+  logic      [CORR_EVENT_W-1:0] corr_ones;
+  logic      [CORR_EVENT_W-1:0] corr_zeros;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -177,36 +176,33 @@ module tb_zf_bufctl;
   end
 
   // A take applies the flip to the reference and checks the ready rule: a
-  // port is never ready while FLIP_PUSH lower ports offer to its engine, nor
-  // while a lower port of its engine waits, and it is always ready when
-  // fewer lower ports offer to its engine and the engine's queue is empty.
-  int engine_used[FLIP_ENGINES];
+  // port is never ready while a lower port offers to its macro or while its
+  // macro's queue is full, and it is always ready when no lower port offers
+  // to its macro and the macro's queue is empty.
+  int engine_used[RX_MACROS];
 
-  for (genvar e = 0; e < FLIP_ENGINES; e++) begin : g_used
-    always_comb engine_used[e] = int'(u_dut.g_engine[e].u_engine.used);
+  for (genvar m = 0; m < RX_MACROS; m++) begin : g_used
+    always_comb engine_used[m] = int'(u_dut.g_engine[m].u_engine.used);
   end
 
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < FLIP_PORTS; p++) begin
         int rank;
-        bit lower_waits;
-        int engine;
-        engine      = int'(flip[p].macro) % FLIP_ENGINES;
-        rank        = 0;
-        lower_waits = 1'b0;
+        int macro;
+        macro = int'(flip[p].macro);
+        rank  = 0;
         for (int q = 0; q < p; q++) begin
-          if (flip_valid[q] && (int'(flip[q].macro) % FLIP_ENGINES == engine)) begin
-            rank++;
-            if (!flip_ready[q]) lower_waits = 1'b1;
-          end
+          if (flip_valid[q] && (int'(flip[q].macro) == macro)) rank++;
         end
-        if (flip_valid[p] && flip_ready[p] && (rank >= FLIP_PUSH || lower_waits)) begin
-          $fatal(1, "port %0d ready behind %0d lower offers to engine %0d at cycle %0d", p, rank,
-                 engine, cycle);
+        if (flip_valid[p] && flip_ready[p] &&
+            (rank != 0 || engine_used[macro] == FLIP_QUEUE_DEPTH)) begin
+          $fatal(1, "port %0d ready behind %0d lower offers to macro %0d, %0d queued, at cycle %0d",
+                 p, rank, macro, engine_used[macro], cycle);
         end
-        if (flip_valid[p] && !flip_ready[p] && rank < FLIP_PUSH && engine_used[engine] == 0) begin
-          $fatal(1, "port %0d not ready for the empty engine %0d at cycle %0d", p, engine, cycle);
+        if (flip_valid[p] && !flip_ready[p] && rank == 0 && engine_used[macro] == 0) begin
+          $fatal(1, "port %0d not ready for the empty queue of macro %0d at cycle %0d", p, macro,
+                 cycle);
         end
         if (flip_valid[p] && flip_ready[p]) begin
           offer_t item;
@@ -270,19 +266,17 @@ module tb_zf_bufctl;
     end
   end
 
-  // Occupancy of every engine, writes, merges and last landing of every macro
-  int max_used [FLIP_ENGINES];
-  int writes   [   RX_MACROS];
-  int merges   [   RX_MACROS];
-  int mixed    [   RX_MACROS];
-  int last_land[   RX_MACROS];
+  // Occupancy of every queue, writes, merges and last landing of every macro
+  int max_used [RX_MACROS];
+  int writes   [RX_MACROS];
+  int merges   [RX_MACROS];
+  int mixed    [RX_MACROS];
+  int last_land[RX_MACROS];
 
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int e = 0; e < FLIP_ENGINES; e++) begin
-        if (engine_used[e] > max_used[e]) max_used[e] = engine_used[e];
-      end
       for (int m = 0; m < RX_MACROS; m++) begin
+        if (engine_used[m] > max_used[m]) max_used[m] = engine_used[m];
         if (u_dut.flip_we[m]) begin
           writes[m]++;
           last_land[m] = cycle;
@@ -293,21 +287,19 @@ module tb_zf_bufctl;
   end
 
   // A merged pair whose two flips carry different payload marks
-  for (genvar e = 0; e < FLIP_ENGINES; e++) begin : g_mixed
-    for (genvar k = 0; k < 2; k++) begin : g_slot
-      always @(posedge clk) begin
-        if (rst_n && u_dut.g_engine[e].u_engine.merge_valid_r[k] &&
-            (u_dut.g_engine[e].u_engine.write_entry_r[k].payload !=
-             u_dut.g_engine[e].u_engine.merge_payload_r[k])) begin
-          mixed[FLIP_ENGINES*int'(u_dut.g_engine[e].u_engine.write_entry_r[k].sub)+e]++;
-        end
+  for (genvar m = 0; m < RX_MACROS; m++) begin : g_mixed
+    always @(posedge clk) begin
+      if (rst_n && u_dut.g_engine[m].u_engine.merge_valid_r &&
+          (u_dut.g_engine[m].u_engine.op_r.payload != u_dut.g_engine[m].u_engine.merge_payload_r))
+      begin
+        mixed[m]++;
       end
     end
   end
 
   function automatic void clear_class_stats();
-    for (int e = 0; e < FLIP_ENGINES; e++) max_used[e] = 0;
     for (int m = 0; m < RX_MACROS; m++) begin
+      max_used[m]  = 0;
       writes[m]    = 0;
       merges[m]    = 0;
       mixed[m]     = 0;
@@ -392,7 +384,7 @@ module tb_zf_bufctl;
     for (int n = 0; n < cycles; n++) begin
       @(negedge clk);
       if (burst_macro >= 0) begin
-        count = engine_used[BURST_ENGINE] + offers_left();
+        count = engine_used[burst_macro] + offers_left();
         drive(gap_pct, (count + 3 <= depth) ? 1 : 0, burst_macro, conflict_pct);
       end else begin
         drive(gap_pct, $urandom_range(flip_max), burst_macro, conflict_pct);
@@ -464,8 +456,8 @@ module tb_zf_bufctl;
         $fatal(1, "macro %0d landed %0d flips", m, writes[m] + merges[m]);
       end
     end
-    for (int e = 0; e < FLIP_ENGINES; e++) begin
-      if (max_used[e] > deepest) deepest = max_used[e];
+    for (int m = 0; m < RX_MACROS; m++) begin
+      if (max_used[m] > deepest) deepest = max_used[m];
     end
     $display("all macros filled: %0d flips a macro landed in %0d cycles, fullest queue %0d of %0d",
              FLIP_BUDGET_IN + FLIP_BUDGET_OUT, finish - start, deepest, FLIP_QUEUE_DEPTH);
@@ -625,7 +617,7 @@ module tb_zf_bufctl;
 
   always @(posedge clk) begin
     if (rst_n && measuring) begin
-      service_busy.push_back(engine_used[BURST_ENGINE] != 0);
+      service_busy.push_back(engine_used[BURST_MACRO] != 0);
       service_land.push_back(
         int'(u_dut.flip_we[BURST_MACRO]) + int'(
                              u_dut.flip_we[BURST_MACRO] && u_dut.flip_two[BURST_MACRO]));
@@ -691,8 +683,7 @@ module tb_zf_bufctl;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-    $display("%0d engines of %0d queue entries, %0d pushes and %0d starts a cycle", FLIP_ENGINES,
-             FLIP_QUEUE_DEPTH, FLIP_PUSH, FLIP_ISSUE);
+    $display("%0d macro engines of %0d queue entries", RX_MACROS, FLIP_QUEUE_DEPTH);
 
     // Fill at full rate, then random gaps with random flips
     run(RX_DELAY, 0, 0, -1);
