@@ -377,6 +377,12 @@ model-test model-galois ber:
 	@echo "error: dv/model/model.mk is missing, so $@ cannot run" >&2; exit 1
 endif
 
+# Cycle models of the flip path (specification, sections 9.2 and 9.3)
+.PHONY: flip-model
+flip-model: scripts/flip_service.py scripts/flip_store.py
+	$(PYTHON) scripts/flip_service.py
+	$(PYTHON) scripts/flip_store.py
+
 # ============================================================================
 # Flows not yet in place
 # ============================================================================
