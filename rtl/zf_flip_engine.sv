@@ -53,7 +53,7 @@ module zf_flip_engine
   logic               head_valid;
 
   assign used       = tail_r - head_r;
-  assign o_free     = COUNT_W'(DEPTH) - COUNT_W'(used);
+  assign o_free     = COUNT_W'(DEPTH) - used;
   assign head_valid = (used != '0);
   assign head_entry = entry_r[PTR_W'(head_r)];
 
