@@ -123,6 +123,17 @@ def run(phase, slots, pattern, depth=DEPTH):
     longest = 0
     latest = 0
     for cycle in range(length):
+        # Take rule, from the queue state at the start of the cycle
+        inflight = {item[0] for item in take if item is not None}
+        ready = [False] * PORTS
+        seen = set()
+        for p in range(PORTS):
+            if not port_valid[p]:
+                continue
+            macro = port_item[p][0]
+            room = depth - len(queue[macro]) - (1 if macro in inflight else 0)
+            ready[p] = macro not in seen and room > 0
+            seen.add(macro)
         # Engines: landings, picks
         for m in range(MACROS):
             if writing[m] is not None:
@@ -134,17 +145,6 @@ def run(phase, slots, pattern, depth=DEPTH):
                 picked = queue[m].pop(0)
             writing[m] = reading[m]
             reading[m] = picked
-        # Take rule
-        inflight = {item[0] for item in take if item is not None}
-        ready = [False] * PORTS
-        seen = set()
-        for p in range(PORTS):
-            if not port_valid[p]:
-                continue
-            macro = port_item[p][0]
-            room = depth - len(queue[macro]) - (1 if macro in inflight else 0)
-            ready[p] = macro not in seen and room > 0
-            seen.add(macro)
         for item in take:
             if item is not None:
                 queue[item[0]].append(item[1])
