@@ -734,9 +734,8 @@ payload mark (section 11). The crossings of a result leave at acceptance for
 the group ports (section 8.6). Its flips enter the flip store of the front
 end that decided it, 320 positions for inner results and 128 for outer
 results, which offers them on ``FLIP_PORTS`` ports. zf_bufctl takes a port's
-flip into the queue of the read-modify-write engine that owns the macro.
-Engine ``e`` owns the macros ``m`` with ``m mod 8 = e``, seven macros for
-engines 0 to 3 and six for engines 4 to 7. Nothing ahead of the flip stores
+flip into the queue of the read-modify-write engine of its macro, and each of
+the 52 macros has an engine of its own. Nothing ahead of the flip stores
 waits for a flip, so no stream stalls zf_inner, zf_outer or a crossing. The
 decode hold of zf_outer is tied low. The sizes of the flip path are given in
 the next table.
@@ -747,72 +746,80 @@ the next table.
    Name                  Value  Meaning
    ====================  =====  ==============================================
    ``FLIP_PORTS``        8      Flips that zf_xupd offers in a cycle
-   ``FLIP_ENGINES``      8      Read-modify-write engines
+   ``RX_MACROS``         52     Read-modify-write engines, one per macro
    ``FLIP_QUEUE_DEPTH``  4      Queue entries of one engine
-   ``FLIP_PUSH``         2      Flips that one engine queue takes in a cycle
-   ``FLIP_ISSUE``        2      Flips that one engine starts in a cycle
    ====================  =====  ==============================================
 
-An engine starts a flip in cycle ``x`` when the macro has no stream access in
-cycles ``x`` and ``x + 1`` and no flip of its own in progress. It reads the
-64-bit piece in cycle ``x`` and writes it back with the flip mask in cycle
-``x + 1``. The engine has ``FLIP_ISSUE`` = 2 pick slots. Slot ``k`` serves the
-macros ``8j + e`` of the engine with ``j mod 2 = k``, at most four, and in
-each cycle it starts the oldest entry of the queue on those macros that can
-start, so a flip waits behind a busy macro only if it names that macro. An
-entry that names the same piece as a flip being read, and another bit, lands
-with the same write, under a mask of two bits. Two flips of one bit are never
+An engine starts the oldest flip of its queue in cycle ``x`` when the macro
+has no stream access in cycles ``x`` and ``x + 1`` and no flip of its own in
+progress. It reads the 64-bit piece in cycle ``x`` and writes it back with
+the flip mask in cycle ``x + 1``, so it starts at most one flip in two cycles
+and takes at most one flip a cycle into its queue. In the read cycle, the
+next flip of the queue lands with the same write, under a mask of two bits,
+if it names the same piece and another bit. Two flips of one bit are never
 merged, so both land. The write of the input word and the read of the output
 word take 10 of the 52 macros each cycle and always have priority. No flip is
 ever pending for a word when the word is read for output.
 
 Both fronts of zf_xupd offer flips on the same ``FLIP_PORTS`` ports, the
-outer front first. A port's flip is taken when the queue of its engine has a
-free entry for it and fewer than ``FLIP_PUSH`` lower ports offer flips to the
-same engine. A flip stays on its port until it is taken, and the ports of one
-cycle name distinct macros. The flip store of a front is kept in eight banks
-of decode order, one per port, and each bank offers its oldest flip.
+outer front first. The flip store of a front is kept in eight banks of
+decode order, one per port, and each bank offers its oldest flip. The ports
+of one cycle name distinct macros, a candidate waits while a port names its
+macro, and a flip stays on its port until it is taken. zf_bufctl takes a
+port's flip when the queue of its macro has a free entry, counting a flip
+taken in the previous cycle that has not yet entered it. A port therefore
+waits only for the queue of its own macro, and no port ranks above another.
+Two ports that name one macro, which zf_xupd never offers, are taken lowest
+port first.
 
 9.2 Flip storage
 ----------------
 
 A macro receives at most ``FLIP_BUDGET_IN + FLIP_BUDGET_OUT`` = 33 flips from
-the two halves of a slot, and lands at least ``S(136)`` = 51 in a slot
-(section 9.3), so a macro can land the flips of a slot within the slot. An
-engine, however, receives the flips of all its macros and writes at most
-``FLIP_ISSUE`` = 2 of them a cycle. A stream within the count rules can bring
-both half budgets onto all seven macros of an engine within about 20 cycles:
-the inner half puts its round budget on each macro in the last results of
-its first round and the first results of its second, and the rest of its half
-budget in its third round, and the outer half puts 13 flips on each macro in
-its Chien rounds at one decode a cycle. That is 231 flips, of which about 25
-land in those cycles.
+the two halves of a slot, and its engine lands at least ``S(136)`` = 51 in a
+slot (section 9.3). Because no macro shares its engine, this holds for every
+macro at once, whatever the other macros receive, and the ports bring each
+macro a flip every second cycle, faster than it can land them. The engines
+therefore keep up with every stream within the count rules.
 
-A buffer per engine that held every flip from its acceptance to its write,
-with no flip store ahead of it, would therefore need the sizes of the next
-table. The largest fill comes from a cycle model of one engine, over all 52
-stream phases and offsets of the two halves (``scripts/flip_service.py``).
-The bound counts the two half budgets on every macro of the engine and holds
-once the flips of the previous slot have landed.
+The flip stores hold what the queues cannot. A bank offers its flips in
+decode order, so a bank head whose queue is full waits, and the flips behind
+it in its bank wait too. A queue is full only while its macro lands flips at
+``S(L)``, and the count rules bound the flips of a macro in each half, so
+such a wait ends, but no closed form of the store fill is given. The fills
+and waits of the next table come from a cycle model of the flip path as built
+(``scripts/flip_store.py``, ``make flip-model``). It follows the stores, the
+port choice of zf_xupd, the take rule and the 52 engines cycle by cycle,
+leaves out merges, and times the outer decodes as zf_outer delivers them. It
+repeats one slot pattern in four slots, at every one of the 52 stream phases.
+The patterns keep every count rule of section 7.3. They cover the loads of the
+flip engine scenarios, runs of one macro in decode order, one macro on every
+eighth position of a store, and random loads of 4 to 52 macros.
 
-.. table:: Buffer per engine without flip stores
+.. table:: Flip store fill and wait, cycle model
 
-   ==================================  ============  ===================
-   Quantity                            Value         Source
-   ==================================  ============  ===================
-   Largest fill, burst stream          205 entries   Cycle model
-   Bound, 7 macros x 33 flips          231 entries   Budgets
-   Entry (macro row, bit, payload      18 bits
-   mark, macro within the engine)
-   Eight engines at the largest fill   29,520 bits
-   Flips one engine takes in a cycle   24            Result sizes
-   ==================================  ============  ===================
+   ==========================================  ===========  =========
+   Quantity                                    Model        Limit
+   ==========================================  ===========  =========
+   Largest inner store fill                    155          320
+   Largest outer store fill                    113          128
+   Longest wait from store write to landing    107 cycles
+   Last landing of a slot's flips              B+162        B+206
+   ==========================================  ===========  =========
 
-The estimate of such buffers by structure is about 284,000 cells, against
-about 30,000 for the flip stores of 448 positions, which hold the flips of all
-engines together. The buffers are therefore not built, and the flip stores
-stay. The sizes of the stores rest on no bound. An overflow of a store fails
-the assertion ``a_no_overwrite`` of zf_xupd.
+The outer store has the smaller margin. Its largest fills come from a random
+load of 20 macros (113) and from closed-form decodes of three flips on one
+macro, one a cycle, after which the two Chien rounds that they held back
+deliver eight decodes of eight flips in eight cycles (112). The store sizes
+rest on these patterns and not on a bound. An overflow of a store fails the
+assertion ``a_no_overwrite`` of zf_xupd.
+
+The outer front goes first on every port, but an outer head that waits for
+its queue lets the inner head of its bank go. An outer half has at most 272
+flips, 34 per bank, so the outer front wins a port over the inner front at
+most 34 times in a slot. A flip on a port waits only for the queue of its own
+macro, whichever front it came from. A fair choice between the two heads is
+therefore not built.
 
 9.3 Deadline
 ------------
@@ -838,20 +845,18 @@ consecutive cycles every 10 or 11 cycles. A macro that holds flips through
 
 of them, from any state of its engine. This was enumerated over all 52 phases
 of the stream for ``L`` up to 300. Let ``L(n)`` be the least ``L`` with
-``S(L) >= n``. A pick slot serves its entries oldest first, so an entry is
-passed only by the entries of its slot that were older when it was pushed.
-With the queues as the only storage there are at most
-``FLIP_QUEUE_DEPTH - 1`` of them, and they cost it at most ``C`` = 3 cycles.
-A flip taken at a port in cycle ``y`` enters its queue in cycle ``y + 1``,
-can be picked in ``y + 2`` and lands at the earliest in ``y + 4``.
+``S(L) >= n``. An engine serves its queue in order and serves no other
+macro, so no flip is passed by another. A flip taken at a port in cycle ``y``
+enters its queue in cycle ``y + 1``, can be picked in ``y + 2`` and lands at
+the earliest in ``y + 4``.
 
 Backlog. With the queues as the only storage, at most ``FLIP_QUEUE_DEPTH``
-flips are queued ahead of the flips of the last result of a half on any
-engine, whichever lane and half they belong to. From ``B`` on, a macro
-receives at most the half budgets of the two halves of the slot, so its flips
-are landed by ``B + L(37) + C + 4`` = B+106 if no result comes later. The
-last results of the half add at most the round budgets of the two halves on
-that macro, ``FLIP_ROUND_OUT + FLIP_ROUND_IN`` = 16 flips, behind at most
+flips are queued on a macro ahead of the flips of the last result of a half,
+whichever lane and half they belong to. From ``B`` on, a macro receives at
+most the half budgets of the two halves of the slot, so its flips are landed
+by ``B + L(37) + 4`` = B+103 if no result comes later. The last results of
+the half add at most the round budgets of the two halves on that macro,
+``FLIP_ROUND_OUT + FLIP_ROUND_IN`` = 16 flips, behind at most
 ``FLIP_QUEUE_DEPTH`` queued ones.
 
 Deadline. The last result of the last half comes no later than
@@ -859,37 +864,29 @@ Deadline. The last result of the last half comes no later than
 ``XUPD_FLIP_LATENCY`` = 6 cycles later. Every flip of the block therefore
 lands by
 
-``B + lambda_max + max(L(37), 136 + L(20)) + C + 4``
+``B + lambda_max + max(L(37), 136 + L(20)) + 4``
 
-which is B+198 with the budgets of section 7.3 (``L(37)`` = 99, ``L(20)`` =
+which is B+195 with the budgets of section 7.3 (``L(37)`` = 99, ``L(20)`` =
 55). The slot of the last half ends at B+135, and the block's first word is
 read 71 cycles later, at B+206 (word 1,837 after the block's last word is
 presented 69 cycles after the slot ends, and the old word at its address is
-read two cycles later). The margin is 8 cycles. The flips of the block's
+read two cycles later). The margin is 11 cycles. The flips of the block's
 earlier halves and of the other lane in the same slots are counted in the 37
 flips and in the queue backlog. With the half budgets alone, without round
-budgets, the tail would be ``L(37)`` = 99 cycles after B+136, past the read.
+budgets, the tail would be ``L(37)`` = 99 cycles after B+136, past the read,
+and with queues of eight entries the bound reaches B+205.
 
-A cycle-exact model of one macro (``scripts/flip_service.py``) checks ``S(L)``
-over all 52 stream phases and queues the tail of the deadline on one macro at
-once: the 20 flips land within 52 cycles at every phase, against ``L(20)`` =
-55. It models neither the other macros of a pick slot, which ``C`` covers,
-nor the backlog of a whole half, which the closed form covers with
-``L(37)``. With queues of eight entries and the same round budgets the bound
-reaches B+212, past the read.
+A cycle-exact model of one macro (``scripts/flip_service.py``, ``make
+flip-model``) checks ``S(L)`` over all 52 stream phases and queues the tail
+of the deadline on one macro at once: the 20 flips land within 52 cycles at
+every phase, against ``L(20)`` = 55.
 
-The bound does not cover the flip path as built. A flip of the last half can
-wait in its flip store behind flips of earlier halves in the same bank, far
-more than ``FLIP_QUEUE_DEPTH`` of them. Nor does it cover buffers per engine
-of section 9.2, in which up to four macros of a pick slot share one start a
-cycle, so ``C`` is no longer 3. For such buffers the cycle model gives a last
-write at B+204 for a tail stream (the last half's 13 flips on each macro of
-an engine in its last Chien decodes, beside the other lane's last three inner
-rounds), two cycles before the read, and that is one stream rather than a
-bound. The script places the last outer result at 127 cycles after ``B``. A
-copy with 130 gives the same last write. In the RTL the deadline rests on the assertion
-``a_no_pending_at_read`` of zf_bufctl in the top-level scenarios, and no proof
-covers it.
+The bound counts the queues as the only storage. A flip of the last half can
+also wait in its flip store behind flips of other macros in its bank (section
+9.2), which the bound does not cover. Over its patterns, the cycle model of
+section 9.2 lands every flip of a slot by B+162, 44 cycles before the read.
+In the RTL the deadline rests on the assertion ``a_no_pending_at_read`` of
+zf_bufctl in the top-level scenarios, and no proof covers it.
 
 10. Transmit path
 =================
@@ -1100,14 +1097,15 @@ product costs about 190 cells. The estimates are given in the next table.
      - 
      - 1,500
    * - zf_bufctl
-     - Engine queues, 8 engines of 4 entries, two cells a bit, push and
-       issue choice
-     - 608 bits
-     - 3,500
+     - Engine queues and operation registers, 52 engines of 4 entries,
+       two cells a bit, push select from 8 ports
+     - 4,316 bits
+     - 17,400
    * - 
-     - Flip masks, exclusive-or and write select at 52 macros, counters
+     - Flip masks, landed-bit selects, exclusive-or and write select at 52
+       macros, counters
      - 3,328 bits
-     - 13,000
+     - 18,800
    * - 
      - Stream registers, write slots, output word select, pointer
      - 1,600 bits
@@ -1138,20 +1136,20 @@ product costs about 190 cells. The estimates are given in the next table.
    * - Sum
      - 
      - 
-     - 684,412
+     - 704,112
 
 14.2 Floor against the limit
 ----------------------------
 
-The sum of the estimates misses the limit by about 234,000 cells. The
+The sum of the estimates misses the limit by about 254,000 cells. The
 structures that set the floor are the syndrome state (the lane banks of
 zf_sched and the accumulators of zf_rx_map, about 141,000 together at three
 to four cells a bit), the Chien engines and the four-path key-equation solver
 of zf_outer (about 190,000), which the lane bound requires at this rate, and
-the power units of zf_xupd (about 55,000). Flip storage is about 1,200 cells
-in the engine queues of zf_bufctl, whose estimate of 30,500 then misses its
-share of 20,000 through the stream path and the write path of each macro,
-which every single-port macro without a write mask needs. The zf_xupd rows
+the power units of zf_xupd (about 55,000). Flip storage is about 9,000 cells
+in the 52 engine queues of zf_bufctl, whose estimate of 50,200 then misses its
+share of 20,000 through the engines, the stream path and the write path of
+each macro, which every single-port macro without a write mask needs. The zf_xupd rows
 estimate the flip path of section 9 without flip stores. The RTL still keeps
 flip stores of 320 inner and 128 outer positions (section 9.2) and takes the
 count rules on four decodes a cycle as two pairs, and it synthesizes to
@@ -1183,6 +1181,11 @@ alone and in place (``make synth``, macros excluded).
    zf_top itself                14          +14
    Total            816,619     848,262     +31,643
    ===============  ==========  ==========  ==========
+
+The table was measured before zf_bufctl took one flip engine per macro. With
+it, zf_bufctl alone synthesizes to 47,966 cells, of which 6,726 are registers,
+with a worst slack of +634 ps (``make build/synth/zf_bufctl/synth.log``). The
+full-size design has not been synthesized since.
 
 None of the difference is structure that the unit runs leave out. zf_top
 itself holds 14 cells (the uncorrectable event and the gate of the Chien
