@@ -19,14 +19,13 @@ cycles later, with every flip that was requested for it. The output valid
 pattern repeats the input valid pattern. ``o_rd_valid`` stays low until 2,652
 words have been written since reset.
 
-Flips are applied by ``FLIP_ENGINES`` = 8 read-modify-write engines. Engine
-``e`` owns the macros ``m`` with ``m mod 8 = e`` and keeps a queue of
-``FLIP_QUEUE_DEPTH`` = 4 narrow entries (macro within the engine, macro row,
-bit and payload mark). The queues are the only flip storage of the unit, and
-a flip port is ready only when its engine has room. Stream accesses always
-win the macro, and a flip is carried out only in two consecutive cycles in
-which its macro has no stream access. Every flip lands, and only flips marked
-as payload are counted.
+Flips are applied by 52 read-modify-write engines, one per macro. Each keeps
+a queue of ``FLIP_QUEUE_DEPTH`` = 4 narrow entries (macro row, bit and
+payload mark) and serves it in order. The queues are the only flip storage
+of the unit, and a flip port is ready only when the queue of its macro has
+room. Stream accesses always win the macro, and a flip is carried out only in
+two consecutive cycles in which its macro has no stream access. Every flip
+lands, and only flips marked as payload are counted.
 
 The unit is split into the modules listed in the next table.
 
@@ -37,7 +36,7 @@ The unit is split into the modules listed in the next table.
    ==============  ==========================================================
    zf_bufctl       Pointer, stream pipeline, macro port multiplexers, flip
                    ports, output word, correction counters
-   zf_flip_engine  Queue, issue choice and read-modify-write of one engine
+   zf_flip_engine  Queue and read-modify-write of one macro
    zf_ram_sp       Single-port RAM wrapper, behavioral in simulation and
                    ``fakeram_256x64`` in synthesis
    ==============  ==========================================================
@@ -64,8 +63,8 @@ table.
                                  of each flip
    o_flip_ready    out    8      Flip taken when valid and ready, may depend
                                  on ``i_flip`` of the same cycle
-   o_corr_ones     out    6      Payload flips landed on bits that were one
-   o_corr_zeros    out    6      Payload flips landed on bits that were zero
+   o_corr_ones     out    7      Payload flips landed on bits that were one
+   o_corr_zeros    out    7      Payload flips landed on bits that were zero
    ==============  =====  =====  ================================================
 
 3. Store organisation
@@ -123,16 +122,15 @@ content only counts with its valid.
 5.1 Requests
 ------------
 
-A port's flip goes to engine ``e = macro mod 8``. ``o_flip_ready`` of a port is
-high when fewer than ``FLIP_PUSH`` = 2 lower-numbered ports offer flips to the
-same engine and the engine has more room than those lower offers, and low
-during reset. Taken flips are registered and written into their queues in the
-next cycle, so the room of an engine is its free entries less the registered
-flips still on their way. The free entries are counted from registers, and
-the head of a queue moves past entries that have left one cycle late, so a
-flip that leaves makes room two cycles later at the earliest. The requester
-holds an untaken flip unchanged. A flip taken in cycle ``y`` can be picked in
-cycle ``y + 2``.
+A port's flip goes to the engine of its macro. ``o_flip_ready`` of a port is
+high when no lower-numbered port offers a flip to the same macro and the
+queue of that macro has room, and low during reset. Taken flips are
+registered and written into their queues in the next cycle, so the room of a
+queue is its free entries less a registered flip still on its way. The free
+entries are counted from registers. The requester holds an untaken flip
+unchanged. No port waits for another port's macro, so with the distinct
+macros that zf_xupd offers, a port is taken whenever its own queue has room.
+A flip taken in cycle ``y`` can be picked in cycle ``y + 2``.
 
 A flip may name a word from cycle ``t + 2`` on, where ``t`` is the cycle in
 which the word was presented. A flip of a word must land no later than cycle
@@ -143,28 +141,22 @@ first and ``a_no_pending_at_read`` the second, in simulation.
 5.2 Queue
 ---------
 
-The queue of an engine is a ring of four entries of 18 bits (macro within
-the engine, macro row, macro bit, payload mark) with a valid bit each, a tail
-and a head pointer. Up to two taken flips are written behind the tail in port
-order. Entries leave in any order, so a started entry clears its valid bit
-and the head moves past entries that are no longer valid. The count of
-entries between head and tail, holes included, gives the free entries.
+The queue of an engine is a ring of four entries of 15 bits (macro row, macro
+bit, payload mark) with a head and a tail pointer. A taken flip is written
+behind the tail, and entries leave from the head only, one a cycle.
 
 5.3 Read-modify-write
 ---------------------
 
-A flip is picked in cycle ``c``, reads its macro row in cycle ``c + 1`` and
-writes it back in cycle ``c + 2`` with the flip mask, taken straight from the
-macro output. An entry can be picked when it is valid and its macro has no
-stream access in cycles ``c + 1`` and ``c + 2`` and is not being read by a
-flip in cycle ``c``. The engine has two pick slots. Slot ``k`` serves the
-macros of the engine whose index ``m div 8`` has ``k`` as its low bit, at
-most four, and picks the oldest entry on them, counted from the head, so the
-two picks never meet on a macro. In the read cycle of a pick, the oldest
-entry that names the same macro row and another bit is chosen to join its
-write and leaves the queue. Two flips of one bit are never merged, so both
-land. A flip taken at a port in cycle ``y`` lands at the earliest in cycle
-``y + 4``.
+The head is picked in cycle ``c`` when its macro has no stream access in
+cycles ``c + 1`` and ``c + 2`` and no flip read in cycle ``c``. It moves into
+an operation register, reads its macro row in cycle ``c + 1`` and writes it
+back in cycle ``c + 2`` with the flip mask, taken straight from the macro
+output. The next pick can come in cycle ``c + 2``, so an engine starts at
+most one flip in two cycles. In the read cycle, the new head joins the write
+and leaves the queue when it names the same macro row and another bit. Two
+flips of one bit are never merged, so both land. A flip taken at a port in
+cycle ``y`` lands at the earliest in cycle ``y + 4``.
 
 The picks take the stream accesses of the next two cycles from registers
 loaded two and three cycles ahead with the window of the word at the pointer,
@@ -179,8 +171,8 @@ the bit indices, two terms a bit.
 ``o_corr_ones`` and ``o_corr_zeros`` count the payload flips that landed two
 cycles earlier, by the value of the bit before the flip. A flip without the
 payload mark (a parity correction) lands but is not counted. An engine lands
-at most four flips a cycle (two writes, each with a merged flip), so the sum
-of the 8 engines stays below 64.
+at most two flips a cycle (a write with a merged flip), and at most 42 macros
+are free of the stream in a cycle, so the counts stay below 128.
 
 6. Service and deadline
 =======================
@@ -188,10 +180,10 @@ of the 8 engines stays below 64.
 At full rate the stream occupies each macro for two consecutive cycles (the
 read of a word, then the write of its successor at that address) every 10 or
 11 cycles, and a macro that holds flips lands at least
-``floor(20 L / 52) - 1`` of them in ``L`` cycles. A pick slot starts one flip a
-cycle, so a flip is delayed by the other macros of its slot only when an
-older entry starts ahead of it, at most three cycles for a queue of four. The queue bound and
-the deadline follow from these rates (specification, section 9.3).
+``floor(20 L / 52) - 1`` of them in ``L`` cycles. No macro shares its engine,
+so a flip waits only for the older flips of its own macro. The deadline and
+the fill of the flip stores ahead of the unit follow from these rates
+(specification, sections 9.2 and 9.3).
 
 7. Assertions
 =============
@@ -204,19 +196,18 @@ are checked once at the start of simulation, the others in every cycle.
    ======================  ==============  ========================================
    Assertion               Module          Check
    ======================  ==============  ========================================
-   a_depth                 zf_flip_engine  Depth a power of two of at least 4
-   a_no_overflow           zf_flip_engine  No push beyond the free entries
-   a_push_order            zf_flip_engine  Push slots filled in order
+   a_depth                 zf_flip_engine  Depth a power of two of at least 2
+   a_no_overflow           zf_flip_engine  No push into a full queue
+   a_used_range            zf_flip_engine  Queue never holds more than its depth
    a_merge_with_write      zf_flip_engine  A merged flip only with the write it
                                            joins
-   a_pick_slot             zf_flip_engine  Each pick slot reads only its own macros
-   a_head_settles          zf_flip_engine  The head leaves an entry that has left
-                                           in the next cycle
-   a_used_range            zf_flip_engine  Queue never holds more than its depth
+   a_one_access            zf_flip_engine  No read and write of flips in one cycle
    a_push_known            zf_flip_engine  Pushed entries are known
    a_quads                 zf_bufctl       A word fits in two neighbouring quads
-   a_engines               zf_bufctl       A power of two of engines, at most 8
-                                           macros each
+   a_corr_width            zf_bufctl       Correction counts wide enough for two
+                                           landings per macro
+   a_takes_distinct        zf_bufctl       Flips taken in one cycle name distinct
+                                           macros
    a_stream_disjoint       zf_bufctl       Stream read and write on distinct macros
    a_window_size           zf_bufctl       Five macros per stream word, and the
                                            window register matches the quad and
@@ -241,35 +232,32 @@ of its queued flips. A merged flip leaves the count with its write.
 8. Area and timing
 ==================
 
-The structures and their estimates, made before the engines were written,
-are listed in the next table beside the synthesized total (``make
-build/synth/zf_bufctl/synth.log``, macros excluded). The queue row was
-estimated again when the queues went from eight entries to four.
+The structures and their estimates, made before the engines per macro were
+written, are listed in the next table beside the synthesized total (``make
+build/synth/zf_bufctl/synth.log``, macros excluded).
 
 .. table:: Area of zf_bufctl
 
    ==================================================  ===========  ===========
    Structure                                           Estimate     Synthesis
    ==================================================  ===========  ===========
-   Engine queues, 8 x 4 entries of 19 bits, push and   3,500
-   pick choice
-   Flip masks, exclusive-or and write select at the    13,000
-   52 macros, correction counters
+   Engine queues and operation registers, 52 x 4       17,400
+   entries of 15 bits, push select from 8 ports
+   Flip masks, landed-bit selects, exclusive-or and    18,800
+   write select at the 52 macros, correction counters
    Stream registers, write slots, output word select,  14,000
    pointer
-   Total                                               30,500       28,869
+   Total                                               50,200       47,966
    Share of the unit                                   20,000
    ==================================================  ===========  ===========
 
-Synthesis gave 3,208 registers and a worst slack of +213 ps with an ideal
-clock, +167 ps by the tool's estimate of the layout, on the path from the
-registered flip takes through the room of an engine to ``o_flip_ready``. One
-engine of seven macros synthesized alone took 3,185 cells with queues of
-eight entries, before its picks were split into two slots. The share is
-missed by the write path of each macro and by the stream path, which every
-single-port macro without a write mask needs. The flip storage of the
-previous structure, rings of 18 entries for each of the 52 classes, took about
-1,550 cells per entry of depth, some 28,000 of its 65,872 cells.
+Synthesis gave 6,726 registers and a worst slack of +634 ps with an ideal
+clock, +484 ps by the tool's estimate of the layout, on the path from
+``i_flip`` through the room of a macro's queue to ``o_flip_ready``. The
+structure of eight engines shared by six or seven macros each took 28,784
+cells, and the engines per macro add about 19,000. The share is missed by the
+engines, by the write path of each macro and by the stream path, which every
+single-port macro without a write mask needs.
 
 9. Verification
 ===============
@@ -278,9 +266,9 @@ The unit testbench ``dv/unit/zf_bufctl`` keeps its own copy of every input
 word and applies each flip to it when the flip is taken, and computes the
 placement of pieces from the formulas of section 3. Each port offers flips from
 its own queue and holds an offer until it is taken. In every cycle the
-testbench checks that no port is ready behind ``FLIP_PUSH`` lower offers to
-its engine or behind a lower offer of its engine that waits, and that a port
-with fewer lower offers to an empty engine is ready. Random flips carry the
+testbench checks that no port is ready behind a lower offer to its macro or
+while the queue of its macro is full, and that a port with no lower offer to
+its macro is ready when that queue is empty. Random flips carry the
 payload mark three times in four, and the reference counts only marked
 flips. Random flips name no word that is overwritten within 300 words. It
 runs in both simulators (``make build/test/results/unit.zf_bufctl.sim.res``
@@ -301,16 +289,16 @@ with the figures of the event-driven simulator run.
                                            and 18)
    Repeated flips of two bits of a word    Both bits land as often as requested
    All 52 macros given 33 flips, offered   Every flip landed within four slots, 544 cycles
-   on all ports at once                    (measured 440)
+   on all ports at once                    (measured 221)
    Ten flips on other rows, then twelve    At least four merged writes (measured 6), every
    on distinct bits and two on one bit of  flip landed, both flips of the one bit land
    one piece
    Marked and unmarked flips in turn, ten  At least two merged writes that pair a marked and
    on other rows and sixteen on distinct   an unmarked flip (measured 8), counters equal to
    bits of one piece                       the reference
-   600 cycles of random flips, all         Flips land (1,944), counters do not move
+   600 cycles of random flips, all         Flips land (2,485), counters do not move
    unmarked, at full rate
-   Tail of a block's last half: 20 flips   The last flip lands within 62 cycles (measured
+   Tail of a block's last half: 20 flips   The last flip lands within 59 cycles (measured
    on one macro, the queue's depth and     30), before its word is read 73 cycles after it
    both round budgets, offered at once,    is offered
    the last on the word read first

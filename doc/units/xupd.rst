@@ -31,10 +31,9 @@ position also enters the flip store of its front end, which feeds
 ``FLIP_PORTS`` = 8 flip ports with a ready each. Flips never hold the
 increments, and ``o_busy`` covers clears and increments only.
 
-The flip stores remain. A buffer per flip engine in their place would need
-about 205 entries per engine to hold every stream within the count rules
-(specification, section 9.2), far more than the stores hold in all, so it is
-not built. Section 3.6 gives the figures.
+The flip stores remain. Buffers behind them that held every flip from its
+acceptance to its write would need far more entries than the stores hold in
+all, so they are not built. Section 3.6 gives the figures.
 
 The unit is split into the modules of the next table.
 
@@ -313,13 +312,15 @@ until it is taken.
 ---------------------------
 
 A flip path without the stores would keep each flip, from its acceptance to
-its write, in a buffer of the engine that owns its macro. An entry holds the
-macro row, the bit, the payload mark and the macro within the engine, 18
-bits. The specification (section 9.2) sizes such a buffer at 205 entries for
-an engine of seven macros, since a stream within the count rules can bring
-the half budgets of both halves of a slot onto all seven macros within about
-20 cycles, while the engine writes at most two flips a cycle. The estimate by
-structure is given in the next table for the eight engines.
+its write, in a buffer of the engine that owns its macro. The estimate was
+made for eight engines shared by six or seven macros each, before zf_bufctl
+took one engine per macro. An entry holds the macro row, the bit, the payload
+mark and the macro within the engine, 18 bits. A cycle model of that
+structure sized such a buffer at 205 entries for an engine of seven macros,
+since a stream within the count rules can bring the half budgets of both
+halves of a slot onto all seven macros within about 20 cycles, while the
+engine writes at most two flips a cycle. The estimate by structure is given
+in the next table for the eight engines.
 
 .. table:: Estimate of buffers per engine
 
@@ -349,9 +350,10 @@ for an inner half and 6 + 5 = 11 for an outer half. The specification (section 8
 counts these rows against the half bounds.
 
 The flip stores have no proved bound. The specification no longer sets a
-lateness rule for the flip ports, and the store of zf_bufctl takes at most
-two flips of one engine a cycle, as long as the engine has room. An overflow
-of either store fails ``a_no_overwrite``.
+lateness rule for the flip ports, and zf_bufctl takes a port's flip whenever
+the queue of its macro has room. The largest fills of a cycle model of the
+flip path are given in the specification (section 9.2). An overflow of either
+store fails ``a_no_overwrite``.
 
 The results of the two unit testbenches are listed in the next table, from
 ``make build/test/results/unit.zf_xupd.sim.res`` and
