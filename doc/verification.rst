@@ -188,6 +188,14 @@ the case they build. Outer group ``g`` is the outer codewords with index
                              the outer flip store
    ========================  ================================================================
 
+The flip engine scenarios were written for eight flip engines shared by the
+macros ``m`` with ``m mod 8 = e``, each with two pick slots. Flip engine ``e``
+in their descriptions names that set of macros and pick slot 0 the macros
+``8j + e`` with ``j`` even. zf_bufctl now has one engine per macro, and the
+loads and checks of the scenarios are unchanged. The two shortest streams
+overflowed the flip stores with the shared engines and pass with the engines
+per macro.
+
 All 52 macro classes cannot reach their flip budget in one half. The
 correction cap holds an inner half to 512 flips, 16 classes at 32, and an
 outer half corrects at most 272 bits (16 Chien decodes of 8 and 48

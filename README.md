@@ -77,17 +77,18 @@ specification.
 | zf_inner | 46,929 | 47,000 | +11 | +27 |
 | zf_outer | 232,821 | 135,000 | +146 | +61 |
 | zf_xupd | 199,202 | 40,000 | +60 | +3 |
-| zf_bufctl | 28,784 | 20,000 | +273 | +223 |
+| zf_bufctl | 47,966 | 20,000 | +634 | +484 |
 | zf_rx_out and zf_regs | 7,138 | 7,000 | +367 | +426 |
 | zf_tx | 58,237 | 40,000 | +617 | +335 |
-| Sum of units | 810,367 | 445,000 | | |
+| Sum of units | 829,549 | 445,000 | | |
 | Top level and wrappers | 31,643 | 4,000 | | |
 | zf_top, full size | 848,262 | 450,000 | -72 | +24 |
 
 The full-size design is synthesized with every unit kept in place. Its count
 less the sum of the units synthesized alone is given as the top level and
 wrappers. The full-size row and the top-level row are from the run before
-the rework of the zf_xupd power units. zf_top itself holds 14 cells, and most
+the rework of the zf_xupd power units, and before zf_bufctl took one flip
+engine per macro, whose row is from `make build/synth/zf_bufctl/synth.log`. zf_top itself holds 14 cells, and most
 of the difference is zf_outer, which maps to 257,323 cells in place
 (specification 14.2). The full-size design's worst paths with an ideal clock
 lie in zf_inner and zf_xupd, and zf_outer has +83 ps in place.
@@ -188,9 +189,9 @@ transfer and mid-transmit block with an access in the first cycle after it
 (doc/verification.rst). Tests that fail for a known cause are listed in
 `dv/tests/known_failures.txt` and reported as XFAIL.
 
-Every top-level scenario but `flip_engine_tail` and six of the flip engine
-scenarios passes in both simulators, bit exact against the model on every
-output word and counter (`make test`).
+Every top-level scenario but `flip_engine_tail` and `flip_tail_read_first`
+passes in both simulators, bit exact against the model on every output word
+and counter (`make test`).
 That includes the directed full-rate scenarios of the review findings
 (doc/design_review.rst): both worst-case halves of a lane in every
 iteration, eight flips a round on one macro in every half, group bursts in
@@ -204,16 +205,14 @@ after its slot boundary, which was 0 cycles in each (doc/units/sched.rst).
 `flip_engine_tail` is bit exact too, but its check that the pattern reached
 its case fails, because the round budgets defer the flip tail that it
 builds.
-The flip engine scenarios load the seven macros of one flip engine from
-both lanes in every half, within every count rule. In `flip_engine_flood`,
-`flip_engine_gaps` and `stress_flip_engine` the inner flip store of zf_xupd
-overflows (`a_no_overwrite`) once two loaded blocks decode together, and in
-`flip_tail_read_first` the outer flip store does, after a block's last half
-has put the flips of its first words behind flips to their engine. The
-output then differs from the model. `flip_inner_store_short` and
-`flip_outer_store_short` are the shortest streams found for each store, two
-blocks each. `flip_engine_relock`, with the load on every other block and
-two relocks under gaps, passes.
+The flip engine scenarios load the seven macros m with m mod 8 = e
+from both lanes in every half, within every count rule. They overflowed the
+flip stores of zf_xupd while eight flip engines were shared by those macros,
+and with one engine per macro `flip_engine_flood`, `flip_engine_gaps`,
+`stress_flip_engine`, `flip_inner_store_short`, `flip_outer_store_short` and
+`flip_engine_relock` pass. `flip_tail_read_first` is bit exact with every
+assertion silent, but its check that each even block's last inner half puts
+85 or more flips on the loaded macros fails (the model gives 68 to 76).
 Over the passing Verilator runs of `make test`, `make coverage` reports 98.4%
 of lines and 97.2% of branches of the RTL, every unit at 90% or more, and 88
 of 88 cover bins.
@@ -257,8 +256,9 @@ section 6).
   - zf_xupd (205,454 against 40,000): the flip stores of 320 inner and 128
     outer positions, the count rules of four decodes a cycle taken as two
     pairs, the group FIFOs and the 32 power units of two writes a port.
-  - zf_bufctl (28,784 against 20,000): the stream path and the write path of
-    each of the 52 single-port macros without a write mask.
+  - zf_bufctl (47,966 against 20,000): the 52 flip engines, one per macro,
+    the stream path and the write path of each of the 52 single-port macros
+    without a write mask.
   - zf_tx (58,237 against 40,000): the inner encoder states, whose bits
     change on every payload word.
   - The top level and wrappers (31,643 against 4,000): zf_outer maps to
@@ -284,17 +284,17 @@ section 6).
   equivalence proofs of the routed zf_xupd and zf_sched did not finish and
   count as failed. Hold across unit boundaries is budgeted by the minimum
   port delays and not checked at the top level.
-- The flip path keeps the flip stores of zf_xupd. A narrow buffer per flip
-  engine that no stream within the count rules can fill needs 205 to 231
-  entries with up to 24 pushes a cycle, about 284,000 cells by structure
-  (specification 9.2), so it was not built. The stores have no proved bound,
-  and the flip deadline of specification 9.3 (B+198 against the first read
-  at B+206) covers the engine queues only. The deadline of the RTL therefore
-  rests on `a_no_pending_at_read` and on the store's `a_no_overwrite`.
-  `a_no_overwrite` fires in six flip engine scenarios, whose streams keep
-  every count rule, and words of the decoded blocks then leave with flips
-  lost (data corruption, see below). The proofs that no flip is pending at a
-  block's first read and that no buffer overflows are not built.
+- The flip stores of zf_xupd have no proved bound. With one engine per
+  macro the engines keep up with every stream within the count rules, but a
+  bank of a store offers its flips in decode order. A cycle model of the
+  flip path (`make flip-model`) gives largest fills of 155 of 320 inner and
+  113 of 128 outer positions and a last landing at B+162, against the first
+  read at B+206, over its patterns and not as a bound (specification 9.2 and
+  9.3). The closed-form deadline (B+195) covers the engine queues only. The
+  deadline and the store sizes of the RTL therefore rest on
+  `a_no_pending_at_read` and `a_no_overwrite` in simulation, and the proofs
+  that no flip is pending at a block's first read and that no store
+  overflows are not built.
 - Both worst-case halves of a lane take 266 of the lane's 272 cycles, 6 to
   spare against the 8 that the target of 264 would leave (specification
   8.3). The group budgets stay at 16 and 12.
@@ -319,10 +319,7 @@ section 6).
   210,000 to 320,000 cells of split test pipelines. With group budgets of
   64 the inner cap of 160 defers about 60 decodes a block.
 - The scenario `flip_engine_tail` fails its case check (see above).
-- The scenarios `flip_engine_flood`, `flip_engine_gaps`,
-  `stress_flip_engine`, `flip_tail_read_first`, `flip_inner_store_short` and
-  `flip_outer_store_short` fail in both simulators: a flip store of zf_xupd
-  overflows and output words differ from the model.
+- The scenario `flip_tail_read_first` fails its case check (see above).
 - The corrected-bit counters count payload bits only, and count a bit that is
   flipped twice (a miscorrection restored by a later decode) two times. An
   exact count needs a second bit plane of about 0.8 Mbit that the storage
