@@ -22,7 +22,11 @@ package zf_xupd_pkg;
   localparam int GROUP_W = 6;  // per-group crossing count, 0..GROUP_BUDGET_*
   localparam int BANKS = FLIP_PORTS;  // flip store banks, one per port
   localparam int IN_QUEUE_ROWS = (2 * INNER_CAP + BANKS - 1) / BANKS;  // two inner halves
-  localparam int OUT_QUEUE_ROWS = 16;  // flips, 128 positions
+  // One outer half at most: closed-form decodes of up to 3 positions and
+  // CHIEN_BUDGET decodes of up to OUT_POS, 272 positions
+  localparam int OUT_CLOSED_POS = 3;
+  localparam int OUT_HALF_FLIPS = (OUT_CW - CHIEN_BUDGET) * OUT_CLOSED_POS + CHIEN_BUDGET * OUT_POS;
+  localparam int OUT_QUEUE_ROWS = (OUT_HALF_FLIPS + BANKS - 1) / BANKS;
   localparam int OUT_INDEX_W = $clog2(OUT_GROUP_CW);  // outer codeword within its group
   localparam int IN_INDEX_W = $clog2(IN_GROUP_CW);  // inner codeword within its group
 
