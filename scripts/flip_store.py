@@ -41,7 +41,7 @@ BANKS = 8
 DEPTH = 4
 SLOT = 136
 IN_STORE = 320
-OUT_STORE = 128
+OUT_STORE = 272
 BUDGET_IN = 20
 BUDGET_OUT = 13
 ROUND_IN = 8
@@ -305,6 +305,25 @@ def pattern_set(seeds):
     all_closed = [m for m in range(15) for _ in range(BUDGET_OUT)][:3 * OUTER_DECODES]
     all_closed = [all_closed[k:k + 3] for k in range(0, len(all_closed), 3)]
     patterns["outer, 64 closed-form decodes in runs"] = ([], all_closed)
+    # Found by a local search for the largest outer fill, which a store of
+    # 128 positions could not hold
+    searched = [[17, 29, 9], [28, 48, 50], [36, 47, 30], [22, 38, 47], [7, 16, 20], [35, 10, 29],
+                 [26, 34, 35], [36, 5, 47], [14, 11, 24], [13, 4, 49], [17, 24, 34], [7, 18, 48],
+                 [26, 30, 41], [20, 30, 45], [30, 3, 47], [51, 30, 27], [10, 26, 30], [23, 2, 25],
+                 [6, 11, 31], [19, 5, 30], [20, 32, 16], [2, 19, 22], [34, 2, 11], [30, 22, 40],
+                 [22, 42, 32], [29, 47, 5], [6, 44, 46], [6, 14, 38], [49, 48, 1], [34, 6, 36], [6, 6, 38],
+                 [39, 9, 50], [25, 49, 24], [1, 6, 51], [21, 23, 12], [11, 8, 27], [49, 47, 20],
+                 [33, 6, 26], [3, 35, 48], [11, 38, 47], [29, 9, 34], [2, 9, 9], [15, 16, 39], [6, 19, 42],
+                 [35, 34, 51], [7, 10, 7], [16, 44, 41], [21, 26], [5, 18, 4, 21, 21, 36, 39, 48],
+                 [17, 21, 21, 21, 27, 28, 32, 44], [0, 5, 21, 41, 31, 41, 50, 48],
+                 [2, 14, 42, 17, 21, 26, 37, 39], [15, 21, 25, 25, 39, 48, 49, 51],
+                 [4, 8, 17, 38, 21, 21, 21, 34], [4, 5, 25, 26, 28, 29, 39, 47],
+                 [45, 38, 19, 32, 39, 45, 40, 51], [3, 40, 11, 0, 24, 27, 27, 46],
+                 [4, 2, 27, 19, 42, 42, 7, 47], [4, 34, 47, 39, 20, 4, 40, 50],
+                 [3, 4, 9, 51, 38, 36, 48, 50], [2, 30, 19, 40, 40, 24, 36, 40],
+                 [39, 34, 37, 47, 46, 24, 49, 49], [10, 11, 14, 30, 40, 39, 39, 43],
+                 [9, 19, 27, 27, 32, 36, 37, 39]]
+    patterns["outer, searched"] = ([], searched)
     # One macro at the head of every outer decode, so one bank holds it
     heads = [[40] + [(7 * k + j) % 39 for j in range(OUTER_RESULT - 1)] for k in range(BUDGET_OUT)]
     heads += [[(7 * k + j) % 39 for j in range(OUTER_RESULT)] for k in range(CHIEN_BUDGET - BUDGET_OUT)]
