@@ -732,7 +732,7 @@ Every accepted position flips one bit of the receive store. zf_xupd turns it,
 at acceptance, into a flip that names a macro, a macro row, a macro bit and a
 payload mark (section 11). The crossings of a result leave at acceptance for
 the group ports (section 8.6). Its flips enter the flip store of the front
-end that decided it, 320 positions for inner results and 128 for outer
+end that decided it, 320 positions for inner results and 272 for outer
 results, which offers them on ``FLIP_PORTS`` ports. zf_bufctl takes a port's
 flip into the queue of the read-modify-write engine of its macro, and each of
 the 52 macros has an engine of its own. Nothing ahead of the flip stores
@@ -784,17 +784,26 @@ therefore keep up with every stream within the count rules.
 
 The flip stores hold what the queues cannot. A bank offers its flips in
 decode order, so a bank head whose queue is full waits, and the flips behind
-it in its bank wait too. A queue is full only while its macro lands flips at
-``S(L)``, and the count rules bound the flips of a macro in each half, so
-such a wait ends, but no closed form of the store fill is given. The fills
-and waits of the next table come from a cycle model of the flip path as built
+it in its bank wait too. The stores are therefore sized by halves rather than
+by a rate. The outer store holds 272 positions, the most that one outer half
+can flip (48 closed-form decodes of three positions and ``CHIEN_BUDGET``
+Chien decodes of eight), and the inner store 320, two inner halves at the
+correction cap. A store can then overflow only while it still holds a flip of
+an earlier half of its kind: an outer flip at least one slot old when the
+next outer half has written its last flips, or an inner flip at least two
+slots old. Every flip of a slot lands well before that, as the next table
+shows, and the flips of a block's last half must land by its first read
+anyway (section 9.3).
+
+The figures come from a cycle model of the flip path as built
 (``scripts/flip_store.py``, ``make flip-model``). It follows the stores, the
 port choice of zf_xupd, the take rule and the 52 engines cycle by cycle,
 leaves out merges, and times the outer decodes as zf_outer delivers them. It
 repeats one slot pattern in four slots, at every one of the 52 stream phases.
 The patterns keep every count rule of section 7.3. They cover the loads of the
 flip engine scenarios, runs of one macro in decode order, one macro on every
-eighth position of a store, and random loads of 4 to 52 macros.
+eighth position of a store, random loads of 4 to 52 macros, and an outer
+pattern found by a local search for the largest outer fill.
 
 .. table:: Flip store fill and wait, cycle model
 
@@ -802,17 +811,17 @@ eighth position of a store, and random loads of 4 to 52 macros.
    Quantity                                    Model        Limit
    ==========================================  ===========  =========
    Largest inner store fill                    155          320
-   Largest outer store fill                    113          128
+   Largest outer store fill                    137          272
    Longest wait from store write to landing    107 cycles
    Last landing of a slot's flips              B+162        B+206
    ==========================================  ===========  =========
 
-The outer store has the smaller margin. Its largest fills come from a random
-load of 20 macros (113) and from closed-form decodes of three flips on one
-macro, one a cycle, after which the two Chien rounds that they held back
-deliver eight decodes of eight flips in eight cycles (112). The store sizes
-rest on these patterns and not on a bound. An overflow of a store fails the
-assertion ``a_no_overwrite`` of zf_xupd.
+The searched outer pattern fills the outer store to 137 positions. Its first
+Chien decodes, held back behind the closed-form decodes, put 11 flips on one
+macro within eight cycles, and the banks that hold them wait while the next
+Chien round arrives. A store of 128 positions, as first built, would overflow
+under it. An overflow of a store fails the assertion ``a_no_overwrite`` of
+zf_xupd.
 
 The outer front goes first on every port, but an outer head that waits for
 its queue lets the inner head of its bank go. An outer half has at most 272
@@ -1151,7 +1160,7 @@ in the 52 engine queues of zf_bufctl, whose estimate of 50,200 then misses its
 share of 20,000 through the engines, the stream path and the write path of
 each macro, which every single-port macro without a write mask needs. The zf_xupd rows
 estimate the flip path of section 9 without flip stores. The RTL still keeps
-flip stores of 320 inner and 128 outer positions (section 9.2) and takes the
+flip stores of 320 inner and 272 outer positions (section 9.2) and takes the
 count rules on four decodes a cycle as two pairs, and it synthesizes to
 205,454 cells. Its breakdown by structure is given in the zf_xupd unit
 documentation. The synthesized figures of each unit and of the full-size design
@@ -1182,10 +1191,13 @@ alone and in place (``make synth``, macros excluded).
    Total            816,619     848,262     +31,643
    ===============  ==========  ==========  ==========
 
-The table was measured before zf_bufctl took one flip engine per macro. With
-it, zf_bufctl alone synthesizes to 47,966 cells, of which 6,726 are registers,
-with a worst slack of +634 ps (``make build/synth/zf_bufctl/synth.log``). The
-full-size design has not been synthesized since.
+The table was measured before zf_bufctl took one flip engine per macro and
+the outer flip store grew to 272 positions. With them, zf_bufctl alone
+synthesizes to 47,966 cells, of which 6,726 are registers, with a worst slack
+of +634 ps (``make build/synth/zf_bufctl/synth.log``), and zf_xupd alone to
+209,601 cells with a worst slack of -89 ps (``make
+build/synth/zf_xupd/synth.log``). The full-size design has not been
+synthesized since.
 
 None of the difference is structure that the unit runs leave out. zf_top
 itself holds 14 cells (the uncorrectable event and the gate of the Chien

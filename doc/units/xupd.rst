@@ -293,7 +293,8 @@ Position ``i`` of a front end's flip store lives in bank ``i mod 8`` at row
 ``i div 8``, so the accepted positions of a result, packed behind the write
 pointer in decode order, sit in distinct banks. The inner store has
 ``2 INNER_CAP / 8`` = 40 rows (320 positions, two inner halves at the
-correction cap) and the outer store 16 rows. The pointers count positions
+correction cap) and the outer store 34 rows (272 positions, the most that
+one outer half can flip). The pointers count positions
 modulo twice the store size, so a row count that is not a power of two wraps
 with one compare and subtract. Each bank also keeps its head row within the
 store, so the head is read by that row alone and never past the end.
@@ -335,7 +336,7 @@ in the next table for the eight engines.
    Total                                                         284,000
    ==========================================  ================  ===========
 
-The flip stores of section 3.5 hold 448 positions of 21 bits for all engines
+The flip stores of section 3.5 hold 592 positions of 21 bits for all engines
 together and take about 30,000 cells (section 6), so the buffers are not
 built.
 
@@ -461,6 +462,14 @@ are those of the present ports, which have two power units each.
    and busy
    Total                                               75,300       163,458
    ==================================================  ===========  ===========
+
+The table predates the outer store of 34 rows, which replaced one of 16 rows
+when zf_bufctl took one flip engine per macro (specification, section 9.2).
+With it, zf_xupd synthesizes to 209,601 cells with a worst slack of -89 ps
+with an ideal clock and +17 ps by the layout estimate (``make
+build/synth/zf_xupd/synth.log``), against 199,202 cells and +60 ps with 16
+rows. The worst path runs from the inner front's pending results into a
+GF(2^12) power unit of an outer-bank group port, not through the store.
 
 Three structures are far above the estimate:
 

@@ -76,11 +76,11 @@ specification.
 | zf_sched | 154,675 | 94,000 | +80 | +41 |
 | zf_inner | 46,929 | 47,000 | +11 | +27 |
 | zf_outer | 232,821 | 135,000 | +146 | +61 |
-| zf_xupd | 199,202 | 40,000 | +60 | +3 |
+| zf_xupd | 209,601 | 40,000 | -89 | +17 |
 | zf_bufctl | 47,966 | 20,000 | +634 | +484 |
 | zf_rx_out and zf_regs | 7,138 | 7,000 | +367 | +426 |
 | zf_tx | 58,237 | 40,000 | +617 | +335 |
-| Sum of units | 829,549 | 445,000 | | |
+| Sum of units | 839,948 | 445,000 | | |
 | Top level and wrappers | 31,643 | 4,000 | | |
 | zf_top, full size | 848,262 | 450,000 | -72 | +24 |
 
@@ -88,7 +88,9 @@ The full-size design is synthesized with every unit kept in place. Its count
 less the sum of the units synthesized alone is given as the top level and
 wrappers. The full-size row and the top-level row are from the run before
 the rework of the zf_xupd power units, and before zf_bufctl took one flip
-engine per macro, whose row is from `make build/synth/zf_bufctl/synth.log`. zf_top itself holds 14 cells, and most
+engine per macro and the outer flip store grew to 272 positions. The rows of
+zf_bufctl and zf_xupd are from `make build/synth/zf_bufctl/synth.log` and
+`make build/synth/zf_xupd/synth.log`. zf_top itself holds 14 cells, and most
 of the difference is zf_outer, which maps to 257,323 cells in place
 (specification 14.2). The full-size design's worst paths with an ideal clock
 lie in zf_inner and zf_xupd, and zf_outer has +83 ps in place.
@@ -98,7 +100,7 @@ the limit of 1.1 Mbit.
 
 With the constraints that the layout uses, `make synth` gives zero or
 positive slack with an ideal clock for zf_rx_align (+889 ps), zf_rx_map
-(+296 ps), zf_inner (+11 ps), zf_xupd (+60 ps), zf_tx (+617 ps), zf_rx_out
+(+296 ps), zf_inner (+11 ps), zf_bufctl (+634 ps), zf_tx (+617 ps), zf_rx_out
 (+367 ps) and zf_regs (+611 ps).
 
 The layout runs unit by unit. Each unit is synthesized alone and taken from
@@ -267,9 +269,11 @@ section 6).
     two-input cells whenever the unit is kept as a module of its own (zf_outer
     microarchitecture, section 11.4).
 - Timing in `make synth` misses in two places with an ideal clock. zf_xupd
-  shows -41 ps (+7 ps by the layout estimate) from the power tables through
-  the two products of a power unit and the join of two sub-ports into the
-  port register. The full-size design shows -72 ps (+24 ps by the layout
+  shows -89 ps (+17 ps by the layout estimate) since its outer flip store grew
+  from 128 to 272 positions, on the path from the inner front's pending
+  results through a GF(2^12) power unit of an outer-bank group port, which
+  gave +60 ps with the smaller store. The full-size design, synthesized
+  before both changes of the flip path, shows -72 ps (+24 ps by the layout
   estimate). Its worst paths with an ideal clock lie in zf_inner (-72 ps,
   from the stage 1 denominator into the stage 2 degree register of a root
   stage) and in zf_xupd (-67 ps in an outer group port from a power unit into
@@ -288,7 +292,7 @@ section 6).
   macro the engines keep up with every stream within the count rules, but a
   bank of a store offers its flips in decode order. A cycle model of the
   flip path (`make flip-model`) gives largest fills of 155 of 320 inner and
-  113 of 128 outer positions and a last landing at B+162, against the first
+  137 of 272 outer positions and a last landing at B+162, against the first
   read at B+206, over its patterns and not as a bound (specification 9.2 and
   9.3). The closed-form deadline (B+195) covers the engine queues only. The
   deadline and the store sizes of the RTL therefore rest on
