@@ -31,10 +31,9 @@ position also enters the flip store of its front end, which feeds
 ``FLIP_PORTS`` = 8 flip ports with a ready each. Flips never hold the
 increments, and ``o_busy`` covers clears and increments only.
 
-The flip stores remain. A buffer per flip engine in their place would need
-about 205 entries per engine to hold every stream within the count rules
-(specification, section 9.2), far more than the stores hold in all, so it is
-not built. Section 3.6 gives the figures.
+The flip stores remain. Buffers behind them that held every flip from its
+acceptance to its write would need far more entries than the stores hold in
+all, so they are not built. Section 3.6 gives the figures.
 
 The unit is split into the modules of the next table.
 
@@ -312,7 +311,8 @@ Position ``i`` of a front end's flip store lives in bank ``i mod 8`` at row
 ``i div 8``, so the accepted positions of a result, packed behind the write
 pointer in decode order, sit in distinct banks. The inner store has
 ``2 INNER_CAP / 8`` = 40 rows (320 positions, two inner halves at the
-correction cap) and the outer store 16 rows. The pointers count positions
+correction cap) and the outer store 34 rows (272 positions, the most that
+one outer half can flip). The pointers count positions
 modulo twice the store size, so a row count that is not a power of two wraps
 with one compare and subtract. Each bank also keeps its head row within the
 store, so the head is read by that row alone and never past the end. The
@@ -347,13 +347,15 @@ choice start from these registers rather than from the read of the store.
 ---------------------------
 
 A flip path without the stores would keep each flip, from its acceptance to
-its write, in a buffer of the engine that owns its macro. An entry holds the
-macro row, the bit, the payload mark and the macro within the engine, 18
-bits. The specification (section 9.2) sizes such a buffer at 205 entries for
-an engine of seven macros, since a stream within the count rules can bring
-the half budgets of both halves of a slot onto all seven macros within about
-20 cycles, while the engine writes at most two flips a cycle. The estimate by
-structure is given in the next table for the eight engines.
+its write, in a buffer of the engine that owns its macro. The estimate was
+made for eight engines shared by six or seven macros each, before zf_bufctl
+took one engine per macro. An entry holds the macro row, the bit, the payload
+mark and the macro within the engine, 18 bits. A cycle model of that
+structure sized such a buffer at 205 entries for an engine of seven macros,
+since a stream within the count rules can bring the half budgets of both
+halves of a slot onto all seven macros within about 20 cycles, while the
+engine writes at most two flips a cycle. The estimate by structure is given
+in the next table for the eight engines.
 
 .. table:: Estimate of buffers per engine
 
@@ -368,7 +370,7 @@ structure is given in the next table for the eight engines.
    Total                                                         284,000
    ==========================================  ================  ===========
 
-The flip stores of section 3.5 hold 448 positions of 21 bits for all engines
+The flip stores of section 3.5 hold 592 positions of 21 bits for all engines
 together and take about 30,000 cells (section 6), so the buffers are not
 built.
 
@@ -383,9 +385,10 @@ for an inner half and 6 + 5 = 11 for an outer half. The specification (section 8
 counts these rows against the half bounds.
 
 The flip stores have no proved bound. The specification no longer sets a
-lateness rule for the flip ports, and the store of zf_bufctl takes at most
-two flips of one engine a cycle, as long as the engine has room. An overflow
-of either store fails ``a_no_overwrite``.
+lateness rule for the flip ports, and zf_bufctl takes a port's flip whenever
+the queue of its macro has room. The largest fills of a cycle model of the
+flip path are given in the specification (section 9.2). An overflow of either
+store fails ``a_no_overwrite``.
 
 The results of the two unit testbenches are listed in the next table, from
 ``make build/test/results/unit.zf_xupd.sim.res`` and
@@ -501,6 +504,14 @@ are those of the present ports, which have two power units each.
    and busy
    Total                                               75,300       163,458
    ==================================================  ===========  ===========
+
+The table predates the outer store of 34 rows, which replaced one of 16 rows
+when zf_bufctl took one flip engine per macro (specification, section 9.2).
+With it, zf_xupd synthesizes to 209,601 cells with a worst slack of -89 ps
+with an ideal clock and +17 ps by the layout estimate (``make
+build/synth/zf_xupd/synth.log``), against 199,202 cells and +60 ps with 16
+rows. The worst path runs from the inner front's pending results into a
+GF(2^12) power unit of an outer-bank group port, not through the store.
 
 Three structures are far above the estimate:
 
