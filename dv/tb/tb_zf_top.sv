@@ -1367,7 +1367,7 @@ module tb_zf_top;
       inner_total += zfm_rx_half_class_flips(index, 0, macro_class(info.first_word, macro));
       flips = zfm_rx_half_class_flips(index, 1, macro_class(info.first_word, macro));
       outer_total += flips;
-      if (macro % FLIP_ENGINES == LOAD_ENGINE) engine_total += flips;
+      if (macro % LOAD_STRIDE == LOAD_ENGINE) engine_total += flips;
       if (flips == FLIP_BUDGET_OUT) full++;
       if (flips != 0) loads = {loads, $sformatf(" %0d:%0d", macro, flips)};
     end
