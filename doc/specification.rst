@@ -791,9 +791,9 @@ Chien decodes of eight), and the inner store 320, two inner halves at the
 correction cap. A store can then overflow only while it still holds a flip of
 an earlier half of its kind: an outer flip at least one slot old when the
 next outer half has written its last flips, or an inner flip at least two
-slots old. Every flip of a slot lands well before that, as the next table
-shows, and the flips of a block's last half must land by its first read
-anyway (section 9.3).
+slots old. Every flip leaves its store well before that, as the longest wait
+of the next table shows, and the flips of a block's last half must land by
+its first read anyway (section 9.3).
 
 The figures come from a cycle model of the flip path as built
 (``scripts/flip_store.py``, ``make flip-model``). It follows the stores, the
@@ -813,7 +813,7 @@ pattern found by a local search for the largest outer fill.
    Largest inner store fill                    155          320
    Largest outer store fill                    137          272
    Longest wait from store write to landing    107 cycles
-   Last landing of a slot's flips              B+162        B+206
+   Last landing of an outer half's flips       B+162        B+206
    ==========================================  ===========  =========
 
 The searched outer pattern fills the outer store to 137 positions. Its first
@@ -893,7 +893,8 @@ every phase, against ``L(20)`` = 55.
 The bound counts the queues as the only storage. A flip of the last half can
 also wait in its flip store behind flips of other macros in its bank (section
 9.2), which the bound does not cover. Over its patterns, the cycle model of
-section 9.2 lands every flip of a slot by B+162, 44 cycles before the read.
+section 9.2 lands every flip of an outer half by B+162, 44 cycles before the
+read.
 In the RTL the deadline rests on the assertion ``a_no_pending_at_read`` of
 zf_bufctl in the top-level scenarios, and no proof covers it.
 

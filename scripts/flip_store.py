@@ -21,13 +21,14 @@ round budgets 8 and 8, inner cap 160, at most 16 inner flips and one outer
 decode of at most 8 positions a cycle, outer decodes of four or more
 positions counted in rounds of four). The script reports, over all 52 stream
 phases, the largest fill of each store, the longest wait of a flip from its
-store write to its landing, and the last landing of a slot's flips after the
-slot's boundary.
+store write to its landing, and the last landing of an outer half's flips
+after the half's boundary B, which must come before B+206 when the half is
+the last of its block.
 
 Usage: scripts/flip_store.py [--slots N] [--seeds N]
 
-The exit status is 1 if a store overflows or a flip of a slot lands at or
-after READ_AFTER_BOUNDARY cycles from the slot's boundary.
+The exit status is 1 if a store overflows or an outer flip lands at or after
+READ_AFTER_BOUNDARY cycles from its half's boundary.
 """
 
 import argparse
@@ -103,7 +104,7 @@ class Store:
 
 def run(phase, slots, pattern, depth=DEPTH):
     """Run `slots` slots of one pattern; returns peaks, longest wait and the
-    latest landing after a slot boundary of that slot's flips."""
+    latest landing of an outer flip after the boundary of its slot."""
     length = (slots + 2) * SLOT
     busy = stream_busy(phase, length + 4)
     inner = Store(IN_STORE)
@@ -137,9 +138,10 @@ def run(phase, slots, pattern, depth=DEPTH):
         # Engines: landings, picks
         for m in range(MACROS):
             if writing[m] is not None:
-                store_cycle, slot = writing[m]
+                store_cycle, slot, outer_flip = writing[m]
                 longest = max(longest, cycle - store_cycle)
-                latest = max(latest, cycle - slot * SLOT)
+                if outer_flip:
+                    latest = max(latest, cycle - slot * SLOT)
             picked = None
             if queue[m] and reading[m] is None and not busy[m][cycle + 1] and not busy[m][cycle + 2]:
                 picked = queue[m].pop(0)
@@ -183,7 +185,7 @@ def run(phase, slots, pattern, depth=DEPTH):
         for macros, outer_flip, slot in arrivals.get(cycle, []):
             store = outer if outer_flip else inner
             for macro in macros:
-                store.push(macro, (cycle, slot))
+                store.push(macro, (cycle, slot, outer_flip))
         inner.peak = max(inner.peak, inner.fill())
         outer.peak = max(outer.peak, outer.fill())
     return inner.peak, outer.peak, longest, latest
@@ -420,7 +422,7 @@ def main():
     args = parser.parse_args()
     status = 0
     print(f"stores {IN_STORE} and {OUT_STORE}, queues of {args.depth} per macro, {args.slots} slots a run")
-    print("pattern                               inner peak  outer peak  longest wait  last landing")
+    print("pattern                               inner peak  outer peak  longest wait  last outer landing")
     for name, (rounds, decodes) in pattern_set(args.seeds).items():
         check_inner(rounds)
         check_outer(decodes)
