@@ -40,7 +40,8 @@ The files are listed in the next table.
    formal/strip_sva.py             RTL copies without concurrent assertions
    formal/zf_fv_macros.svh         Property macro in proof and simulation form
    formal/zf_sched_ctrl_props.sv   Admission and window properties
-   formal/zf_sched_lane_props.sv   Half timing properties
+   formal/zf_sched_lane_props.sv   Half timing properties and lane invariants
+   formal/zf_sched_bound_props.sv  Full-rate lane chain invariants
    formal/zf_sched_bind.sv         Binds into zf_sched_ctrl and zf_sched_lane
    formal/zf_sched_stubs.sv        Free-valued syndrome bank
    formal/zf_sched_fv_env.sv       Block stream and neighbour stand-ins
@@ -156,10 +157,11 @@ when the lane reports it.
                                                wait
    =====================  ===================  ===============================================
 
-With ``FULL_RATE`` the harness also checks two properties of the lane bound:
+With ``FULL_RATE`` the harness also instantiates ``zf_sched_bound_props``,
+which checks two properties of the lane bound:
 
 - p_owed_bound: a lane owes its step at most ``OUTER_SPAN + XUPD_TAIL + 3 -
-  SLOT_WORDS`` cycles (6 in sched_outer_contract and sched_lane_bound). An
+  SLOT_WORDS`` cycles (8 in sched_outer_contract and sched_lane_bound). An
   outer half that starts in its boundary cycle lands within ``OUTER_SPAN +
   XUPD_TAIL`` cycles of its commit, evaluates two cycles later and steps in
   the next, so a lane that never evaluated its half, or fell behind the
@@ -186,7 +188,90 @@ properties and only shorten the search.
    l_enter_owed       A kept block entry belongs to an owed step
    l_cut_next         A relock kept for the next half belongs to an owed step
    l_outer_open       The scheduler's outer decoder state matches the stand-in
+   l_full_grid        With ``FULL_RATE``, the harness grid count is the stream
+                      block grid and no relock is seen
    =================  ===========================================================
+
+The invariants of the next table make the lane-bound properties inductive.
+Those of ``zf_sched_lane_props`` hold for any stream and are checked in every
+scheduler task. Those of ``zf_sched_bound_props`` hold at full rate only, from the
+cycle after the first boundary, and are checked where ``FULL_RATE`` is set,
+except in sched_outer_contract, which defines ``ZF_NO_INVARIANTS``. That
+define also leaves out the invariants of ``zf_sched_lane_props``. The cycle
+count ``since_step_r`` of each lane counts from its last step and, unlike
+the half length, keeps counting after the evaluation. A ghost register keeps
+the slot word of each lane's last step.
+
+.. table:: Invariants of the lane-bound proof
+
+   +------------------------------+------------------------+--------------------------------------------------+
+   | Invariants                   | Module                 | Check                                            |
+   +==============================+========================+==================================================+
+   | p_phase_legal,               | zf_sched_lane_props    | The phase is a legal state, a lane holds a block |
+   | p_occupied_phase,            |                        | exactly when it is not idle, and each phase      |
+   | p_inner_phase, p_outer_phase |                        | serves one kind of half                          |
+   +------------------------------+------------------------+--------------------------------------------------+
+   | p_since_range,               | zf_sched_lane_props    | The half length equals the cycles since the step |
+   | p_half_cycles, p_half_done   |                        | while the half is open, and no more after it     |
+   +------------------------------+------------------------+--------------------------------------------------+
+   | p_drain_range, p_wait_range, | zf_sched_lane_props    | The drain, wait, group and solver read counters  |
+   | p_group_range, p_group_home, |                        | stay in range and are at rest outside their own  |
+   | p_kes_range, p_kes_home      |                        | phases                                           |
+   +------------------------------+------------------------+--------------------------------------------------+
+   | p_stop_phase, p_stop_final,  | zf_sched_lane_props    | The stop, the solver send and the age of the     |
+   | p_kes_send_phase,            |                        | last solver read are set only by the phases that |
+   | p_since_read_phase           |                        | set them, and a final half stops                 |
+   +------------------------------+------------------------+--------------------------------------------------+
+   | p_start_first,               | zf_sched_bound_props   | The state of the admission cycle after reset and |
+   | p_start_admit,               |                        | of the first boundary                            |
+   | p_start_boundary,            |                        |                                                  |
+   | p_start_lanes                |                        |                                                  |
+   +------------------------------+------------------------+--------------------------------------------------+
+   | p_grid_index, p_grid_word,   | zf_sched_bound_props   | Slot word, parity and boundary follow from the   |
+   | p_grid_odd, p_grid_boundary, |                        | stream's block index. A waiting block sits in    |
+   | p_grid_whole, p_grid_hold,   |                        | the first slot of a block and enters lane 1, and |
+   | p_grid_enter0, p_grid_enter1 |                        | a direct block enters lane 0.                    |
+   +------------------------------+------------------------+--------------------------------------------------+
+   | p_lane_kind,                 | zf_sched_bound_props   | The kind of a lane's half is that of the slot in |
+   | p_lane_kind_owed,            |                        | which it stepped. The cycles since the step and  |
+   | p_lane_since,                |                        | the word of the step add up to the slot word,    |
+   | p_lane_since_owed,           |                        | and a step comes at most 8 words late. Only an   |
+   | p_lane_late, p_lane_owed,    |                        | outer half owes its step, for at most 8 cycles.  |
+   | p_lane_owed_cycles,          |                        | No relock cut is pending, and the iteration      |
+   | p_lane_no_cut,               |                        | count is legal.                                  |
+   | p_lane_iterations            |                        |                                                  |
+   +------------------------------+------------------------+--------------------------------------------------+
+   | p_inner_wait, p_inner_read,  | zf_sched_bound_props   | Each phase of an inner half comes at its cycle   |
+   | p_inner_drain, p_inner_kes,  |                        | count from the step, and the age of the last     |
+   | p_inner_eval, p_inner_done   |                        | solver read follows from the evaluation          |
+   +------------------------------+------------------------+--------------------------------------------------+
+   | p_inner_left_start,          | zf_sched_bound_props   | The update stand-in's inner tail counts down     |
+   | p_inner_left_read,           |                        | with the half. Its outer tail and the outer      |
+   | p_inner_left_drain,          |                        | decoder stand-in belong to the lane's own outer  |
+   | p_inner_left_tail,           |                        | half.                                            |
+   | p_left_range,                |                        |                                                  |
+   | p_in_left_owner,             |                        |                                                  |
+   | p_out_left_owner,            |                        |                                                  |
+   | p_active_owner               |                        |                                                  |
+   +------------------------------+------------------------+--------------------------------------------------+
+   | p_outer_start, p_outer_wait, | zf_sched_bound_props   | An outer half starts in its boundary cycle, the  |
+   | p_outer_land, p_outer_eval,  |                        | decoder stand-in counts with it, and the half    |
+   | p_outer_done                 |                        | evaluates by cycle 143                           |
+   +------------------------------+------------------------+--------------------------------------------------+
+   | p_track_lane, p_track_age,   | zf_sched_bound_props   | A tracked block of lane 0 came direct and one of |
+   | p_track_occupied,            |                        | lane 1 waited. Its age is its block slot plus a  |
+   | p_track_age_owed,            |                        | multiple of 6, and two tracked blocks differ in  |
+   | p_track_retiring,            |                        | age. Tracker and lane agree within the slot, and |
+   | p_track_enter_owed,          |                        | around a boundary a lane holds only a block that |
+   | p_track_entry,               |                        | enters or one that leaves.                       |
+   | p_track_empty,               |                        |                                                  |
+   | p_track_leaving,             |                        |                                                  |
+   | p_track_apart                |                        |                                                  |
+   +------------------------------+------------------------+--------------------------------------------------+
+   | p_hold_behind,               | zf_sched_bound_props   | A waiting block finds lane 0 one block ahead and |
+   | p_entry_iterations           |                        | lane 1 in its last iteration, and the entry      |
+   |                              |                        | settings are legal                               |
+   +------------------------------+------------------------+--------------------------------------------------+
 
 2.3 Lane bound
 --------------
@@ -206,7 +291,8 @@ lane's next inner half starts at ``S+144``, 8 cycles after its boundary. That
 inner half is ready to commit 130 cycles after its boundary, so the chain
 closes with every commit on its boundary.
 
-sched_lane_bound proves this chain unbounded. It keeps the full slot,
+sched_lane_bound proves this chain unbounded, by induction over two cycles
+with the invariants of section 2.2. It keeps the full slot,
 latencies, rates and bounds but only 4 inner and 4 outer codewords, so that
 the proof engine meets few counters. To keep the cycle count of every half,
 the copy sets ``INNER_LATENCY`` to 90, zf_inner's 12 and the 63 inner and 15
@@ -214,7 +300,8 @@ solver reads that the small banks leave out. The half bounds then derive in
 the package to the full-size figures, and the last solver read of an inner
 half still comes at ``S+108`` at the latest. The outer latency and both drain
 tails come from the package, so the proof follows a change of any of them.
-sched_outer_contract runs the same copy as a bounded check.
+sched_outer_contract runs the same copy from reset as a bounded check,
+without the invariants.
 
 3. Update conservation
 ======================
@@ -292,38 +379,38 @@ codeword.
 ==========
 
 ``make formal`` runs the proofs of the next table in turn, each under a limit
-of 600 seconds (``FORMAL_TIMEOUT``), the four scheduler proofs under 1,800
-seconds (``FORMAL_TIMEOUT_NAME``), and closes with a line
+of 600 seconds (``FORMAL_TIMEOUT``), sched_window, sched_window_full and
+sched_outer_contract under 1,800 seconds (``FORMAL_TIMEOUT_NAME``), and
+closes with a line
 ``N passed, N failed``. ``make formal-NAME`` runs one proof, and ``make ci``
 runs each as a test of its own, named ``formal.NAME``. A failure, an
 undecided result, an error or a time-out counts as failed. The times are wall
 times of ``make formal-NAME`` on an 8-core machine with other jobs running.
-The scheduler proofs ran at a load average of about 10, with
-``XUPD_INC_LATENCY`` = 7, ``OUTER_DONE_LATENCY`` = 127 and
-``OUTER_COMMIT_GAP`` = 16, and have not been run with the present constants. With every core
-busy (a load average of about 25) sched_window took 942 s and
-sched_outer_contract 847 s, which sets their limit of 1,800 s.
+The scheduler proofs ran with the present constants at a load average of
+about 15. With every core busy (a load average of about 25) an earlier
+version of sched_window took 942 s and of sched_outer_contract 847 s, which
+sets their limit of 1,800 s.
 
 .. table:: Proof runs
 
    =====================  ===========  ==============================  ================  ==========  ========
    Proof                  Engine       Sizes                           Mode              Result      Time
    =====================  ===========  ==============================  ================  ==========  ========
-   sched_window           abc pdr      4 inner and 4 outer codewords   Unbounded         Pass        218 s
+   sched_window           abc pdr      4 inner and 4 outer codewords   Unbounded         Pass        197 s
                                        in one update group,
                                        INNER_LATENCY 1, slot of 10
                                        words, both half bounds 10
                                        cycles, commit gap 1,
                                        OUTER_SPAN 5, XUPD_TAIL 1,
                                        XUPD_IN_TAIL 1
-   sched_window_full      abc bmc3     Full, GROUP_RATE 2,             Bounded, 140      Pass        176 s
+   sched_window_full      abc bmc3     Full, GROUP_RATE 2,             Bounded, 140      Pass        428 s
                                        OUTER_FLOOR 84, outer latency   cycles
                                        and drain tails of the package
-   sched_outer_contract   abc bmc3     As sched_lane_bound             Bounded, 420      Pass        374 s
-                                                                       cycles
-   sched_lane_bound       abc pdr      Full slot, latencies, rates     Unbounded         Undecided   1,800 s
-                                       and bounds, 4 inner and 4
-                                       outer codewords in one update
+   sched_outer_contract   abc bmc3     As sched_lane_bound,            Bounded, 420      Pass        497 s
+                                       ZF_NO_INVARIANTS                cycles
+   sched_lane_bound       smtbmc       Full slot, latencies, rates     Unbounded,        Pass        8 s
+                          yices        and bounds, 4 inner and 4       induction over
+                                       outer codewords in one update   2 cycles
                                        group, INNER_LATENCY 90,
                                        GROUP_RATE 2, FULL_RATE
    xupd_group_outer       abc pdr      Outer-bank port, budget 4,      Unbounded         Pass        47 s
@@ -371,17 +458,17 @@ p_commit_on_boundary checks. The second block of the stream is admitted at
 step 817, so only sched_lane_bound covers a waiting block and the other
 lane's solver read at admission.
 
-sched_lane_bound did not finish within its limit of 1,800 s. The engine
-proved 9 of its 27 assertions, the lemmas of owed steps and kept relocks,
-the grid, outer decoder and holding lemmas, and left the lane-bound
-properties (p_late_in_slot, p_half_bound, p_owed_bound,
-p_commit_on_boundary) and the admission and window properties open, with no
-counterexample up to frame 600 of its last pass. A run of the same task by
-hand with a limit of 2,400 s proved 12, the slot lemmas and
-p_admit_on_grid besides, and left the same properties open. The run is
-listed as a known failure. At the full cycle counts ``a_late_in_slot`` therefore rests on
-the bounded check to 420 cycles, the unbounded proof of sched_window at the
-reduced slot, and the worst-timing case of the unit testbench.
+sched_lane_bound proves every property and lemma of section 2.2 unbounded at
+the full cycle counts, by induction over two cycles: the base case checks
+the first two cycles from reset, and the step shows that any two
+consecutive cycles in which every assertion holds are followed by a third in
+which they hold too. The invariants of section 2.2 make the assertions
+inductive, so the step needs no longer window. The property engine of the
+earlier version (abc pdr) proved 9 of 27 assertions in 1,800 s, because it
+had to find the relations between the lane counters and the slot grid for
+itself. With ``OUTER_SPAN`` raised by one cycle the step fails at
+p_half_bound, so the proof depends on the outer latency as the bound of
+section 2.3 does.
 
 xupd_updates takes the whole unit with free inputs and checks the
 properties of section 3.2 to a depth of 10 cycles. Since the group ports
@@ -436,11 +523,16 @@ their concurrent form, into the real zf_sched and zf_xupd with all their
 submodules. zf_sched is driven by ``zf_sched_fv_env`` with random choices at
 full size (``OUTER_SPAN`` 130, and ``XUPD_TAIL`` and ``XUPD_IN_TAIL`` from
 the drain of a full group budget at the package's ``GROUP_RATE``), 90 % word
-rate and rare relocks. zf_xupd receives random inner groups and outer decodes that keep
-the rules of section 3.1, including clean codewords, rejected decodes and
-budget deferrals. A reset in mid-traffic is applied. The assumption of a
-proof is an assertion in simulation. The results are listed in the next
-table.
+rate and rare relocks. A second zf_sched runs beside it at full rate under the
+rules of sched_lane_bound (a word in every cycle, no relock, one reset and a
+block admitted in the first cycle after it), with ``zf_sched_bound_props``
+instantiated on its state, so every invariant of section 2.2 also runs as a
+concurrent assertion. zf_xupd receives random inner groups and outer decodes
+that keep the rules of section 3.1, including clean codewords, rejected
+decodes and budget deferrals. A reset in mid-traffic is applied to the first
+scheduler and to zf_xupd. The assumption of a proof is an assertion in
+simulation. The harness lemmas of section 2.2 read proof-only counters and
+are not simulated. The results are listed in the next table.
 
 .. table:: Simulation runs
 
@@ -451,7 +543,9 @@ table.
    Verilator          Pass        ``make build/test/results/unit.zf_formal_sva.verilator.res``
    =================  ==========  ============================================================
 
-Both runs pass with the late-half properties of section 2.2 bound into
-zf_sched. The scheduler's own concurrent assertions, among them
+Both runs pass with the late-half properties and the invariants of section
+2.2 bound into both schedulers. The run at full rate decodes about 35 blocks.
+The zf_sched unit testbench and the top-level tests do not bind the property
+files. The scheduler's own concurrent assertions, among them
 ``a_half_bound`` and ``a_late_in_slot``, also run in the zf_sched unit
 testbench and in every top-level test.

@@ -19,7 +19,6 @@ SBY            ?= sby
 FORMAL_TIMEOUT_sched_window          ?= 1800
 FORMAL_TIMEOUT_sched_window_full     ?= 1800
 FORMAL_TIMEOUT_sched_outer_contract  ?= 1800
-FORMAL_TIMEOUT_sched_lane_bound      ?= 1800
 
 # $(call formal_record_limit,PROOF): the limit of a proof's result in make ci,
 # a minute over the proof's own, so that the proof's limit decides and a

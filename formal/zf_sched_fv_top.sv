@@ -242,37 +242,10 @@ module zf_sched_fv_top
     end
   end
 
-  // At full rate a lane's outer half starts in its boundary cycle, and its
-  // last update lands at most OUTER_SPAN + XUPD_TAIL cycles after its commit.
-  // The lane evaluates two cycles later and steps in the next, so the step
-  // that it owes comes that long after the following boundary. A lane that
-  // never evaluated its half, or that fell behind the grid, would fail here.
-  localparam int OWED_LIMIT = OUTER_SPAN + XUPD_TAIL + 3 - SLOT_WORDS;
-  localparam int OWED_W = 8;
-
-  for (genvar lane = 0; lane < 2; lane++) begin : g_owed
-    logic [OWED_W-1:0] owed_cycles_r;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || !u_dut.g_lane[lane].u_lane.owed_r) begin
-        owed_cycles_r <= '0;
-      end else if (owed_cycles_r != '1) begin
-        owed_cycles_r <= owed_cycles_r + OWED_W'(1);
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (FULL_RATE && i_rst_n) begin
-        p_owed_bound : assert (32'(owed_cycles_r) <= ((OWED_LIMIT > 0) ? OWED_LIMIT : 0));
-      end
-    end
-  end
-
-  // At full rate every commit comes in its boundary cycle, so the commit of
-  // a block's last half is never late.
+  // At full rate the stream never relocks and the first block sets the grid.
   always_ff @(posedge i_clk) begin
-    if (FULL_RATE && i_rst_n && commit_start) begin
-      p_commit_on_boundary : assert (u_dut.u_ctrl.boundary_r);
+    if (FULL_RATE && i_rst_n) begin
+      l_full_grid : assert (!relocked_r && (first_r || (grid_words_r == u_env.index_r)));
     end
   end
 
@@ -311,6 +284,127 @@ module zf_sched_fv_top
         l_age : assert (5'(age) + 5'(inner_half ? 2 : 1) == 5'(2 * iter) + 5'(held));
       end
     end
+  end
+
+  // ==========================================================================
+  // Full-rate invariants
+  // ==========================================================================
+
+  if (FULL_RATE) begin : g_bound
+    logic  [1:0]       step;
+    logic  [1:0]       owed;
+    logic  [1:0]       enter_owed;
+    logic  [1:0]       cut;
+    logic  [1:0]       cut_next;
+    logic  [1:0]       occupied;
+    logic  [1:0]       inner_half;
+    logic  [1:0]       in_wait;
+    logic  [1:0]       in_read;
+    logic  [1:0]       in_drain;
+    logic  [1:0]       kes_read;
+    logic  [1:0]       out_wait;
+    logic  [1:0]       out_land;
+    logic  [1:0]       evaluate;
+    logic  [1:0]       done;
+    logic  [1:0][15:0] since_step;
+    logic  [1:0][15:0] half_cycles;
+    logic  [1:0][15:0] drain;
+    logic  [1:0][15:0] group;
+    logic  [1:0][15:0] kes_index;
+    logic  [1:0]       kes_send;
+    logic  [1:0][15:0] since_read;
+    logic  [1:0][15:0] age;
+    logic  [1:0][15:0] span;
+    logic  [1:0][15:0] in_left;
+    logic  [1:0][15:0] out_left;
+    iter_t [1:0]       iterations;
+
+    for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+      assign step[lane]        = u_dut.g_lane[lane].u_lane.step;
+      assign owed[lane]        = u_dut.g_lane[lane].u_lane.owed_r;
+      assign enter_owed[lane]  = u_dut.g_lane[lane].u_lane.enter_owed_r;
+      assign cut[lane]         = u_dut.g_lane[lane].u_lane.cut_r;
+      assign cut_next[lane]    = u_dut.g_lane[lane].u_lane.cut_next_r;
+      assign occupied[lane]    = u_dut.g_lane[lane].u_lane.occupied_r;
+      assign inner_half[lane]  = u_dut.g_lane[lane].u_lane.inner_half_r;
+      assign in_wait[lane]     = u_dut.g_lane[lane].u_lane.u_props.i_in_wait;
+      assign in_read[lane]     = u_dut.g_lane[lane].u_lane.u_props.i_in_read;
+      assign in_drain[lane]    = u_dut.g_lane[lane].u_lane.u_props.i_in_drain;
+      assign kes_read[lane]    = u_dut.g_lane[lane].u_lane.u_props.i_kes_read;
+      assign out_wait[lane]    = u_dut.g_lane[lane].u_lane.u_props.i_out_wait;
+      assign out_land[lane]    = u_dut.g_lane[lane].u_lane.u_props.i_out_land;
+      assign evaluate[lane]    = u_dut.g_lane[lane].u_lane.u_props.i_evaluate;
+      assign done[lane]        = u_dut.g_lane[lane].u_lane.u_props.i_done;
+      assign since_step[lane]  = u_dut.g_lane[lane].u_lane.u_props.since_step_r;
+      assign half_cycles[lane] = u_dut.g_lane[lane].u_lane.u_props.i_half_cycles;
+      assign drain[lane]       = u_dut.g_lane[lane].u_lane.u_props.i_drain;
+      assign group[lane]       = u_dut.g_lane[lane].u_lane.u_props.i_group;
+      assign kes_index[lane]   = u_dut.g_lane[lane].u_lane.u_props.i_kes_index;
+      assign kes_send[lane]    = u_dut.g_lane[lane].u_lane.kes_send_r;
+      assign since_read[lane]  = u_dut.g_lane[lane].u_lane.u_props.i_since_read;
+      assign age[lane]         = 16'(u_dut.u_ctrl.u_props.age_r[lane]);
+      assign span[lane]        = 16'(u_env.span_r[lane]);
+      assign in_left[lane]     = 16'(u_env.in_left_r[lane]);
+      assign out_left[lane]    = 16'(u_env.out_left_r[lane]);
+      assign iterations[lane]  = u_dut.g_lane[lane].u_lane.iterations_r;
+    end
+
+    zf_sched_bound_props #(
+      .OUTER_SPAN  (OUTER_SPAN),
+      .XUPD_TAIL   (XUPD_TAIL),
+      .XUPD_IN_TAIL(XUPD_IN_TAIL)
+    ) u_bound (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_first           (first_r),
+      .i_commit          (commit_start),
+      .i_word            (16'(u_dut.u_ctrl.word_r)),
+      .i_slot_odd        (u_dut.u_ctrl.slot_odd_r),
+      .i_boundary        (u_dut.u_ctrl.boundary_r),
+      .i_index           (16'(u_env.index_r)),
+      .i_whole           (u_env.whole_r),
+      .i_hold_wait       (u_dut.u_ctrl.hold_wait_r),
+      .i_hold_lane       (u_dut.u_ctrl.hold_lane_r),
+      .i_hold_cut        (u_dut.u_ctrl.hold_cut_r),
+      .i_enter           (u_dut.u_ctrl.enter_r),
+      .i_hold_tracked    (u_dut.u_ctrl.u_props.hold_tracked_r),
+      .i_enter_iterations(u_dut.u_ctrl.enter_iterations_r),
+      .i_hold_iterations (u_dut.u_ctrl.hold_iterations_r),
+      .i_step            (step),
+      .i_owed            (owed),
+      .i_enter_owed      (enter_owed),
+      .i_cut             (cut),
+      .i_cut_next        (cut_next),
+      .i_occupied        (occupied),
+      .i_inner_half      (inner_half),
+      .i_stop            (u_dut.lane_stop),
+      .i_final_half      (u_dut.lane_final_half),
+      .i_iter            (u_dut.lane_iter),
+      .i_iterations      (iterations),
+      .i_in_wait         (in_wait),
+      .i_in_read         (in_read),
+      .i_in_drain        (in_drain),
+      .i_kes_read        (kes_read),
+      .i_out_wait        (out_wait),
+      .i_out_land        (out_land),
+      .i_evaluate        (evaluate),
+      .i_done            (done),
+      .i_since_step      (since_step),
+      .i_half_cycles     (half_cycles),
+      .i_drain           (drain),
+      .i_group           (group),
+      .i_kes_index       (kes_index),
+      .i_kes_send        (kes_send),
+      .i_since_read      (since_read),
+      .i_tracked         (u_dut.u_ctrl.u_props.tracked_r),
+      .i_held            (u_dut.u_ctrl.u_props.held_r),
+      .i_retiring        (u_dut.u_ctrl.u_props.retiring_r),
+      .i_age             (age),
+      .i_active          (u_env.active_r),
+      .i_span            (span),
+      .i_in_left         (in_left),
+      .i_out_left        (out_left)
+    );
   end
 
 endmodule

@@ -16,17 +16,18 @@ full: depth 140
 late: mode bmc
 late: depth 420
 bound: mode prove
+bound: depth 2
 
 [engines]
 window: abc pdr
 full: abc bmc3
 late: abc bmc3
-bound: abc pdr
+bound: smtbmc yices
 
 [script]
 window: read_slang -DZF_FORMAL -G OUTER_SPAN=5 -G XUPD_TAIL=1 -G XUPD_IN_TAIL=1 -f sources.f --top zf_sched_fv_top
 full: read_slang -DZF_FORMAL -G OUTER_FLOOR=84 -f sources.f --top zf_sched_fv_top
-late: read_slang -DZF_FORMAL -G FULL_RATE=1 -f sources.f --top zf_sched_fv_top
+late: read_slang -DZF_FORMAL -DZF_NO_INVARIANTS -G FULL_RATE=1 -f sources.f --top zf_sched_fv_top
 bound: read_slang -DZF_FORMAL -G FULL_RATE=1 -f sources.f --top zf_sched_fv_top
 hierarchy -top zf_sched_fv_top
 setundef -undriven -anyseq
@@ -43,6 +44,7 @@ zf_sched_ctrl.sv
 zf_sched.sv
 zf_sched_ctrl_props.sv
 zf_sched_lane_props.sv
+zf_sched_bound_props.sv
 zf_sched_bind.sv
 zf_sched_fv_env.sv
 zf_sched_fv_top.sv
@@ -68,6 +70,7 @@ formal/zf_fv_macros.svh
 formal/zf_sched_stubs.sv
 formal/zf_sched_ctrl_props.sv
 formal/zf_sched_lane_props.sv
+formal/zf_sched_bound_props.sv
 formal/zf_sched_bind.sv
 formal/zf_sched_fv_env.sv
 formal/zf_sched_fv_top.sv

@@ -15,6 +15,7 @@ rtl/zf_xupd_power10.sv
 rtl/zf_xupd.sv
 formal/zf_sched_ctrl_props.sv
 formal/zf_sched_lane_props.sv
+formal/zf_sched_bound_props.sv
 formal/zf_sched_bind.sv
 formal/zf_sched_fv_env.sv
 formal/zf_xupd_props.sv

@@ -181,6 +181,259 @@ module tb_zf_formal_sva;
   end
 
   // ==========================================================================
+  // Scheduler at full rate with the lane-bound invariants
+  // ==========================================================================
+
+  // A word every cycle, no relock, one reset at the start and a block
+  // admitted in the first cycle after it, as in the lane-bound proof.
+  logic                  full_rst_n;
+  logic                  full_first;
+  logic                  full_admit;
+  logic                  full_index_end;
+  iter_t                 full_iterations;
+  logic                  full_dirty;
+  logic                  full_done;
+  logic     [       1:0] full_busy;
+  rx_addr_t              full_base;
+  logic                  full_blk_valid;
+  logic                  full_blk_admit;
+  dec_cfg_t              full_blk_cfg;
+  logic                  full_blk_dirty;
+  in_syn_t  [ IN_CW-1:0] full_syn_in;
+  out_syn_t [OUT_CW-1:0] full_syn_out;
+  logic                  full_outer_done;
+  lane_t                 full_outer_done_lane;
+  logic     [       1:0] full_xupd_busy;
+  logic                  full_in_valid;
+  in_tag_t               full_in_tag;
+  logic                  full_kes_last;
+  lane_t                 full_kes_lane;
+  logic                  full_commit_start;
+  lane_t                 full_commit_lane;
+  logic                  full_blk_decoded;
+
+  zf_sched_fv_env #(
+    .OUTER_SPAN  (OUTER_SPAN),
+    .XUPD_TAIL   (XUPD_TAIL),
+    .XUPD_IN_TAIL(XUPD_IN_TAIL)
+  ) u_env_full (
+    .i_clk            (clk),
+    .i_rst_n          (full_rst_n),
+    .i_pick_word      (1'b1),
+    .i_pick_relock    (1'b0),
+    .i_pick_index     (10'(BLOCK_WORDS - 1)),
+    .i_pick_admit     (full_admit || full_first || !full_rst_n),
+    .i_pick_iterations(full_iterations),
+    .i_pick_dirty     (full_dirty),
+    .i_pick_done      (full_done),
+    .i_pick_busy      (full_busy),
+    .i_in_valid       (full_in_valid),
+    .i_in_lane        (full_in_tag.lane),
+    .i_kes_last       (full_kes_last),
+    .i_kes_lane       (full_kes_lane),
+    .i_commit_start   (full_commit_start),
+    .i_commit_lane    (full_commit_lane),
+    .o_word_valid     (),
+    .o_word_relock    (),
+    .o_blk_valid      (full_blk_valid),
+    .o_blk_admit      (full_blk_admit),
+    .o_blk_cfg        (full_blk_cfg),
+    .o_blk_dirty      (full_blk_dirty),
+    .o_outer_done     (full_outer_done),
+    .o_outer_done_lane(full_outer_done_lane),
+    .o_xupd_busy      (full_xupd_busy)
+  );
+
+  always_comb begin
+    for (int c = 0; c < IN_CW; c++) full_syn_in[c] = '0;
+    for (int c = 0; c < OUT_CW; c++) full_syn_out[c] = '0;
+    full_syn_in[0][0] = gf10_t'(full_blk_dirty);
+  end
+
+  zf_sched u_sched_full (
+    .i_clk            (clk),
+    .i_rst_n          (full_rst_n),
+    .i_word_valid     (1'b1),
+    .i_word_relock    (1'b0),
+    .i_blk_valid      (full_blk_valid),
+    .i_blk_admit      (full_blk_admit),
+    .i_blk_cfg        (full_blk_cfg),
+    .i_blk_base       (full_base),
+    .i_syn_in         (full_syn_in),
+    .i_syn_out        (full_syn_out),
+    .o_in_valid       (full_in_valid),
+    .o_in_cw_valid    (),
+    .o_in_tag         (full_in_tag),
+    .o_in_syn         (),
+    .o_kes_valid      (),
+    .o_kes_cw_valid   (),
+    .o_kes_lane       (full_kes_lane),
+    .o_kes_index      (),
+    .o_kes_syn        (),
+    .o_kes_first      (),
+    .o_kes_last       (full_kes_last),
+    .o_commit_start   (full_commit_start),
+    .o_commit_lane    (full_commit_lane),
+    .o_discard_valid  (),
+    .o_discard_lane   (),
+    .i_outer_done     (full_outer_done),
+    .i_outer_done_lane(full_outer_done_lane),
+    .i_in_clear_valid ('0),
+    .i_in_clear_lane  (1'b0),
+    .i_in_clear_cw    ('0),
+    .i_out_clear_valid(1'b0),
+    .i_out_clear_lane (1'b0),
+    .i_out_clear_cw   ('0),
+    .i_out_inc_valid  ('0),
+    .i_out_inc_lane   ('0),
+    .i_out_inc_index  ('0),
+    .i_out_inc        ('0),
+    .i_in_inc_valid   ('0),
+    .i_in_inc_lane    ('0),
+    .i_in_inc_index   ('0),
+    .i_in_inc         ('0),
+    .i_xupd_busy      (full_xupd_busy),
+    .o_lane_base      (),
+    .o_lane_iter      (),
+    .o_half_start     (),
+    .o_half_inner     (),
+    .o_blk_decoded    (full_blk_decoded),
+    .o_blk_undecoded  (),
+    .o_blk_cut        (),
+    .o_blk_clean      (),
+    .o_uncorr_inner   (),
+    .o_uncorr_outer   ()
+  );
+
+  // Most blocks admitted, with any iteration count, and late outer dones
+  always_ff @(negedge clk) begin
+    full_admit      <= ($urandom_range(0, 7) != 0);
+    full_iterations <= iter_t'($urandom_range(1, MAX_ITER));
+    full_dirty      <= ($urandom_range(0, 7) != 0);
+    full_done       <= ($urandom_range(0, 199) == 0);
+    full_busy       <= 2'($urandom());
+    full_base       <= rx_addr_t'($urandom_range(0, RX_DELAY - 1));
+  end
+
+  always_ff @(posedge clk) full_first <= !full_rst_n;
+
+  // Lane and stand-in state seen by the invariants
+  logic  [1:0]       full_step;
+  logic  [1:0]       full_owed;
+  logic  [1:0]       full_enter_owed;
+  logic  [1:0]       full_cut;
+  logic  [1:0]       full_cut_next;
+  logic  [1:0]       full_occupied;
+  logic  [1:0]       full_inner_half;
+  iter_t [1:0]       full_lane_iterations;
+  logic  [1:0]       full_in_wait;
+  logic  [1:0]       full_in_read;
+  logic  [1:0]       full_in_drain;
+  logic  [1:0]       full_kes_read;
+  logic  [1:0]       full_out_wait;
+  logic  [1:0]       full_out_land;
+  logic  [1:0]       full_evaluate;
+  logic  [1:0]       full_done_phase;
+  logic  [1:0][15:0] full_since_step;
+  logic  [1:0][15:0] full_half_cycles;
+  logic  [1:0][15:0] full_drain;
+  logic  [1:0][15:0] full_group;
+  logic  [1:0][15:0] full_kes_index;
+  logic  [1:0]       full_kes_send;
+  logic  [1:0][15:0] full_since_read;
+  logic  [1:0][15:0] full_age;
+  logic  [1:0][15:0] full_span;
+  logic  [1:0][15:0] full_in_left;
+  logic  [1:0][15:0] full_out_left;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_full_lane
+    assign full_step[lane]            = u_sched_full.g_lane[lane].u_lane.step;
+    assign full_owed[lane]            = u_sched_full.g_lane[lane].u_lane.owed_r;
+    assign full_enter_owed[lane]      = u_sched_full.g_lane[lane].u_lane.enter_owed_r;
+    assign full_cut[lane]             = u_sched_full.g_lane[lane].u_lane.cut_r;
+    assign full_cut_next[lane]        = u_sched_full.g_lane[lane].u_lane.cut_next_r;
+    assign full_occupied[lane]        = u_sched_full.g_lane[lane].u_lane.occupied_r;
+    assign full_inner_half[lane]      = u_sched_full.g_lane[lane].u_lane.inner_half_r;
+    assign full_lane_iterations[lane] = u_sched_full.g_lane[lane].u_lane.iterations_r;
+    assign full_in_wait[lane]         = u_sched_full.g_lane[lane].u_lane.u_props.i_in_wait;
+    assign full_in_read[lane]         = u_sched_full.g_lane[lane].u_lane.u_props.i_in_read;
+    assign full_in_drain[lane]        = u_sched_full.g_lane[lane].u_lane.u_props.i_in_drain;
+    assign full_kes_read[lane]        = u_sched_full.g_lane[lane].u_lane.u_props.i_kes_read;
+    assign full_out_wait[lane]        = u_sched_full.g_lane[lane].u_lane.u_props.i_out_wait;
+    assign full_out_land[lane]        = u_sched_full.g_lane[lane].u_lane.u_props.i_out_land;
+    assign full_evaluate[lane]        = u_sched_full.g_lane[lane].u_lane.u_props.i_evaluate;
+    assign full_done_phase[lane]      = u_sched_full.g_lane[lane].u_lane.u_props.i_done;
+    assign full_since_step[lane]      = u_sched_full.g_lane[lane].u_lane.u_props.since_step_r;
+    assign full_half_cycles[lane]     = u_sched_full.g_lane[lane].u_lane.u_props.i_half_cycles;
+    assign full_drain[lane]           = u_sched_full.g_lane[lane].u_lane.u_props.i_drain;
+    assign full_group[lane]           = u_sched_full.g_lane[lane].u_lane.u_props.i_group;
+    assign full_kes_index[lane]       = u_sched_full.g_lane[lane].u_lane.u_props.i_kes_index;
+    assign full_kes_send[lane]        = u_sched_full.g_lane[lane].u_lane.kes_send_r;
+    assign full_since_read[lane]      = u_sched_full.g_lane[lane].u_lane.u_props.i_since_read;
+    assign full_age[lane]             = 16'(u_sched_full.u_ctrl.u_props.age_r[lane]);
+    assign full_span[lane]            = 16'(u_env_full.span_r[lane]);
+    assign full_in_left[lane]         = 16'(u_env_full.in_left_r[lane]);
+    assign full_out_left[lane]        = 16'(u_env_full.out_left_r[lane]);
+  end
+
+  zf_sched_bound_props #(
+    .OUTER_SPAN  (OUTER_SPAN),
+    .XUPD_TAIL   (XUPD_TAIL),
+    .XUPD_IN_TAIL(XUPD_IN_TAIL)
+  ) u_bound_full (
+    .i_clk             (clk),
+    .i_rst_n           (full_rst_n),
+    .i_first           (full_first),
+    .i_commit          (full_commit_start),
+    .i_word            (16'(u_sched_full.u_ctrl.word_r)),
+    .i_slot_odd        (u_sched_full.u_ctrl.slot_odd_r),
+    .i_boundary        (u_sched_full.u_ctrl.boundary_r),
+    .i_index           (16'(u_env_full.index_r)),
+    .i_whole           (u_env_full.whole_r),
+    .i_hold_wait       (u_sched_full.u_ctrl.hold_wait_r),
+    .i_hold_lane       (u_sched_full.u_ctrl.hold_lane_r),
+    .i_hold_cut        (u_sched_full.u_ctrl.hold_cut_r),
+    .i_enter           (u_sched_full.u_ctrl.enter_r),
+    .i_hold_tracked    (u_sched_full.u_ctrl.u_props.hold_tracked_r),
+    .i_enter_iterations(u_sched_full.u_ctrl.enter_iterations_r),
+    .i_hold_iterations (u_sched_full.u_ctrl.hold_iterations_r),
+    .i_step            (full_step),
+    .i_owed            (full_owed),
+    .i_enter_owed      (full_enter_owed),
+    .i_cut             (full_cut),
+    .i_cut_next        (full_cut_next),
+    .i_occupied        (full_occupied),
+    .i_inner_half      (full_inner_half),
+    .i_stop            (u_sched_full.lane_stop),
+    .i_final_half      (u_sched_full.lane_final_half),
+    .i_iter            (u_sched_full.lane_iter),
+    .i_iterations      (full_lane_iterations),
+    .i_in_wait         (full_in_wait),
+    .i_in_read         (full_in_read),
+    .i_in_drain        (full_in_drain),
+    .i_kes_read        (full_kes_read),
+    .i_out_wait        (full_out_wait),
+    .i_out_land        (full_out_land),
+    .i_evaluate        (full_evaluate),
+    .i_done            (full_done_phase),
+    .i_since_step      (full_since_step),
+    .i_half_cycles     (full_half_cycles),
+    .i_drain           (full_drain),
+    .i_group           (full_group),
+    .i_kes_index       (full_kes_index),
+    .i_kes_send        (full_kes_send),
+    .i_since_read      (full_since_read),
+    .i_tracked         (u_sched_full.u_ctrl.u_props.tracked_r),
+    .i_held            (u_sched_full.u_ctrl.u_props.held_r),
+    .i_retiring        (u_sched_full.u_ctrl.u_props.retiring_r),
+    .i_age             (full_age),
+    .i_active          (u_env_full.active_r),
+    .i_span            (full_span),
+    .i_in_left         (full_in_left),
+    .i_out_left        (full_out_left)
+  );
+
+  // ==========================================================================
   // Update unit with random legal decode results
   // ==========================================================================
 
@@ -330,6 +583,7 @@ module tb_zf_formal_sva;
   // ==========================================================================
 
   int blocks_decoded;
+  int full_blocks_decoded;
   int flips;
 
   always @(posedge clk) begin
@@ -337,15 +591,19 @@ module tb_zf_formal_sva;
       blocks_decoded <= blocks_decoded + int'(blk_decoded);
       flips          <= flips + $countones(x_flip_valid & x_flip_ready);
     end
+    if (full_rst_n) full_blocks_decoded <= full_blocks_decoded + int'(full_blk_decoded);
   end
 
   initial begin
-    cycle          = 0;
-    blocks_decoded = 0;
-    flips          = 0;
-    rst_n          = 1'b0;
+    cycle               = 0;
+    blocks_decoded      = 0;
+    full_blocks_decoded = 0;
+    flips               = 0;
+    rst_n               = 1'b0;
+    full_rst_n          = 1'b0;
     repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
+    rst_n      <= 1'b1;
+    full_rst_n <= 1'b1;
     repeat (SCHED_CYCLES / 2) @(posedge clk);
 
     // Reset in mid-traffic, then traffic again from the first cycle after it
@@ -355,8 +613,11 @@ module tb_zf_formal_sva;
     repeat (SCHED_CYCLES / 2 + XUPD_CYCLES + 400) @(posedge clk);
 
     if (blocks_decoded < 5) $fatal(1, "only %0d blocks decoded", blocks_decoded);
+    if (full_blocks_decoded < 20)
+      $fatal(1, "only %0d blocks decoded at full rate", full_blocks_decoded);
     if (flips < 1000) $fatal(1, "only %0d flips issued", flips);
-    $display("%0d blocks decoded, %0d flips", blocks_decoded, flips);
+    $display("%0d blocks decoded, %0d at full rate, %0d flips", blocks_decoded,
+             full_blocks_decoded, flips);
     $display("PASS tb_zf_formal_sva");
     $finish;
   end

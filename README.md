@@ -210,10 +210,10 @@ of 88 cover bins.
 unbounded at reduced budgets, the drain of the whole zf_xupd to 20 cycles at
 4 macro classes, its updates from free inputs to 9 cycles, the scheduler
 window unbounded at reduced sizes and to 140 cycles at full size, and the
-lane chain at full cycle counts to 420 cycles (doc/formal.rst). Two proofs
-are listed as known failures: the whole-unit updates to 10 cycles and the
-unbounded lane-bound proof at full cycle counts do not finish within their
-limits. The mutant table holds 44 rows, all of joined units. In the last `make
+lane chain at full cycle counts unbounded, by induction with invariants that
+also run in simulation (doc/formal.rst). One proof is listed as a known
+failure: the whole-unit updates to 10 cycles do not finish within its
+limit. The mutant table holds 44 rows, all of joined units. In the last `make
 ci` 43 were killed, and m47 is proved equivalent by the equivalence checker
 (`make build/proof/mutant.m47.res`).
 
@@ -279,13 +279,10 @@ section 6).
 - Both worst-case halves of a lane take 266 of the lane's 272 cycles, 6 to
   spare against the 8 that the target of 264 would leave (specification
   8.3). The group budgets stay at 16 and 12.
-- Two proofs do not finish within their limits and are listed as known
-  failures: the unbounded lane-bound proof at full cycle counts
-  (`sched_lane_bound`, 1,800 s) and the whole-unit update proof to 10 cycles
-  (`xupd_updates`, which passes to 9). At full cycle counts
-  `a_late_in_slot` therefore rests on the bounded proof to 420 cycles, the
-  unbounded proof at the reduced slot and simulation. The drain proof of
-  zf_xupd takes results in one cycle after reset only (doc/formal.rst).
+- The whole-unit update proof to 10 cycles (`xupd_updates`, which passes
+  to 9) does not finish within its limit and is listed as a known failure.
+  The drain proof of zf_xupd takes results in one cycle after reset only
+  (doc/formal.rst).
 - The residual error target is missed (`make ber`, doc/model.rst, section
   7). At the operating point the model leaves 2,974,680 payload bit errors
   per 4 x 10^9 bits with the design budgets and 1,143,089 with group budgets
