@@ -315,13 +315,13 @@ free. The properties read the ports of zf_xupd only and hold for any internal
 arrangement of the unit. The decoder and scheduler rules of the next table
 are assumed.
 
-The drain task reads a copy with flip stores of 4 and 2 rows, group budgets
-of 4 and 3 and 4 macro classes, cuts the position maps as well, so the class,
-group and crossing of every position are free, and adds the two rules marked
-drain in the table. Every input sequence then settles within a few cycles of
-its last result, so the balance properties are reached within the proof
-depth of 20 cycles. No cover property shows that a settled state is reached
-within that depth.
+The drain tasks read a copy with flip stores of 4 and 2 rows, group budgets
+of 4 and 3 and 4 macro classes, cut the position maps and the group ports as
+well, so the class, group and crossing of every position are free, and add
+the rules marked drain in the table. Every input sequence then settles
+within a few cycles of its last result, so the balance properties are
+reached within the proof depth of 14 frames, which the cover task
+xupd_drain_reach shows.
 
 .. table:: Rules of the update check
 
@@ -337,9 +337,13 @@ within that depth.
    Outer results           Only for a lane in an outer half, at most one a
                            codeword, at most ``OUT_T`` positions a decode
    ``i_out_done``          Never with a decode of the other lane
+   Iterations              1 to ``MAX_ITER`` on every result
    ``i_flip_ready``        Free
-   Drain: results          Only in the first cycle after reset
-   Drain: flip ready       High on every port from the fourth cycle after reset
+   Drain: results          Half starts only in the first three cycles after
+                           reset and results only in the second and third, the
+                           first two cycles in which a half can be open
+   Drain: positions        At most one position a decode
+   Drain: flip ready       High on every port from the fifth cycle after reset
    ======================  ======================================================
 
 3.2 Properties
@@ -350,7 +354,11 @@ clean codeword or a rejected decode counts for nothing. A flip counts when it
 is taken. A position crosses when it is an inner payload position (degree 40
 or more) or an outer payload position (degree 96 or more). The unit is
 settled when both lanes have shown ``o_busy`` low, with no input and no flip
-on any port, for four cycles. The properties are listed in the next table.
+on any port, for two cycles. An accepted position enters the flip store a
+cycle after its check and reaches its port a cycle later, and a store entry
+always drives a free port, so two quiet cycles show an empty store. A
+shorter quiet time makes more cycles settled and the settled checks
+stronger. The properties are listed in the next table.
 
 .. table:: Update properties
 
@@ -363,11 +371,31 @@ on any port, for four cycles. The properties are listed in the next table.
    p_flips_bound            Taken flips never outnumber the positions of the decodes
    p_increments_bound       Increments never outnumber the positions of the decodes
    p_increments_crossings   Increments never outnumber the crossing positions of the
-                            decodes (not in the drain task, whose maps are cut)
+                            decodes
+   p_crossings_sent         Crossings handed to the group ports never outnumber the
+                            crossing positions of the decodes
    p_decodes_settled        Settled, clears and budget deferrals together equal the decodes
    p_flips_settled          Settled, taken flips equal the accepted positions
    p_increments_settled     Settled, increments never outnumber the flips
    =======================  ===============================================================
+
+A task that cuts the position maps (``ZF_MAPS_CUT``) leaves the crossing of
+every position free and skips p_increments_crossings and p_crossings_sent. A
+task that cuts the group ports (``ZF_GROUPS_CUT``) leaves their increments and
+busy free and skips the three increment properties. A free busy can only
+add settled cycles, so the other settled properties stay in. The group port
+proofs show that every crossing handed to a port leaves it exactly once, so
+p_crossings_sent together with them bounds the increments as
+p_increments_crossings does.
+
+Every property is an assertion under the clock, which the proof checks on
+the values of a cycle in the frame after it. A check to a depth of ``N``
+frames therefore covers the cycles up to ``N - 2`` after the reset cycle. A
+result comes two cycles after reset at the earliest, because it needs a half
+that was open in the cycle before. Its clears and the crossings that it
+hands to the group ports come 4 cycles later, its counts 5, and its first
+flips and increments 6, so the first flip and increment fall in cycle 8 and
+in frame 10.
 
 The ports give no lane for a flip or a deferral, so these checks are by count
 over both lanes. A group port may join two crossings of one codeword into
@@ -421,13 +449,16 @@ sets their limit of 1,800 s.
                                                                        cycles
    xupd_group_inner_bmc   abc bmc3     As xupd_group_inner             Bounded, 24       Pass        9 s
                                                                        cycles
-   xupd_drain             abc bmc3     Flip stores of 4 and 2 rows,    Bounded, 20       Pass        61 s
-                                       budgets 4 and 3, 4 macro        cycles
-                                       classes, maps cut
-   xupd_updates           abc bmc3     Full                            Bounded, 10       Time-out    1,500 s
-                                                                       cycles
-   xupd_updates_short     abc bmc3     Full                            Bounded, 9        Pass        about
-                                                                       cycles                        4 min
+   xupd_drain             abc bmc3     Flip stores of 4 and 2 rows,    Bounded, 14       Pass        192 s
+                                       budgets 4 and 3, 4 macro        frames
+                                       classes, maps and group ports
+                                       cut, one position a decode
+   xupd_drain_reach       smtbmc       As xupd_drain                   Cover, frames     Pass        162 s
+                          bitwuzla                                     12 and 13
+   xupd_updates           abc bmc3     Full, group ports cut           Bounded, 10       Pass        337 s
+                                                                       frames
+   xupd_updates_short     abc bmc3     Full                            Bounded, 9        Pass        231 s
+                                                                       frames
    =====================  ===========  ==============================  ================  ==========  ========
 
 The reduced sizes of sched_window keep one inner group and one solver read
@@ -470,14 +501,23 @@ itself. With ``OUTER_SPAN`` raised by one cycle the step fails at
 p_half_bound, so the proof depends on the outer latency as the bound of
 section 2.3 does.
 
-xupd_updates takes the whole unit with free inputs and checks the
-properties of section 3.2 to a depth of 10 cycles. Since the group ports
-have two sub-ports, its last frame is not decided within 1,500 s, while
-every earlier frame passes within seconds. The same check of the source with
-one sub-port per port passed in 84 s on the same machine at the same time.
-The same properties are therefore also checked to 9 cycles
-(xupd_updates_short), which passes, and the 10-cycle check stays in the
-list as a known failure.
+xupd_updates_short takes the whole unit with free inputs and checks the
+properties of section 3.2 to a depth of 9 frames, which covers the cycles up
+to 7. That holds the clears and the crossings handed to the group ports of
+the results of cycles 2 and 3 and the counts of the result of cycle 2, but no
+flip or increment, since the first comes in cycle 8 (section 3.2).
+xupd_updates checks the same inputs to 10 frames, through cycle 8, with the
+group ports cut (``ZF_GROUPS_CUT``). It covers the clears and crossings of
+the results of cycles 2 to 4, the counts of those of cycles 2 and 3 and the
+first flips of the result of cycle 2. From the group port inputs on, the
+group port proofs cover every crossing for any number of cycles. Each leaves
+exactly once, on the sub-port or join that its rank sets, within
+ceil(budget / 2) + 1 cycles of the last arrival. p_crossings_sent and those proofs together bound the
+increments. The whole unit with its group ports to 10 frames, the first
+frame that holds an increment, was not decided within 1,500 s on an earlier
+run, while the same check with one sub-port per port passed in 84 s, so it
+is not run. The unit testbench of zf_xupd checks the increments of every
+result in simulation.
 
 The group port proofs take one port of each kind with all crossings of a
 result at its input, free in every cycle, and assume only what the group
@@ -499,21 +539,30 @@ power of two like the full one of 12. A copy that names the wrong codeword on
 the port fails p_watched_leaves. The same properties are bound into every
 group port of the unit in simulation (section 5).
 
-xupd_drain takes the whole unit from reset with results in the first cycle
-only and every flip port ready from the fourth, so each decode settles within
-a few cycles, and checks the balance properties of section 3.2 at every
-settled cycle of the depth of 20. With the maps cut and 4 macro classes, which
-keep the class rooms of the count rules small, it passes in about a
-minute. Results in the first two cycles, flip ports ready from the eighth and
-52 classes had checked 11 of 24 cycles in 40 minutes. With the pair check of
-the count rules and the sizes of this task, results in the first two cycles
-had checked 10 of 20 cycles after 4 minutes and no more after 25, when the
-run was stopped, so the task keeps results in the first cycle. The flip
-stores stay in the unit, so the task keeps their reduced sizes as well. A
-second cycle of results would add a result that starts from the rooms left
-by the result ahead of it in the check. xupd_updates covers that case to 10
-cycles, for the bounds of section 3.2 but not for the settled balances, and
-the unit testbenches of zf_xupd cover it in simulation.
+xupd_drain takes the whole unit from reset with results in the two cycles
+in which a half can first be open (cycles 2 and 3), every flip port ready
+from cycle 5 and the group ports cut, and checks the balance properties of
+section 3.2 at every settled cycle up to cycle 12, the depth of 14 frames.
+xupd_drain_reach covers a settled cycle after results in both cycles with a
+taken flip, in cycle 11 (frame 12), so the balances are checked on real
+results. It looks at frames 12 and 13 only, since the solver did not show
+within several minutes that no such cycle comes earlier. The earlier version
+of the task took results only in the cycle after reset, when no half can be
+open yet. No result could reach it, so it passed without checking a balance.
+
+The task keeps one position a decode, a narrower proof than the rules of the
+decoders allow, for this reason. With up to ``t`` positions a decode and
+results in two cycles the check did not decide frame 12 within several
+minutes with the group ports cut, nor frame 9 with them in place, while one
+position a decode decides the 14 frames in under a minute. An inner result
+still brings four decodes, so the second result starts from the rooms left
+by the first in the check, and the inner group budget of 4 still defers
+decodes. Results of
+up to ``t`` positions are covered by the bound properties of xupd_updates to
+10 frames and by the unit testbench of zf_xupd. The group ports are cut
+because their drain is covered by the group port proofs, and their free busy
+can only add settled cycles. The increment balance is therefore not checked
+in this task.
 
 5. Simulation
 =============

@@ -61,6 +61,7 @@ FORMAL_PROOFS := \
   xupd_group_outer:formal/zf_xupd_group.sby:outer \
   xupd_group_inner:formal/zf_xupd_group.sby:inner \
   xupd_drain:formal/zf_xupd_updates.sby:drain \
+  xupd_drain_reach:formal/zf_xupd_updates.sby:drain_reach \
   xupd_updates:formal/zf_xupd_updates.sby:full \
   xupd_updates_short:formal/zf_xupd_updates.sby:full_short \
   sched_window:formal/zf_sched_window.sby:window \

@@ -20,6 +20,8 @@ bind zf_xupd zf_xupd_props u_props (
   .i_flip_ready     (i_flip_ready),
   .i_out_inc_valid  (o_out_inc_valid),
   .i_in_inc_valid   (o_in_inc_valid),
+  .i_in_cross_valid (in_cross_valid),
+  .i_out_cross_valid(out_cross_valid),
   .i_busy           (o_busy),
   .i_corr_iter      (o_corr_iter),
   .i_flip_defer     (o_flip_defer)

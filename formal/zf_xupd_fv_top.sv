@@ -8,8 +8,9 @@ module zf_xupd_fv_top
   import zf_xupd_pkg::*;
 #(
   parameter int OUTER_PER_HALF = OUT_CW,
-  parameter int INPUT_CYCLES   = 0,       // results only this long after reset, 0 for always
-  parameter int READY_CYCLES   = 0        // flip ready free this long after reset, 0 for always
+  parameter int INPUT_CYCLES   = 0,       // cycles with results after the first, 0 for always
+  parameter int READY_CYCLES   = 0,       // flip ready free this long after reset, 0 for always
+  parameter int POSITIONS      = 0        // positions a decode at most, 0 for the code's t
 ) (
   input logic                         i_clk,
   input logic                         i_rst_n,
@@ -106,9 +107,11 @@ module zf_xupd_fv_top
   // Drain window
   // ==========================================================================
 
-  // For the drain proof, results come only in the first INPUT_CYCLES cycles
-  // after reset and the store is ready for every flip from READY_CYCLES on,
-  // so every decode has settled within the proof depth.
+  // For the drain proof, halves start and results come only in the first
+  // INPUT_CYCLES + 1 cycles after reset, and the store is ready for every
+  // flip from READY_CYCLES on, so every decode has settled within the proof
+  // depth. The first of these cycles can only start halves, because a result
+  // needs a half that was open in the cycle before.
   logic [7:0] age_r = '0;
 
   always_ff @(posedge i_clk) begin
@@ -117,10 +120,14 @@ module zf_xupd_fv_top
   end
 
   always_comb begin
-    if (i_rst_n && (INPUT_CYCLES != 0) && (age_r >= 8'(INPUT_CYCLES))) begin
+    if (i_rst_n && (INPUT_CYCLES != 0) && (age_r > 8'(INPUT_CYCLES))) begin
       assume (!i_in_valid && !i_out_dec_valid && (i_half_start == '0));
     end
     if ((READY_CYCLES != 0) && (age_r >= 8'(READY_CYCLES))) assume (i_flip_ready == '1);
+    if (i_rst_n && (POSITIONS != 0)) begin
+      for (int e = 0; e < INNER_ENGINES; e++) assume (i_in_dec[e].count <= 3'(POSITIONS));
+      assume (i_out_dec.count <= 4'(POSITIONS));
+    end
   end
 
   // ==========================================================================
@@ -188,17 +195,45 @@ module zf_xupd_fv_top
       end
       if (i_in_valid) begin
         assume (open_r[i_in_tag.lane] && inner_r[i_in_tag.lane] && !closed_r[i_in_tag.lane]);
+        assume ((i_in_tag.iter >= iter_t'(1)) && (i_in_tag.iter <= iter_t'(MAX_ITER)));
         assume (groups_r[i_in_tag.lane] < 7'(SCHED_GROUPS));
         for (int e = 0; e < INNER_ENGINES; e++) assume (i_in_dec[e].count <= 3'(IN_T));
       end
       if (i_out_dec_valid) begin
         assume (open_r[i_out_dec.lane] && !inner_r[i_out_dec.lane]);
+        assume ((i_lane_iter[i_out_dec.lane] >= iter_t'(1)) &&
+                (i_lane_iter[i_out_dec.lane] <= iter_t'(MAX_ITER)));
         assume (outer_r[i_out_dec.lane] < 7'(OUTER_PER_HALF));
         assume (i_out_dec.count <= 4'(OUT_T));
       end
       if (i_out_done) begin
         assume (!(i_out_dec_valid && (i_out_dec.lane != i_out_done_lane)));
       end
+    end
+  end
+
+  // ==========================================================================
+  // Drain reach
+  // ==========================================================================
+
+  // The drain task must reach a settled cycle after results in every cycle
+  // of its window, with flips among them, or its balance properties would
+  // hold for want of a result.
+  logic [7:0] result_cycles_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      result_cycles_r <= '0;
+    end else if ((i_in_valid || i_out_dec_valid) && (result_cycles_r != 8'hFF)) begin
+      result_cycles_r <= result_cycles_r + 8'd1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && (INPUT_CYCLES != 0)) begin
+      c_drain_settled :
+      cover (u_dut.u_props.settled && (result_cycles_r == 8'(INPUT_CYCLES)) &&
+             (u_dut.u_props.flips != '0));
     end
   end
 

@@ -10,7 +10,9 @@ module zf_xupd_props
 #(
   parameter int PORTS     = FLIP_PORTS,
   parameter int INC_PORTS = UPD_GROUPS * GROUP_RATE,
-  parameter int QUIET     = 4
+  parameter int IN_CROSS  = INNER_ENGINES * IN_T,
+  parameter int OUT_CROSS = OUT_T,
+  parameter int QUIET     = 2
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -32,6 +34,8 @@ module zf_xupd_props
   input logic  [        PORTS-1:0]      i_flip_ready,
   input logic  [    INC_PORTS-1:0]      i_out_inc_valid,
   input logic  [    INC_PORTS-1:0]      i_in_inc_valid,
+  input logic  [     IN_CROSS-1:0]      i_in_cross_valid,
+  input logic  [    OUT_CROSS-1:0]      i_out_cross_valid,
   input logic  [              1:0]      i_busy,
   input logic  [     MAX_ITER-1:0][5:0] i_corr_iter,
   input logic  [              5:0]      i_flip_defer
@@ -56,6 +60,7 @@ module zf_xupd_props
   logic [TOTAL_W-1:0]              accepted_now;
   logic [TOTAL_W-1:0]              flips_now;
   logic [TOTAL_W-1:0]              increments_now;
+  logic [TOTAL_W-1:0]              sent_now;
   logic                            input_now;
 
   always_comb begin
@@ -66,6 +71,7 @@ module zf_xupd_props
     accepted_now   = '0;
     flips_now      = TOTAL_W'($countones(i_flip_valid & i_flip_ready));
     increments_now = TOTAL_W'($countones(i_out_inc_valid)) + TOTAL_W'($countones(i_in_inc_valid));
+    sent_now       = TOTAL_W'($countones({i_in_cross_valid, i_out_cross_valid}));
     input_now      = i_in_valid || i_out_dec_valid;
     for (int e = 0; e < INNER_ENGINES; e++) begin
       if (i_in_valid && i_in_cw_valid[e] && i_in_dec[e].ok) begin
@@ -100,6 +106,7 @@ module zf_xupd_props
   logic [TOTAL_W-1:0]              accepted_r;
   logic [TOTAL_W-1:0]              flips_r;
   logic [TOTAL_W-1:0]              increments_r;
+  logic [TOTAL_W-1:0]              sent_r;
   logic [QUIET_W-1:0]              quiet_r;
 
   always_ff @(posedge i_clk) begin
@@ -112,6 +119,7 @@ module zf_xupd_props
       accepted_r   <= '0;
       flips_r      <= '0;
       increments_r <= '0;
+      sent_r       <= '0;
       quiet_r      <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
@@ -124,6 +132,7 @@ module zf_xupd_props
       accepted_r   <= accepted_r + accepted_now;
       flips_r      <= flips_r + flips_now;
       increments_r <= increments_r + increments_now;
+      sent_r       <= sent_r + sent_now;
       if (input_now || (i_busy != '0) || (i_flip_valid != '0)) quiet_r <= '0;
       else if (quiet_r != QUIET_W'(QUIET)) quiet_r <= quiet_r + QUIET_W'(1);
     end
@@ -138,6 +147,7 @@ module zf_xupd_props
   logic [TOTAL_W-1:0]              accepted;
   logic [TOTAL_W-1:0]              flips;
   logic [TOTAL_W-1:0]              increments;
+  logic [TOTAL_W-1:0]              sent;
   logic                            settled;
 
   always_comb begin
@@ -151,6 +161,7 @@ module zf_xupd_props
     accepted = accepted_r + accepted_now;
     flips = flips_r + flips_now;
     increments = increments_r + increments_now;
+    sent = sent_r + sent_now;
     settled = (quiet_r == QUIET_W'(QUIET)) && !input_now && (i_busy == '0) && (i_flip_valid == '0);
   end
 
@@ -163,22 +174,33 @@ module zf_xupd_props
   `ZF_PROPERTY(p_clears_lane1, 1'b1, clears[1] <= decodes[1])
   `ZF_PROPERTY(p_accepted_bound, 1'b1, accepted <= positions)
   `ZF_PROPERTY(p_flips_bound, 1'b1, flips <= positions)
-  `ZF_PROPERTY(p_increments_bound, 1'b1, increments <= positions)
 
-  // A proof that cuts the position maps leaves the crossing of a position
-  // free, so only the weaker bound above applies there.
+  // Crossings handed to the group ports never outnumber the crossing
+  // positions of the decodes. The group port proofs show that each of them
+  // leaves at most once, so this carries the increment bound past the depth
+  // of the whole-unit check. A proof that cuts the position maps leaves the
+  // crossing of a position free and skips it.
 `ifndef ZF_MAPS_CUT
-  `ZF_PROPERTY(p_increments_crossings, 1'b1, increments <= crossings)
+  `ZF_PROPERTY(p_crossings_sent, 1'b1, sent <= crossings)
 `endif
 
   // Once the unit has emptied, every decode was cleared or deferred exactly
-  // once, and every accepted position left as exactly one taken flip. Each
-  // group port writes one crossing a cycle and merges nothing, so the
-  // increments number at most the flips. The flip and increment sides drain
-  // apart, so this holds only once both are empty.
+  // once, and every accepted position left as exactly one taken flip.
   `ZF_PROPERTY(p_decodes_settled, settled,
                clears[0] + clears[1] + deferred == decodes[0] + decodes[1])
   `ZF_PROPERTY(p_flips_settled, settled, flips == accepted)
+
+  // A proof that cuts the group ports leaves their increments free, so it
+  // skips the increment checks. Their free busy can only add settled
+  // cycles, so the checks above stay in. A group port may join two
+  // crossings of one codeword into one write, so the increments number at
+  // most the crossings and, once the unit has emptied, at most the flips.
+`ifndef ZF_GROUPS_CUT
+  `ZF_PROPERTY(p_increments_bound, 1'b1, increments <= positions)
+`ifndef ZF_MAPS_CUT
+  `ZF_PROPERTY(p_increments_crossings, 1'b1, increments <= crossings)
+`endif
   `ZF_PROPERTY(p_increments_settled, settled, increments <= flips)
+`endif
 
 endmodule

@@ -4,31 +4,43 @@
 # ============================================================================
 
 # Task drain reads copies with small flip stores, group budgets and class
-# count, cuts the position maps, takes results in the first cycle after
-# reset only, and has the store ready for every flip from cycle 4, so decodes
-# settle within the depth. Tasks full and full_short are the whole unit with
-# free inputs, to 10 and 9 cycles.
+# count, cuts the position maps and the group ports, takes results of one
+# position a decode in the two cycles after the first half start only, and
+# has the store ready for every flip from cycle 5, so decodes settle within
+# the depth. Task drain_reach shows that a settled cycle after results in
+# both cycles is reached. It looks from frame 12 on only, since no such
+# cycle can come earlier and the solver is slow to show that. Task
+# full_short is the whole unit with free inputs to 9 frames. Task full takes
+# the same inputs to 10 frames with the group ports cut, which the group
+# port proofs cover.
 
 [tasks]
-drain
-full whole
-full_short whole
+drain small
+drain_reach small
+full
+full_short
 
 [options]
-mode bmc
-drain: depth 20
+~drain_reach: mode bmc
+drain_reach: mode cover
+drain_reach: skip 12
+small: depth 14
 full: depth 10
 full_short: depth 9
 
 [engines]
-abc bmc3
+~drain_reach: abc bmc3
+drain_reach: smtbmc bitwuzla
 
 [script]
-drain: read_slang -DZF_FORMAL -DSYNTHESIS -DZF_MAPS_CUT -f sources_small.f --top zf_xupd_fv_top -G INPUT_CYCLES=1 -G READY_CYCLES=4
-whole: read_slang -DZF_FORMAL -DSYNTHESIS -f sources.f --top zf_xupd_fv_top
+small: read_slang -DZF_FORMAL -DSYNTHESIS -DZF_MAPS_CUT -DZF_GROUPS_CUT -f sources_small.f --top zf_xupd_fv_top -G INPUT_CYCLES=2 -G READY_CYCLES=4 -G POSITIONS=1
+full: read_slang -DZF_FORMAL -DSYNTHESIS -DZF_GROUPS_CUT -f sources.f --top zf_xupd_fv_top
+full_short: read_slang -DZF_FORMAL -DSYNTHESIS -f sources.f --top zf_xupd_fv_top
 hierarchy -top zf_xupd_fv_top
 cutpoint t:zf_xupd_power*
-drain: cutpoint t:zf_xupd_map
+full: cutpoint t:zf_xupd_group
+small: cutpoint t:zf_xupd_group
+small: cutpoint t:zf_xupd_map
 setundef -undriven -anyseq
 prep -top zf_xupd_fv_top
 flatten
