@@ -44,7 +44,8 @@ The files are listed in the next table.
    formal/strip_sva.py             RTL copies without concurrent assertions
    formal/zf_fv_macros.svh         Property macro in proof and simulation form
    formal/zf_sched_ctrl_props.sv   Admission and window properties
-   formal/zf_sched_lane_props.sv   Half timing properties
+   formal/zf_sched_lane_props.sv   Half timing properties and lane invariants
+   formal/zf_sched_bound_props.sv  Full-rate lane chain invariants
    formal/zf_sched_bind.sv         Binds into zf_sched_ctrl and zf_sched_lane
    formal/zf_sched_stubs.sv        Free-valued syndrome bank
    formal/zf_sched_fv_env.sv       Block stream and neighbour stand-ins
@@ -173,10 +174,11 @@ when the lane reports it.
                                                wait
    =====================  ===================  ===============================================
 
-With ``FULL_RATE`` the harness also checks two properties of the lane bound:
+With ``FULL_RATE`` the harness also instantiates ``zf_sched_bound_props``,
+which checks two properties of the lane bound:
 
 - p_owed_bound: a lane owes its step at most ``OUTER_SPAN + XUPD_TAIL + 3 -
-  SLOT_WORDS`` cycles (6 in sched_outer_contract and sched_lane_bound). An
+  SLOT_WORDS`` cycles (8 in sched_outer_contract and sched_lane_bound). An
   outer half that starts in its boundary cycle lands within ``OUTER_SPAN +
   XUPD_TAIL`` cycles of its commit, evaluates two cycles later and steps in
   the next, so a lane that never evaluated its half, or fell behind the
@@ -203,7 +205,90 @@ properties and only shorten the search.
    l_enter_owed       A kept block entry belongs to an owed step
    l_cut_next         A relock kept for the next half belongs to an owed step
    l_outer_open       The scheduler's outer decoder state matches the stand-in
+   l_full_grid        With ``FULL_RATE``, the harness grid count is the stream
+                      block grid and no relock is seen
    =================  ===========================================================
+
+The invariants of the next table make the lane-bound properties inductive.
+Those of ``zf_sched_lane_props`` hold for any stream and are checked in every
+scheduler task. Those of ``zf_sched_bound_props`` hold at full rate only, from the
+cycle after the first boundary, and are checked where ``FULL_RATE`` is set,
+except in sched_outer_contract, which defines ``ZF_NO_INVARIANTS``. That
+define also leaves out the invariants of ``zf_sched_lane_props``. The cycle
+count ``since_step_r`` of each lane counts from its last step and, unlike
+the half length, keeps counting after the evaluation. A ghost register keeps
+the slot word of each lane's last step.
+
+.. table:: Invariants of the lane-bound proof
+
+   +------------------------------+------------------------+--------------------------------------------------+
+   | Invariants                   | Module                 | Check                                            |
+   +==============================+========================+==================================================+
+   | p_phase_legal,               | zf_sched_lane_props    | The phase is a legal state, a lane holds a block |
+   | p_occupied_phase,            |                        | exactly when it is not idle, and each phase      |
+   | p_inner_phase, p_outer_phase |                        | serves one kind of half                          |
+   +------------------------------+------------------------+--------------------------------------------------+
+   | p_since_range,               | zf_sched_lane_props    | The half length equals the cycles since the step |
+   | p_half_cycles, p_half_done   |                        | while the half is open, and no more after it     |
+   +------------------------------+------------------------+--------------------------------------------------+
+   | p_drain_range, p_wait_range, | zf_sched_lane_props    | The drain, wait, group and solver read counters  |
+   | p_group_range, p_group_home, |                        | stay in range and are at rest outside their own  |
+   | p_kes_range, p_kes_home      |                        | phases                                           |
+   +------------------------------+------------------------+--------------------------------------------------+
+   | p_stop_phase, p_stop_final,  | zf_sched_lane_props    | The stop, the solver send and the age of the     |
+   | p_kes_send_phase,            |                        | last solver read are set only by the phases that |
+   | p_since_read_phase           |                        | set them, and a final half stops                 |
+   +------------------------------+------------------------+--------------------------------------------------+
+   | p_start_first,               | zf_sched_bound_props   | The state of the admission cycle after reset and |
+   | p_start_admit,               |                        | of the first boundary                            |
+   | p_start_boundary,            |                        |                                                  |
+   | p_start_lanes                |                        |                                                  |
+   +------------------------------+------------------------+--------------------------------------------------+
+   | p_grid_index, p_grid_word,   | zf_sched_bound_props   | Slot word, parity and boundary follow from the   |
+   | p_grid_odd, p_grid_boundary, |                        | stream's block index. A waiting block sits in    |
+   | p_grid_whole, p_grid_hold,   |                        | the first slot of a block and enters lane 1, and |
+   | p_grid_enter0, p_grid_enter1 |                        | a direct block enters lane 0.                    |
+   +------------------------------+------------------------+--------------------------------------------------+
+   | p_lane_kind,                 | zf_sched_bound_props   | The kind of a lane's half is that of the slot in |
+   | p_lane_kind_owed,            |                        | which it stepped. The cycles since the step and  |
+   | p_lane_since,                |                        | the word of the step add up to the slot word,    |
+   | p_lane_since_owed,           |                        | and a step comes at most 8 words late. Only an   |
+   | p_lane_late, p_lane_owed,    |                        | outer half owes its step, for at most 8 cycles.  |
+   | p_lane_owed_cycles,          |                        | No relock cut is pending, and the iteration      |
+   | p_lane_no_cut,               |                        | count is legal.                                  |
+   | p_lane_iterations            |                        |                                                  |
+   +------------------------------+------------------------+--------------------------------------------------+
+   | p_inner_wait, p_inner_read,  | zf_sched_bound_props   | Each phase of an inner half comes at its cycle   |
+   | p_inner_drain, p_inner_kes,  |                        | count from the step, and the age of the last     |
+   | p_inner_eval, p_inner_done   |                        | solver read follows from the evaluation          |
+   +------------------------------+------------------------+--------------------------------------------------+
+   | p_inner_left_start,          | zf_sched_bound_props   | The update stand-in's inner tail counts down     |
+   | p_inner_left_read,           |                        | with the half. Its outer tail and the outer      |
+   | p_inner_left_drain,          |                        | decoder stand-in belong to the lane's own outer  |
+   | p_inner_left_tail,           |                        | half.                                            |
+   | p_left_range,                |                        |                                                  |
+   | p_in_left_owner,             |                        |                                                  |
+   | p_out_left_owner,            |                        |                                                  |
+   | p_active_owner               |                        |                                                  |
+   +------------------------------+------------------------+--------------------------------------------------+
+   | p_outer_start, p_outer_wait, | zf_sched_bound_props   | An outer half starts in its boundary cycle, the  |
+   | p_outer_land, p_outer_eval,  |                        | decoder stand-in counts with it, and the half    |
+   | p_outer_done                 |                        | evaluates by cycle 143                           |
+   +------------------------------+------------------------+--------------------------------------------------+
+   | p_track_lane, p_track_age,   | zf_sched_bound_props   | A tracked block of lane 0 came direct and one of |
+   | p_track_occupied,            |                        | lane 1 waited. Its age is its block slot plus a  |
+   | p_track_age_owed,            |                        | multiple of 6, and two tracked blocks differ in  |
+   | p_track_retiring,            |                        | age. Tracker and lane agree within the slot, and |
+   | p_track_enter_owed,          |                        | around a boundary a lane holds only a block that |
+   | p_track_entry,               |                        | enters or one that leaves.                       |
+   | p_track_empty,               |                        |                                                  |
+   | p_track_leaving,             |                        |                                                  |
+   | p_track_apart                |                        |                                                  |
+   +------------------------------+------------------------+--------------------------------------------------+
+   | p_hold_behind,               | zf_sched_bound_props   | A waiting block finds lane 0 one block ahead and |
+   | p_entry_iterations           |                        | lane 1 in its last iteration, and the entry      |
+   |                              |                        | settings are legal                               |
+   +------------------------------+------------------------+--------------------------------------------------+
 
 2.3 Lane bound
 --------------
@@ -223,7 +308,8 @@ lane's next inner half starts at ``S+144``, 8 cycles after its boundary. That
 inner half is ready to commit 130 cycles after its boundary, so the chain
 closes with every commit on its boundary.
 
-sched_lane_bound proves this chain unbounded. It keeps the full slot,
+sched_lane_bound proves this chain unbounded, by induction over two cycles
+with the invariants of section 2.2. It keeps the full slot,
 latencies, rates and bounds but only 4 inner and 4 outer codewords, so that
 the proof engine meets few counters. To keep the cycle count of every half,
 the copy sets ``INNER_LATENCY`` to 90, zf_inner's 12 and the 63 inner and 15
@@ -231,7 +317,8 @@ solver reads that the small banks leave out. The half bounds then derive in
 the package to the full-size figures, and the last solver read of an inner
 half still comes at ``S+108`` at the latest. The outer latency and both drain
 tails come from the package, so the proof follows a change of any of them.
-sched_outer_contract runs the same copy as a bounded check.
+sched_outer_contract runs the same copy from reset as a bounded check,
+without the invariants.
 
 3. Update conservation
 ======================
@@ -245,13 +332,13 @@ free. The properties read the ports of zf_xupd only and hold for any internal
 arrangement of the unit. The decoder and scheduler rules of the next table
 are assumed.
 
-The drain task reads a copy with flip stores of 4 and 2 rows, group budgets
-of 4 and 3 and 4 macro classes, cuts the position maps as well, so the class,
-group and crossing of every position are free, and adds the two rules marked
-drain in the table. Every input sequence then settles within a few cycles of
-its last result, so the balance properties are reached within the proof
-depth of 20 cycles. No cover property shows that a settled state is reached
-within that depth.
+The drain tasks read a copy with flip stores of 4 and 2 rows, group budgets
+of 4 and 3 and 4 macro classes, cut the position maps and the group ports as
+well, so the class, group and crossing of every position are free, and add
+the rules marked drain in the table. Every input sequence then settles
+within a few cycles of its last result, so the balance properties are
+reached within the proof depth of 14 frames, which the cover task
+xupd_drain_reach shows.
 
 .. table:: Rules of the update check
 
@@ -267,9 +354,13 @@ within that depth.
    Outer results           Only for a lane in an outer half, at most one a
                            codeword, at most ``OUT_T`` positions a decode
    ``i_out_done``          Never with a decode of the other lane
+   Iterations              1 to ``MAX_ITER`` on every result
    ``i_flip_ready``        Free
-   Drain: results          Only in the first cycle after reset
-   Drain: flip ready       High on every port from the fourth cycle after reset
+   Drain: results          Half starts only in the first three cycles after
+                           reset and results only in the second and third, the
+                           first two cycles in which a half can be open
+   Drain: positions        At most one position a decode
+   Drain: flip ready       High on every port from the fifth cycle after reset
    ======================  ======================================================
 
 3.2 Properties
@@ -280,7 +371,11 @@ clean codeword or a rejected decode counts for nothing. A flip counts when it
 is taken. A position crosses when it is an inner payload position (degree 40
 or more) or an outer payload position (degree 96 or more). The unit is
 settled when both lanes have shown ``o_busy`` low, with no input and no flip
-on any port, for four cycles. The properties are listed in the next table.
+on any port, for two cycles. An accepted position enters the flip store a
+cycle after its check and reaches its port a cycle later, and a store entry
+always drives a free port, so two quiet cycles show an empty store. A
+shorter quiet time makes more cycles settled and the settled checks
+stronger. The properties are listed in the next table.
 
 .. table:: Update properties
 
@@ -293,11 +388,31 @@ on any port, for four cycles. The properties are listed in the next table.
    p_flips_bound            Taken flips never outnumber the positions of the decodes
    p_increments_bound       Increments never outnumber the positions of the decodes
    p_increments_crossings   Increments never outnumber the crossing positions of the
-                            decodes (not in the drain task, whose maps are cut)
+                            decodes
+   p_crossings_sent         Crossings handed to the group ports never outnumber the
+                            crossing positions of the decodes
    p_decodes_settled        Settled, clears and budget deferrals together equal the decodes
    p_flips_settled          Settled, taken flips equal the accepted positions
    p_increments_settled     Settled, increments never outnumber the flips
    =======================  ===============================================================
+
+A task that cuts the position maps (``ZF_MAPS_CUT``) leaves the crossing of
+every position free and skips p_increments_crossings and p_crossings_sent. A
+task that cuts the group ports (``ZF_GROUPS_CUT``) leaves their increments and
+busy free and skips the three increment properties. A free busy can only
+add settled cycles, so the other settled properties stay in. The group port
+proofs show that every crossing handed to a port leaves it exactly once, so
+p_crossings_sent together with them bounds the increments as
+p_increments_crossings does.
+
+Every property is an assertion under the clock, which the proof checks on
+the values of a cycle in the frame after it. A check to a depth of ``N``
+frames therefore covers the cycles up to ``N - 2`` after the reset cycle. A
+result comes two cycles after reset at the earliest, because it needs a half
+that was open in the cycle before. Its clears and the crossings that it
+hands to the group ports come 4 cycles later, its counts 5, and its first
+flips and increments 6, so the first flip and increment fall in cycle 8 and
+in frame 10.
 
 The ports give no lane for a flip or a deferral, so these checks are by count
 over both lanes. A group port may join two crossings of one codeword into
@@ -539,38 +654,38 @@ hold, turns it off with ``HOLD_GUARD``.
 ==========
 
 ``make formal`` runs the proofs of the next table in turn, each under a limit
-of 600 seconds (``FORMAL_TIMEOUT``), the four scheduler proofs under 1,800
-seconds (``FORMAL_TIMEOUT_NAME``), and closes with a line
+of 600 seconds (``FORMAL_TIMEOUT``), sched_window, sched_window_full and
+sched_outer_contract under 1,800 seconds (``FORMAL_TIMEOUT_NAME``), and
+closes with a line
 ``N passed, N failed``. ``make formal-NAME`` runs one proof, and ``make ci``
 runs each as a test of its own, named ``formal.NAME``. A failure, an
 undecided result, an error or a time-out counts as failed. The times are wall
 times of ``make formal-NAME`` on an 8-core machine with other jobs running.
-The scheduler proofs ran at a load average of about 10, with
-``XUPD_INC_LATENCY`` = 7, ``OUTER_DONE_LATENCY`` = 127 and
-``OUTER_COMMIT_GAP`` = 16, and have not been run with the present constants. With every core
-busy (a load average of about 25) sched_window took 942 s and
-sched_outer_contract 847 s, which sets their limit of 1,800 s.
+The scheduler proofs ran with the present constants at a load average of
+about 15. With every core busy (a load average of about 25) an earlier
+version of sched_window took 942 s and of sched_outer_contract 847 s, which
+sets their limit of 1,800 s.
 
 .. table:: Proof runs
 
    =====================  ===========  ==============================  ================  ==========  ========
    Proof                  Engine       Sizes                           Mode              Result      Time
    =====================  ===========  ==============================  ================  ==========  ========
-   sched_window           abc pdr      4 inner and 4 outer codewords   Unbounded         Pass        218 s
+   sched_window           abc pdr      4 inner and 4 outer codewords   Unbounded         Pass        197 s
                                        in one update group,
                                        INNER_LATENCY 1, slot of 10
                                        words, both half bounds 10
                                        cycles, commit gap 1,
                                        OUTER_SPAN 5, XUPD_TAIL 1,
                                        XUPD_IN_TAIL 1
-   sched_window_full      abc bmc3     Full, GROUP_RATE 2,             Bounded, 140      Pass        176 s
+   sched_window_full      abc bmc3     Full, GROUP_RATE 2,             Bounded, 140      Pass        428 s
                                        OUTER_FLOOR 84, outer latency   cycles
                                        and drain tails of the package
-   sched_outer_contract   abc bmc3     As sched_lane_bound             Bounded, 420      Pass        374 s
-                                                                       cycles
-   sched_lane_bound       abc pdr      Full slot, latencies, rates     Unbounded         Undecided   1,800 s
-                                       and bounds, 4 inner and 4
-                                       outer codewords in one update
+   sched_outer_contract   abc bmc3     As sched_lane_bound,            Bounded, 420      Pass        497 s
+                                       ZF_NO_INVARIANTS                cycles
+   sched_lane_bound       smtbmc       Full slot, latencies, rates     Unbounded,        Pass        8 s
+                          yices        and bounds, 4 inner and 4       induction over
+                                       outer codewords in one update   2 cycles
                                        group, INNER_LATENCY 90,
                                        GROUP_RATE 2, FULL_RATE
    xupd_group_outer       abc pdr      Outer-bank port, budget 4,      Unbounded         Pass        47 s
@@ -581,13 +696,16 @@ sched_outer_contract 847 s, which sets their limit of 1,800 s.
                                                                        cycles
    xupd_group_inner_bmc   abc bmc3     As xupd_group_inner             Bounded, 24       Pass        9 s
                                                                        cycles
-   xupd_drain             abc bmc3     Flip stores of 4 and 2 rows,    Bounded, 20       Pass        61 s
-                                       budgets 4 and 3, 4 macro        cycles
-                                       classes, maps cut
-   xupd_updates           abc bmc3     Full                            Bounded, 10       Time-out    1,500 s
-                                                                       cycles
-   xupd_updates_short     abc bmc3     Full                            Bounded, 9        Pass        about
-                                                                       cycles                        4 min
+   xupd_drain             abc bmc3     Flip stores of 4 and 2 rows,    Bounded, 14       Pass        192 s
+                                       budgets 4 and 3, 4 macro        frames
+                                       classes, maps and group ports
+                                       cut, one position a decode
+   xupd_drain_reach       smtbmc       As xupd_drain                   Cover, frames     Pass        162 s
+                          bitwuzla                                     12 and 13
+   xupd_updates           abc bmc3     Full, group ports cut           Bounded, 10       Pass        337 s
+                                                                       frames
+   xupd_updates_short     abc bmc3     Full                            Bounded, 9        Pass        231 s
+                                                                       frames
    xupd_store_inner       smtbmc       Inner front end, 2 banks of 10  k-induction,      Pass        18 s
                           yices        rows, quarter time scale,       depth 8
                                        TAKE 6
@@ -634,26 +752,35 @@ p_commit_on_boundary checks. The second block of the stream is admitted at
 step 817, so only sched_lane_bound covers a waiting block and the other
 lane's solver read at admission.
 
-sched_lane_bound did not finish within its limit of 1,800 s. The engine
-proved 9 of its 27 assertions, the lemmas of owed steps and kept relocks,
-the grid, outer decoder and holding lemmas, and left the lane-bound
-properties (p_late_in_slot, p_half_bound, p_owed_bound,
-p_commit_on_boundary) and the admission and window properties open, with no
-counterexample up to frame 600 of its last pass. A run of the same task by
-hand with a limit of 2,400 s proved 12, the slot lemmas and
-p_admit_on_grid besides, and left the same properties open. The run is
-listed as a known failure. At the full cycle counts ``a_late_in_slot`` therefore rests on
-the bounded check to 420 cycles, the unbounded proof of sched_window at the
-reduced slot, and the worst-timing case of the unit testbench.
+sched_lane_bound proves every property and lemma of section 2.2 unbounded at
+the full cycle counts, by induction over two cycles: the base case checks
+the first two cycles from reset, and the step shows that any two
+consecutive cycles in which every assertion holds are followed by a third in
+which they hold too. The invariants of section 2.2 make the assertions
+inductive, so the step needs no longer window. The property engine of the
+earlier version (abc pdr) proved 9 of 27 assertions in 1,800 s, because it
+had to find the relations between the lane counters and the slot grid for
+itself. With ``OUTER_SPAN`` raised by one cycle the step fails at
+p_half_bound, so the proof depends on the outer latency as the bound of
+section 2.3 does.
 
-xupd_updates takes the whole unit with free inputs and checks the
-properties of section 3.2 to a depth of 10 cycles. Since the group ports
-have two sub-ports, its last frame is not decided within 1,500 s, while
-every earlier frame passes within seconds. The same check of the source with
-one sub-port per port passed in 84 s on the same machine at the same time.
-The same properties are therefore also checked to 9 cycles
-(xupd_updates_short), which passes, and the 10-cycle check stays in the
-list as a known failure.
+xupd_updates_short takes the whole unit with free inputs and checks the
+properties of section 3.2 to a depth of 9 frames, which covers the cycles up
+to 7. That holds the clears and the crossings handed to the group ports of
+the results of cycles 2 and 3 and the counts of the result of cycle 2, but no
+flip or increment, since the first comes in cycle 8 (section 3.2).
+xupd_updates checks the same inputs to 10 frames, through cycle 8, with the
+group ports cut (``ZF_GROUPS_CUT``). It covers the clears and crossings of
+the results of cycles 2 to 4, the counts of those of cycles 2 and 3 and the
+first flips of the result of cycle 2. From the group port inputs on, the
+group port proofs cover every crossing for any number of cycles. Each leaves
+exactly once, on the sub-port or join that its rank sets, within
+ceil(budget / 2) + 1 cycles of the last arrival. p_crossings_sent and those proofs together bound the
+increments. The whole unit with its group ports to 10 frames, the first
+frame that holds an increment, was not decided within 1,500 s on an earlier
+run, while the same check with one sub-port per port passed in 84 s, so it
+is not run. The unit testbench of zf_xupd checks the increments of every
+result in simulation.
 
 The group port proofs take one port of each kind with all crossings of a
 result at its input, free in every cycle, and assume only what the group
@@ -679,21 +806,30 @@ power of two like the full one of 12. A copy that names the wrong codeword on
 the port fails p_watched_leaves. The same properties are bound into every
 group port of the unit in simulation (section 5).
 
-xupd_drain takes the whole unit from reset with results in the first cycle
-only and every flip port ready from the fourth, so each decode settles within
-a few cycles, and checks the balance properties of section 3.2 at every
-settled cycle of the depth of 20. With the maps cut and 4 macro classes, which
-keep the class rooms of the count rules small, it passes in about a
-minute. Results in the first two cycles, flip ports ready from the eighth and
-52 classes had checked 11 of 24 cycles in 40 minutes. With the pair check of
-the count rules and the sizes of this task, results in the first two cycles
-had checked 10 of 20 cycles after 4 minutes and no more after 25, when the
-run was stopped, so the task keeps results in the first cycle. The flip
-stores stay in the unit, so the task keeps their reduced sizes as well. A
-second cycle of results would add a result that starts from the rooms left
-by the result ahead of it in the check. xupd_updates covers that case to 10
-cycles, for the bounds of section 3.2 but not for the settled balances, and
-the unit testbenches of zf_xupd cover it in simulation.
+xupd_drain takes the whole unit from reset with results in the two cycles
+in which a half can first be open (cycles 2 and 3), every flip port ready
+from cycle 5 and the group ports cut, and checks the balance properties of
+section 3.2 at every settled cycle up to cycle 12, the depth of 14 frames.
+xupd_drain_reach covers a settled cycle after results in both cycles with a
+taken flip, in cycle 11 (frame 12), so the balances are checked on real
+results. It looks at frames 12 and 13 only, since the solver did not show
+within several minutes that no such cycle comes earlier. The earlier version
+of the task took results only in the cycle after reset, when no half can be
+open yet. No result could reach it, so it passed without checking a balance.
+
+The task keeps one position a decode, a narrower proof than the rules of the
+decoders allow, for this reason. With up to ``t`` positions a decode and
+results in two cycles the check did not decide frame 12 within several
+minutes with the group ports cut, nor frame 9 with them in place, while one
+position a decode decides the 14 frames in under a minute. An inner result
+still brings four decodes, so the second result starts from the rooms left
+by the first in the check, and the inner group budget of 4 still defers
+decodes. Results of
+up to ``t`` positions are covered by the bound properties of xupd_updates to
+10 frames and by the unit testbench of zf_xupd. The group ports are cut
+because their drain is covered by the group port proofs, and their free busy
+can only add settled cycles. The increment balance is therefore not checked
+in this task.
 
 xupd_store_inner proves link 1 of section 4.1 for the inner store without a
 bound on time. Its basecase covers the first 8 cycles from reset and the
@@ -744,14 +880,19 @@ case in simulation.
 
 The testbench ``dv/unit/zf_formal_sva`` binds the same property modules, in
 their concurrent form, into the real zf_sched and zf_xupd with all their
-submodules, ``zf_xupd_store_props`` into both front ends included. zf_sched
-is driven by ``zf_sched_fv_env`` with random choices at full size
-(``OUTER_SPAN`` 130, and ``XUPD_TAIL`` and ``XUPD_IN_TAIL`` from the drain of
-a full group budget at the package's ``GROUP_RATE``), 90 % word rate and rare
-relocks. zf_xupd receives random inner groups and outer decodes that keep the
-rules of section 3.1, including clean codewords, rejected decodes and budget
-deferrals. A reset in mid-traffic is applied. The assumption of a proof is
-an assertion in simulation.
+submodules, ``zf_xupd_store_props`` into both front ends included. zf_sched is driven by ``zf_sched_fv_env`` with random choices at
+full size (``OUTER_SPAN`` 130, and ``XUPD_TAIL`` and ``XUPD_IN_TAIL`` from
+the drain of a full group budget at the package's ``GROUP_RATE``), 90 % word
+rate and rare relocks. A second zf_sched runs beside it at full rate under the
+rules of sched_lane_bound (a word in every cycle, no relock, one reset and a
+block admitted in the first cycle after it), with ``zf_sched_bound_props``
+instantiated on its state, so every invariant of section 2.2 also runs as a
+concurrent assertion. zf_xupd receives random inner groups and outer decodes
+that keep the rules of section 3.1, including clean codewords, rejected
+decodes and budget deferrals. A reset in mid-traffic is applied to the first
+scheduler and to zf_xupd. The assumption of a proof is an assertion in
+simulation. The harness lemmas of section 2.2 read proof-only counters and
+are not simulated.
 
 The unit testbench of zf_bufctl binds the queue checks of section 4.3
 (p_queue_wait, p_queue_used, p_queue_held and p_room) into the store it
@@ -773,8 +914,10 @@ bufctl_port_wait does. The results are listed in the next table.
    Verilator          Fail        ``make build/test/results/unit.zf_bufctl_ports.verilator.res``
    =================  ==========  ===============================================================
 
-Both zf_formal_sva runs pass with the late-half properties of section 2.2
-bound into zf_sched. The scheduler's own concurrent assertions, among them
+Both runs pass with the late-half properties and the invariants of section
+2.2 bound into both schedulers. The run at full rate decodes about 35 blocks.
+The zf_sched unit testbench and the top-level tests do not bind the property
+files. The scheduler's own concurrent assertions, among them
 ``a_half_bound`` and ``a_late_in_slot``, also run in the zf_sched unit
 testbench and in every top-level test. Both zf_bufctl_ports runs stop at
 p_port_wait of port 2 a few cycles into the burst, and are listed as known

@@ -19,7 +19,6 @@ SBY            ?= sby
 FORMAL_TIMEOUT_sched_window          ?= 1800
 FORMAL_TIMEOUT_sched_window_full     ?= 1800
 FORMAL_TIMEOUT_sched_outer_contract  ?= 1800
-FORMAL_TIMEOUT_sched_lane_bound      ?= 1800
 
 # $(call formal_record_limit,PROOF): the limit of a proof's result in make ci,
 # a minute over the proof's own, so that the proof's limit decides and a
@@ -74,6 +73,7 @@ FORMAL_PROOFS := \
   xupd_group_outer:formal/zf_xupd_group.sby:outer \
   xupd_group_inner:formal/zf_xupd_group.sby:inner \
   xupd_drain:formal/zf_xupd_updates.sby:drain \
+  xupd_drain_reach:formal/zf_xupd_updates.sby:drain_reach \
   xupd_updates:formal/zf_xupd_updates.sby:full \
   xupd_updates_short:formal/zf_xupd_updates.sby:full_short \
   xupd_store_inner:formal/zf_xupd_store.sby:inner \
