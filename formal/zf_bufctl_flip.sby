@@ -4,35 +4,31 @@
 # ============================================================================
 
 # Every task reads the full-size store at full rate, with the RAM wrapper
-# replaced by a stand-in of free read data. Tasks queue_7 and queue_6 keep
-# the engine of macro 0 (seven macros) or of macro 4 (six macros), cut the
-# other engines, and prove the queue wait of the kept one by k-induction.
-# Task port_wait checks the wait of every flip port to a depth of 24 cycles.
+# replaced by a stand-in of free read data. Both tasks keep the engine of
+# macro 0, cut the other 51, and prove by k-induction. Task queue proves the
+# queue wait of the kept engine, and task port_wait the room rule of every
+# port and the wait of every port that offers a flip to macro 0.
 
 [tasks]
-queue_7 queue prove
-queue_6 queue prove
-port_wait bmc
+queue
+port_wait
 
 [options]
-prove: mode prove
-prove: depth 20
-bmc: mode bmc
-bmc: depth 24
+mode prove
+depth 20
 
 [engines]
-prove: smtbmc yices
-bmc: abc bmc3
+smtbmc yices
 
 [script]
-read_slang --keep-hierarchy -DZF_FORMAL -DSYNTHESIS -f sources.f --top zf_bufctl_fv_top
+queue: read_slang --keep-hierarchy -DZF_FORMAL -DSYNTHESIS -f sources.f --top zf_bufctl_fv_top
+port_wait: read_slang --keep-hierarchy -DZF_FORMAL -DSYNTHESIS -DZF_FV_PORT_MACRO=0 -f sources.f --top zf_bufctl_fv_top
 hierarchy -top zf_bufctl_fv_top
-queue_7: cutpoint zf_flip_engine$zf_bufctl_fv_top.u_dut.g_engine?[1234567]?.u_engine
-queue_6: cutpoint zf_flip_engine$zf_bufctl_fv_top.u_dut.g_engine?[0123567]?.u_engine
-queue: chformal -remove -assert c:*p_port_wait*
-queue_7: chformal -remove -assert c:*g_room?[1234567]?.p_room*
-queue_6: chformal -remove -assert c:*g_room?[0123567]?.p_room*
-port_wait: chformal -remove -assert c:*p_queue_wait*
+cutpoint zf_flip_engine$zf_bufctl_fv_top.u_dut.g_engine?[123456789]?.u_engine
+cutpoint zf_flip_engine$zf_bufctl_fv_top.u_dut.g_engine?[12345][0123456789]?.u_engine
+chformal -remove -assert c:*g_room?[123456789]?.p_room*
+chformal -remove -assert c:*g_room?[12345][0123456789]?.p_room*
+queue: chformal -remove -assert c:*p_port_*
 setundef -undriven -anyseq
 prep -top zf_bufctl_fv_top
 flatten

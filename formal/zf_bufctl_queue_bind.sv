@@ -4,15 +4,13 @@
 // ============================================================================
 
 bind zf_flip_engine zf_flip_engine_props #(
-  .DEPTH(DEPTH),
-  .PUSH (PUSH)
+  .DEPTH(DEPTH)
 ) u_engine_props (
   .i_clk       (i_clk),
   .i_rst_n     (i_rst_n),
   .i_push_valid(i_push_valid),
   .i_head      (head_r),
-  .i_tail      (tail_r),
-  .i_valid     (valid_r)
+  .i_tail      (tail_r)
 );
 
 bind zf_bufctl zf_bufctl_room_props u_room_props (
