@@ -1,13 +1,13 @@
 // ============================================================================
 // tb_zf_bufctl_ports.sv
-// Flip port wait under a burst on one engine
+// Flip port wait under bursts on a few macros
 // ============================================================================
 
 module tb_zf_bufctl_ports;
   import zf_pkg::*;
 
-  localparam int ENGINE = 0;
-  localparam int BURST_CYCLES = 40;
+  localparam int HOT_MACROS = 10;
+  localparam int BURST_CYCLES = 2000;
   localparam int WORD_AGE = 200;  // words between a flip and its write
   localparam int MAX_CYCLES = 2 * RX_DELAY + 1000;
 
@@ -47,67 +47,67 @@ module tb_zf_bufctl_ports;
   );
 
   // ==========================================================================
-  // Flips to one engine
+  // Flips to a few macros
   // ==========================================================================
 
-  // A flip to the k-th piece of the engine's macros found in a word written
-  // WORD_AGE words ago, so every flip names a held word far from its read
-  int                  next_piece;
+  // A flip to macro m in a word written WORD_AGE words ago or earlier, so
+  // every flip names a held word far from its read
+  int                    next_piece;
   logic [FLIP_PORTS-1:0] taken_q;
 
   always @(posedge clk) taken_q <= flip_valid & flip_ready;
 
-  function automatic flip_req_t engine_flip(int count);
+  function automatic flip_req_t macro_flip(int macro, int count);
     int address;
-    int found;
-    found = 0;
-    for (int back = WORD_AGE; back < WORD_AGE + 2 * RX_MACROS; back++) begin
+    for (int back = WORD_AGE + count % 8; back < WORD_AGE + 2 * RX_MACROS; back++) begin
       address = (int'(wr_addr) + RX_DELAY - back) % RX_DELAY;
       for (int piece = 0; piece < PIECES; piece++) begin
-        if ((5 * address + piece) % RX_MACROS % FLIP_ENGINES == ENGINE) begin
-          if (found == count) begin
-            return '{
-              macro: macro_t'((5 * address + piece) % RX_MACROS),
-              row: macro_row_t'((5 * address + piece) / RX_MACROS),
-              bit_index: piece_bit_t'(count % PIECE_W),
-              payload: 1'b1
-            };
-          end
-          found++;
+        if ((5 * address + piece) % RX_MACROS == macro) begin
+          return '{
+            macro: macro_t'(macro),
+            row: macro_row_t'((5 * address + piece) / RX_MACROS),
+            bit_index: piece_bit_t'(count % PIECE_W),
+            payload: 1'b1
+          };
         end
       end
     end
-    $fatal(1, "no piece of engine %0d found", ENGINE);
+    $fatal(1, "no piece of macro %0d found", macro);
   endfunction
 
-  // Ports 0 and 1 offer a new flip of the engine as soon as the last one is
-  // taken, and port 2 holds one flip of the engine. The three ports name
-  // distinct macros, as the flip selection of the update unit provides.
+  function automatic logic macro_offered(int macro);
+    for (int port = 0; port < FLIP_PORTS; port++) begin
+      if (flip_valid[port] && (int'(flip[port].macro) == macro)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Every port offers a new flip as soon as its last one is taken, to one of
+  // HOT_MACROS macros that no other port names, so the queues of those
+  // macros stay full and each port waits for its own queue only.
   task automatic burst();
     flip_valid = '0;
-    for (int port = 0; port < 3; port++) begin
-      flip[port]       = engine_flip(next_piece);
-      flip_valid[port] = 1'b1;
-      next_piece++;
-    end
     repeat (BURST_CYCLES) begin
       @(negedge clk);
       flip_valid = flip_valid & ~taken_q;
-      for (int port = 0; port < 2; port++) begin
-        if (!flip_valid[port]) begin
-          flip_req_t candidate;
-          do begin
-            candidate = engine_flip(next_piece);
+      for (int port = 0; port < FLIP_PORTS; port++) begin
+        if (!flip_valid[port] && ($urandom_range(3) != 0)) begin
+          int macro;
+          macro = $urandom_range(HOT_MACROS - 1);
+          if (!macro_offered(macro)) begin
+            flip[port]       = macro_flip(macro, next_piece);
+            flip_valid[port] = 1'b1;
             next_piece++;
-          end while ((flip_valid[0] && candidate.macro == flip[0].macro) ||
-                     (flip_valid[1] && candidate.macro == flip[1].macro) ||
-                     (flip_valid[2] && candidate.macro == flip[2].macro));
-          flip[port]       = candidate;
-          flip_valid[port] = 1'b1;
+          end
         end
       end
     end
-    flip_valid = '0;
+    @(negedge clk);
+    flip_valid = flip_valid & ~taken_q;
+    while (flip_valid != '0) begin
+      @(negedge clk);
+      flip_valid = flip_valid & ~taken_q;
+    end
   endtask
 
   // ==========================================================================
@@ -132,7 +132,7 @@ module tb_zf_bufctl_ports;
     repeat (RX_DELAY + WORD_AGE) @(negedge clk);
     burst();
     repeat (100) @(posedge clk);
-    $display("PASS tb_zf_bufctl_ports");
+    $display("PASS tb_zf_bufctl_ports (%0d flips)", next_piece);
     $finish;
   end
 
