@@ -63,10 +63,10 @@ The files are listed in the next table.
    formal/zf_xupd_store_fv_top.sv  Flip store harness, rules and lemmas
    formal/zf_xupd_store.sby        Flip store proof tasks
    formal/zf_flip_engine_props.sv  Queue wait and queue lemmas of one engine
-   formal/zf_bufctl_room_props.sv  Engine room of the flip ports
-   formal/zf_bufctl_port_props.sv  Wait bound of the flip ports
+   formal/zf_bufctl_room_props.sv  Queue room of the flip ports
+   formal/zf_bufctl_port_props.sv  Room rule and wait bound of the flip ports
    formal/zf_bufctl_queue_bind.sv  Binds into every engine and zf_bufctl
-   formal/zf_bufctl_port_bind.sv   Bind of the port wait into zf_bufctl
+   formal/zf_bufctl_port_bind.sv   Bind of the port checks into zf_bufctl
    formal/zf_bufctl_stubs.sv       Free-valued RAM wrapper
    formal/zf_bufctl_fv_top.sv      Store harness and flip port rules
    formal/zf_bufctl_flip.sby       Engine queue and port proof tasks
@@ -333,22 +333,22 @@ taken, 6 for the inner store and 4 for the outer one (section 4.2).
          reaches an owed flip                    xupd_store_outer_step       unbounded
    2     A bank head reaches its port register   None                        Not proved
          within ``TAKE`` cycles
-   3     A port's flip is taken within           bufctl_port_wait            Fails
-         4 cycles
-   4     A taken flip lands within 15 cycles     bufctl_queue_7,             Proved,
-                                                 bufctl_queue_6              unbounded
+   3     A port's flip is taken within           bufctl_port_wait            Proved 11,
+         4 cycles                                                            4 fails
+   4     A taken flip lands within 15 cycles     bufctl_queue                Proved,
+                                                                             unbounded
    5     No flip is owed when its word is read   None                        Not proved
    ====  ======================================  ==========================  ==============
 
 Links 2 and 3 do not hold for the design as built, so the chain is open and
-both assertions of the flip path still rest on simulation. Three waits are
-bounded by no count rule:
+both assertions of the flip path still rest on simulation. A port no longer
+waits for other ports, since every macro has its own queue and the ports of
+a cycle name distinct macros. It waits only while the queue of its own
+macro is full, and bufctl_port_wait proves that this ends within 11 cycles
+(section 4.3). A queue fills whenever a macro receives flips faster than it
+lands them, and with ``PORT_WAIT`` = 4 bufctl_port_wait fails at step 15, so
+link 3 with 4 cycles stays open. Two waits are bounded by no count rule:
 
-- A port's flip waits for room in its engine queue, and the queue takes at
-  most ``FLIP_PUSH`` = 2 flips a cycle, lowest port first. While two lower
-  ports keep offering flips to the same engine, a higher port waits for as
-  long as they do. bufctl_port_wait finds such a case five cycles after
-  reset, and the unit test ``zf_bufctl_ports`` drives it in simulation.
 - A bank is read in decode order. A head whose macro is named by a port
   register, or whose engine queue is full, holds every later flip of its
   bank, whatever their macros (head-of-line blocking). Up to 13 outer flips
@@ -357,9 +357,12 @@ bounded by no count rule:
 - Port ``b`` carries bank ``b`` of both stores, the outer one first, so an
   inner head waits as long as the outer bank ``b`` offers flips.
 
+Closing the chain with the proved port wait would need link 1 with a
+``TAKE`` of 11 cycles or more, which the stores were not proved for.
+
 Link 4 and the deadline of specification 9.3 would give link 5 for every
 flip taken at least 16 cycles before its word is read, but the time from a
-flip's acceptance to its take is what links 2 and 3 leave unbounded.
+flip's acceptance to its take is what link 2 leaves unbounded.
 
 4.2 Flip store
 --------------
@@ -480,13 +483,13 @@ its 10 rows, and xupd_store_inner_fill reaches 7.
 ---------------------------
 
 The harness ``zf_bufctl_fv_top`` contains the full-size zf_bufctl with its
-eight engines and stream pipeline. The RAM wrapper is replaced by a stand-in
+52 engines and stream pipeline. The RAM wrapper is replaced by a stand-in
 whose read data is free, since no property of the flip path depends on the
 data. A word is written in every cycle after reset, which is the stream
 access pattern of specification 9.3. A flip stays on its port with the same
 macro until it is taken, the flips of one cycle name distinct macros and
 every flip lies within the store, as zf_xupd provides. Nothing limits how
-many flips a macro receives, so the queue bound holds for any load.
+many flips a macro receives, so the bounds hold for any load.
 
 The properties are listed in the next table. ``zf_flip_engine_props`` is
 bound into every engine, ``zf_bufctl_room_props`` and
@@ -494,33 +497,60 @@ bound into every engine, ``zf_bufctl_room_props`` and
 
 .. table:: Engine queue and port properties
 
-   ============  ====================  ==========================================
-   Property      Module                Check
-   ============  ====================  ==========================================
-   p_queue_wait  zf_flip_engine        Every queue entry leaves within 12 cycles
-                                       of its push (``QUEUE_WAIT``)
-   p_queue_used  zf_flip_engine        The queue holds at most its depth
-   p_queue_held  zf_flip_engine        Valid entries lie between head and tail
-   p_room        zf_bufctl             The flips taken in the last cycle fit the
-                                       free entries of their engine
-   p_port_wait   zf_bufctl             A flip offered for 4 cycles is taken in
-                                       the last of them (``PORT_WAIT``)
-   ============  ====================  ==========================================
+   =============  ====================  ==========================================
+   Property       Module                Check
+   =============  ====================  ==========================================
+   p_queue_wait   zf_flip_engine        Every queue entry leaves within 12 cycles
+                                        of its push (``QUEUE_WAIT``)
+   p_queue_used   zf_flip_engine        The queue holds at most its depth
+   p_queue_order  zf_flip_engine        Every entry has waited longer than the
+                                        one behind it
+   p_room         zf_bufctl             The flips taken in the last cycle fit the
+                                        free entries of their queue, per macro
+   p_port_room    zf_bufctl             A port's flip is taken in every cycle in
+                                        which its queue has room
+   p_port_wait    zf_bufctl             A flip offered for 11 cycles is taken in
+                                        the last of them (``PORT_WAIT``)
+   =============  ====================  ==========================================
 
-An entry leaves in the cycle of its pick, or of its merge into a pick of the
-same piece. A flip taken at a port in cycle ``y`` is pushed in ``y + 1``, is
-valid from ``y + 2``, is picked by ``y + 13`` and written by ``y + 15``.
+An entry is valid while it lies between the head and the tail pointer of
+its queue. It leaves in the cycle of its pick, or of its merge into a pick
+of the same piece. A flip taken at a port in cycle ``y`` is pushed in
+``y + 1``, is valid from ``y + 2``, is picked by ``y + 13`` and written by
+``y + 15``.
 
-The queue proofs keep the engine of macro 0 (seven macros, queue_7) or of
-macro 4 (six macros, queue_6) and cut the other engines, whose free entries
-and macro ports then take free values. Engines of the same size differ only
-in the phase of the stream, and the induction covers every pointer value. Both are k-inductions of depth 20. p_queue_used, p_queue_held
-and p_room are proved with p_queue_wait and make it inductive.
+The queue wait follows from ``S(L)`` of specification 9.3. An entry pushed
+in cycle ``p`` has at most ``FLIP_QUEUE_DEPTH - 1`` = 3 entries ahead of it
+and one flip in progress, and from ``p + 1`` on its macro holds flips in
+every cycle until it lands. With ``L(5)`` = 16 it lands by ``p + 16`` and
+leaves by ``p + 15``, which gives ``QUEUE_WAIT`` = 15. The proof shows 12,
+the bound of the engines that served six or seven macros, which is kept.
+With 11 the induction fails at depth 20, while the basecase finds no
+counterexample in 20 cycles from reset.
+
+A port waits only while its queue is full, counting a flip still on its
+way. The oldest entry was then pushed at least three cycles before the
+port's flip came, leaves within ``QUEUE_WAIT`` cycles of its push, and the
+port is taken in the cycle after. A flip therefore waits at most
+``QUEUE_WAIT - 2`` cycles, so it is taken in the last of
+``PORT_WAIT`` = ``QUEUE_WAIT - 1`` = 11 cycles. A run with 10 also passes,
+and one with 4 fails at step 15.
+
+Both proofs keep the engine of macro 0 and cut the other 51, whose free
+entries then take free values. ``p_room`` is kept for macro 0 only, and
+bufctl_port_wait checks the port properties for flips to macro 0 only
+(``ZF_FV_PORT_MACRO``), since a cut queue may stay full for ever. At full
+rate the stream visits the macros in a period of 52 words, so every macro
+sees the stream accesses of macro 0 in another phase, and the induction
+covers every pointer value. Both are k-inductions of depth 20.
+p_queue_used, p_queue_order and p_room are proved with p_queue_wait and
+make it inductive, and bufctl_port_wait proves them again with the port
+properties.
 
 The stream holds a macro for a read and a write in two consecutive cycles
 every 10 or 11 cycles. During a gap in the input the engines keep the macros
 of the word at the pointer busy, so a gap of ``g`` cycles can hold a flip
-``g`` cycles longer. The queue bound is therefore proved at full rate only.
+``g`` cycles longer. The bounds are therefore proved at full rate only.
 The unit testbench of zf_bufctl, which has gaps, passes p_queue_wait in both
 simulators.
 
@@ -598,12 +628,10 @@ sched_outer_contract 847 s, which sets their limit of 1,800 s.
    xupd_store_outer_step  abc bmc3     As xupd_store_outer, one slot   Slot step, 138    Pass        432 s
                                        from a boundary with up to 8    cycles
                                        rows owed a bank
-   bufctl_queue_7         smtbmc       Full size, full rate, engine    k-induction,      Pass        65 s
+   bufctl_queue           smtbmc       Full size, full rate, engine    k-induction,      Pass        4 s
                           yices        of macro 0 kept                 depth 20
-   bufctl_queue_6         smtbmc       Full size, full rate, engine    k-induction,      Pass        40 s
-                          yices        of macro 4 kept                 depth 20
-   bufctl_port_wait       abc bmc3     Full size, full rate            Bounded, 24       Fail,       19 s
-                                                                       cycles            step 5
+   bufctl_port_wait       smtbmc       As bufctl_queue, ports to       k-induction,      Pass        6 s
+                          yices        macro 0 checked                 depth 20
    =====================  ===========  ==============================  ================  ==========  ========
 
 The reduced sizes of sched_window keep one inner group and one solver read
@@ -723,21 +751,10 @@ outer store in a run by hand that was stopped after about three minutes,
 and the lemmas of the inner proof do not carry over, because the outer
 stream is bounded by rates and not by a cap, hence the step over slots.
 
-bufctl_queue_7 and bufctl_queue_6 prove link 4 for every engine without a
-bound on time. The basecases cover 20 cycles from reset, and the induction
-covers every later state. Runs by hand with the same tasks proved a bound of
-11 cycles as well, but an entry waited longer than 11 cycles in the
-Verilator run of the zf_bufctl unit testbench, in a phase with gaps in the
-stream, so the property keeps 12 cycles, which both simulators pass. With a bound of 10
-cycles the induction fails at the same depth while a bounded check from
-reset to 40 cycles finds no counterexample.
-
-bufctl_port_wait fails at step 5. Ports 0 and 1 offer flips to one engine in
-every cycle and take its two pushes, and port 2, which offers a flip to the
-same engine, is not taken in 4 cycles. The case stays within every count
-rule, since a macro receives at most one flip a cycle. It is listed as a
-known failure with the unit test ``zf_bufctl_ports``, which drives the same
-case in simulation.
+bufctl_queue proves link 4 for every macro without a bound on time. The
+basecase covers 20 cycles from reset, and the induction covers every later
+state. bufctl_port_wait proves a port wait of 11 cycles in the same way, and
+link 3 with 4 cycles remains open (section 4.1).
 
 6. Simulation
 =============
@@ -754,11 +771,12 @@ deferrals. A reset in mid-traffic is applied. The assumption of a proof is
 an assertion in simulation.
 
 The unit testbench of zf_bufctl binds the queue checks of section 4.3
-(p_queue_wait, p_queue_used, p_queue_held and p_room) into the store it
+(p_queue_wait, p_queue_used, p_queue_order and p_room) into the store it
 drives, with gaps, bursts on one macro and a reset under traffic. The unit
-test ``dv/unit/zf_bufctl_ports`` binds the same checks and p_port_wait into
-zf_bufctl at full rate, and offers flips to one engine on ports 0 to 2 as
-bufctl_port_wait does. The results are listed in the next table.
+test ``dv/unit/zf_bufctl_ports`` binds the same checks and the port
+properties for every macro into zf_bufctl at full rate. For 2,000 cycles
+every port offers a new flip as soon as its last one is taken, to one of ten
+macros that no other port names, so the queues of those macros stay full. The results are listed in the next table.
 
 .. table:: Simulation runs
 
@@ -769,13 +787,12 @@ bufctl_port_wait does. The results are listed in the next table.
    Verilator          Pass        ``make build/test/results/unit.zf_formal_sva.verilator.res``
    Event-driven       Pass        ``make build/test/results/unit.zf_bufctl.sim.res``
    Verilator          Pass        ``make build/test/results/unit.zf_bufctl.verilator.res``
-   Event-driven       Fail        ``make build/test/results/unit.zf_bufctl_ports.sim.res``
-   Verilator          Fail        ``make build/test/results/unit.zf_bufctl_ports.verilator.res``
+   Event-driven       Pass        ``make build/test/results/unit.zf_bufctl_ports.sim.res``
+   Verilator          Pass        ``make build/test/results/unit.zf_bufctl_ports.verilator.res``
    =================  ==========  ===============================================================
 
 Both zf_formal_sva runs pass with the late-half properties of section 2.2
 bound into zf_sched. The scheduler's own concurrent assertions, among them
 ``a_half_bound`` and ``a_late_in_slot``, also run in the zf_sched unit
-testbench and in every top-level test. Both zf_bufctl_ports runs stop at
-p_port_wait of port 2 a few cycles into the burst, and are listed as known
-failures.
+testbench and in every top-level test. Both zf_bufctl_ports runs offer
+8,975 flips and pass p_port_room and p_port_wait on every port.
