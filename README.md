@@ -76,38 +76,43 @@ specification.
 | zf_sched | 154,675 | 94,000 | +80 | +41 |
 | zf_inner | 47,496 | 47,000 | +267 | +2 |
 | zf_outer | 232,821 | 135,000 | +146 | +61 |
-| zf_xupd | 205,167 | 40,000 | +135 | +12 |
-| zf_bufctl | 47,966 | 20,000 | +634 | +484 |
-| zf_rx_out and zf_regs | 7,138 | 7,000 | +367 | +426 |
+| zf_xupd | 216,877 | 40,000 | +130 | +10 |
+| zf_bufctl | 47,914 | 20,000 | +635 | +484 |
+| zf_rx_out and zf_regs | 7,123 | 7,000 | +412 | +450 |
 | zf_tx | 58,237 | 40,000 | +617 | +335 |
-| Sum of units | 836,081 | 445,000 | | |
-| Top level and wrappers | 31,643 | 4,000 | | |
-| zf_top, full size | 848,262 | 450,000 | -72 | +24 |
+| Sum of units | 847,724 | 445,000 | | |
+| Top level and wrappers | 31,419 | 4,000 | | |
+| zf_top, full size | 879,143 | 450,000 | -94 | +7 |
 
 The full-size design is synthesized with every unit kept in place. Its count
 less the sum of the units synthesized alone is given as the top level and
-wrappers. The full-size row and the top-level row are from the run before
-the rework of the zf_xupd power units and before zf_bufctl took one flip
-engine per macro, and the top-level row is taken against the sum of that run
-(810,367). zf_top itself holds 14 cells, and most
-of the difference is zf_outer, which maps to 257,323 cells in place
-(specification 14.2). The full-size design's worst paths with an ideal clock
-lie in zf_inner and zf_xupd, and zf_outer has +83 ps in place.
+wrappers. zf_top itself holds 16 cells, and most of the difference is
+zf_outer, which maps to 257,931 cells in place (specification 14.2). The
+full-size design's worst paths with an ideal clock are in zf_rx_out (-94 ps,
+from a live counter into `o_saturated`, against +412 ps alone) and zf_inner
+(-35 ps, into a look-ahead register of the solver's first stage, against
++267 ps alone). Every other path is at +10 ps or more. The synthesis figure
+with an ideal clock is taken before any repair and trades spare time for
+area against its own layout estimate, so it moves by up to about 300 ps
+between builds of nearly the same RTL. Every figure in this table comes
+from one run of `make synth` on the present RTL.
 
 Storage is 67 single-port macros of 256 by 64 bits, 1,097,728 bits, against
 the limit of 1.1 Mbit.
 
 With the constraints that the layout uses, `make synth` gives zero or
-positive slack with an ideal clock for zf_rx_align (+889 ps), zf_rx_map
-(+296 ps), zf_inner (+267 ps), zf_xupd (+135 ps), zf_bufctl (+634 ps), zf_tx (+617 ps), zf_rx_out
-(+367 ps) and zf_regs (+611 ps).
+positive slack with an ideal clock for every unit alone, and the full-size
+design meets the clock by the layout estimate (+7 ps) but not with an ideal
+clock (-94 ps).
 
 The layout runs unit by unit. Each unit is synthesized alone and taken from
 its netlist through the router under the stock OpenROAD flow, with the same
 flow settings and constraints for every unit, at 425 MHz and at the slow
-(WC) and fast (BC) corners (doc/layout.rst). All ten units were laid out
-from the present RTL, and section 5 of doc/layout.rst gives the commit of
-each. The next table is the one that `make pnr` printed. Cells are the
+(WC) and fast (BC) corners (doc/layout.rst). Section 5 of doc/layout.rst
+gives the commit of each unit's layout. zf_bufctl and zf_xupd were laid out
+before zf_bufctl took one flip engine per macro and the outer flip store of
+zf_xupd grew to 272 positions, and have not been laid out since. The other
+eight units were laid out from their present RTL. The next table is the one that `make pnr` printed. Cells are the
 standard cells of the routed unit without taps and fill. They include the
 buffers that the layout adds for hold, long wires and the reset, so they
 exceed the synthesis counts above. Slack is taken after routing, with
@@ -126,7 +131,7 @@ parasitics extracted from the wires.
 | zf_outer | 285,046 | 0 | 39,462 | +317 | +16 | +1110 | +8 | 0 | 0 | met |
 | zf_xupd | 225,833 | 0 | 29,982 | +515 | +34 | +1166 | +12 | 0 | 0 | met |
 
-Every unit met. The minimum input delays are referred to the clock at one
+Every unit met in the runs of the table. The minimum input delays are referred to the clock at one
 of the unit's own registers, because the neighbouring register hangs on the
 same clock tree (doc/layout.rst, section 3). Referred to the clock port, as
 they were before, they left zf_sched short of hold by 506 ps at the slow
@@ -135,8 +140,8 @@ reaches the registers about 600 ps after the port. zf_regs, zf_rx_map and
 zf_sched have larger cores than the others for the same reason
 (doc/layout.rst, section 2).
 
-The equivalence checker proved the routed netlist of every unit equal to its
-RTL from a reset, with the macros of zf_tx and zf_bufctl compared at their
+The equivalence checker proved the routed netlist of every unit in the
+table equal to the RTL it was laid out from, from a reset, with the macros of zf_tx and zf_bufctl compared at their
 pins (`make build/pnr/<unit>/eq.res`). The longest proofs were those of
 zf_outer (438 s), zf_sched (97 s) and zf_xupd (80 s).
 
@@ -228,13 +233,14 @@ section 6).
 
 ## Known issues
 
-- The cell count is over the limit: 848,262 cells for the full-size design
-  and 816,619 for the units against 450,000 (`make synth`). Only zf_rx_align
+- The cell count is over the limit: 879,143 cells for the full-size design
+  and 847,724 for the units against 450,000 (`make synth`). Only zf_rx_align
   is within its share, and zf_inner is 496 cells over its share of 47,000
-  after its timing rework. The lane rework added about 59,000
-  cells to zf_outer (four solver paths) and about 40,000 to zf_xupd (a second
-  power unit in every group port), which the lane bound needs. The
-  structures that set each miss are these (specification 14):
+  after its timing rework. The lane rework added about 59,000 cells to
+  zf_outer (four solver paths) and about 40,000 to zf_xupd (a second power
+  unit in every group port), which the lane bound needs, and the flip path
+  rework about 19,000 to zf_bufctl and 12,000 to zf_xupd. The structures
+  that set each miss are these (specification 14):
   - zf_sched (154,675 against 94,000): the lane banks of 32,768 syndrome bits
     at about four cells a bit, with the select between the two sub-ports of
     a group port.
@@ -243,35 +249,35 @@ section 6).
   - zf_outer (232,821 against 135,000): four Chien engines of 128 positions
     and the four-path key-equation solver, which the lane bound needs at
     their rates.
-  - zf_xupd (205,167 against 40,000): the flip stores of 320 inner and 128
+  - zf_xupd (216,877 against 40,000): the flip stores of 320 inner and 272
     outer positions, the count rules of four decodes a cycle taken as two
     pairs, the group FIFOs and the 32 power units of two writes a port.
-  - zf_bufctl (47,966 against 20,000): the 52 flip engines, one per macro,
+  - zf_bufctl (47,914 against 20,000): the 52 flip engines, one per macro,
     the stream path and the write path of each of the 52 single-port macros
     without a write mask.
   - zf_tx (58,237 against 40,000): the inner encoder states, whose bits
     change on every payload word.
-  - The top level and wrappers (31,643 against 4,000): zf_outer maps to
-    about 24,500 more cells in the full-size run than alone, because
+  - The top level and wrappers (31,419 against 4,000): zf_outer maps to
+    about 25,000 more cells in the full-size run than alone, because
     synthesis builds the XOR terms of its Chien engines and solver from
     two-input cells whenever the unit is kept as a module of its own (zf_outer
     microarchitecture, section 11.4).
-- Timing in `make synth` misses with an ideal clock in the full-size design.
-  The full-size row of the table shows -72 ps (+24 ps by the layout
-  estimate), with its worst paths in zf_inner (-72 ps, from the stage 1
-  denominator into the stage 2 degree register of a root stage) and in
-  zf_xupd. A later full-size run, after the rework of the head stage and the
-  flip path of zf_xupd, gave 848,384 cells and -189 ps (+16 ps by the layout
-  estimate). In that run zf_xupd shows -44 to -12 ps on seven endpoints, from
-  the crossing powers of the inner front through the head-copy pick and the
-  cube into the b^12 registers of outer-bank power units (zf_xupd
-  microarchitecture, section 6.3), zf_rx_out -189 ps into `o_saturated` and
-  zf_inner -13 ps. zf_xupd and zf_inner meet the clock alone (+135 ps and
-  +11 ps). Every other unit is at zero or positive slack.
+- The full-size design misses the clock with an ideal clock in `make synth`:
+  -94 ps in zf_rx_out (a live counter into `o_saturated`) and -35 ps in
+  zf_inner, where both units alone have +412 ps and +267 ps. It meets the
+  clock by the synthesis layout estimate (+7 ps). Two attempts closed every
+  unit alone and took the full size from -238 ps to -72 ps at best; the
+  figure then moved with unrelated changes, because synthesis trades the
+  spare time of each build for area. The full size is not laid out.
 - Each unit is laid out against its own clock tree. Setup and hold across
   unit boundaries are budgeted by the port delays and not checked at the top
   level, and the maximum port delays take no account of the insertion delay
-  (doc/layout.rst, section 6).
+  (doc/layout.rst, section 6). The minimum input delays are referred to the
+  first register that the timer lists, and the skew between leaves (up to
+  28 ps in zf_sched) is covered only by the hold uncertainty of 20 ps.
+- zf_bufctl and zf_xupd were laid out and proved equal to their RTL before
+  the flip path rework (one engine per macro, outer flip store of 272
+  positions), and not since.
 - The flip stores of zf_xupd have no proved bound. With one engine per
   macro the engines keep up with every stream within the count rules, but a
   bank of a store offers its flips in decode order. A cycle model of the
@@ -279,10 +285,14 @@ section 6).
   137 of 272 outer positions and a last landing at B+162, against the first
   read at B+206, over its patterns and not as a bound (specification 9.2 and
   9.3). The closed-form deadline (B+195) covers the engine queues only. The
-  deadline and the store sizes of the RTL therefore rest on
-  `a_no_pending_at_read` and `a_no_overwrite` in simulation, and the proofs
-  that no flip is pending at a block's first read and that no store
-  overflows are not built.
+  proofs cover the store given a bank head service of 6 (inner) and 4
+  (outer) cycles, and the ports and queues of zf_bufctl with a port wait of
+  11 cycles, so the links from a bank head to its port and from a port wait
+  of 11 cycles to the store are not proved (doc/formal.rst, section 4). The
+  deadline and the store sizes therefore rest on `a_no_pending_at_read` and
+  `a_no_overwrite` in simulation. Neither fires in any scenario, the thirteen
+  flip path scenarios that load one engine's macros, cluster the flips by
+  macro or share the ports between the stores included.
 - Both worst-case halves of a lane take 266 of the lane's 272 cycles, 6 to
   spare against the 8 that the target of 264 would leave (specification
   8.3). The group budgets stay at 16 and 12.
@@ -306,7 +316,11 @@ section 6).
   210,000 to 320,000 cells of split test pipelines. With group budgets of
   64 the inner cap of 160 defers about 60 decodes a block.
 - The scenario `flip_engine_tail` fails its case check (see above).
-- The scenario `flip_tail_read_first` fails its case check (see above).
+- The scenarios `flip_tail_read_first`, `flip_cluster_inner`,
+  `flip_cluster_both`, `flip_port_share` and `flip_port_share_gaps` fail
+  their own load checks: in some halves the model puts fewer flips on the
+  loaded macros than the scenario aims at. Every output word matches the
+  model and no assertion of the design fires (dv/tests/known_failures.txt).
 - The corrected-bit counters count payload bits only, and count a bit that is
   flipped twice (a miscorrection restored by a later decode) two times. An
   exact count needs a second bit plane of about 0.8 Mbit that the storage
