@@ -319,19 +319,19 @@ zf_bufctl may change.
      - Four-error inner decodes on every engine while the flip queues are
        full leave more flips in flight than the flip storage holds, so a
        flip is lost or a store overflows.
-     - Open in the RTL. The specification holds off the producers at
-       acceptance, with the pipelines behind it on stage enables (9.2).
-       zf_outer has its decode hold, but zf_inner and the inner issue do
-       not, so zf_xupd keeps its flip stores of 320 inner and 128 outer
-       positions, and a flip that is not taken is held by its requester
-       until it is. Listed.
+     - Open in proof. No producer is held. zf_bufctl has one flip engine
+       per macro, so a port's flip is taken whenever its macro's queue has
+       room, and zf_xupd's flip stores hold two inner halves (320
+       positions) and one outer half (272). The store bound is not proved
+       (specification 9.2). Listed.
      - ``flip_queue_hold``, which passes in both simulators.
        ``flip_engine_flood``, ``flip_engine_gaps`` and
-       ``stress_flip_engine``, which load the seven macros of one engine
-       from both lanes in every half, fail in both simulators when
-       ``a_no_overwrite`` of the inner flip store fires, once two loaded
-       blocks decode in the two lanes (known failures).
-       ``flip_inner_store_short`` is the shortest such stream found
+       ``stress_flip_engine``, which load the seven macros of one set
+       m mod 8 = e from both lanes in every half, overflowed the inner flip
+       store with the eight shared engines and pass in both simulators with
+       one engine per macro, as does ``flip_inner_store_short``, the
+       shortest such stream found. The flip store proofs of doc/formal.rst
+       section 4
    * - R19
      - Medium
      - With skip-unchanged, a retiring block's last Chien decodes set
@@ -533,16 +533,20 @@ are the exception and are listed as known failures.
        no legal stream stalls a decoder. The narrow flip buffer per engine
        was sized from the class and round budgets at 205 to 231 entries with
        up to 24 pushes a cycle, about 284,000 cells (specification 9.2), so
-       the flip stores of zf_xupd stay in its place. Their bound is not
-       proved, which is listed as a known issue. zf_outer's decode hold
+       the flip stores of zf_xupd stay in its place, with one flip engine
+       per macro in zf_bufctl. Their bound is not proved, which is listed
+       as a known issue. zf_outer's decode hold
        stays tied low, with an assertion that it is never raised.
      - ``flip_round_macro``: every inner half accepts one issue group of
        round 6 and one of round 7 with 8 flips each on one macro
        (codewords 248 to 251 in inner half 5), and every outer half two
        decodes of its last Chien round with 8 flips on that macro.
        ``flip_engine_flood`` and ``flip_engine_gaps`` load all seven
-       macros of one engine in every half of both lanes, and the inner
-       flip store overflows (known failures).
+       macros of one set in every half of both lanes, and
+       ``flip_cluster_inner`` and ``flip_cluster_both`` order the flips
+       macro by macro. All pass bit exact with every assertion silent; the
+       two cluster scenarios miss their own load checks in some halves
+       (known failures).
    * - R22
      - High
      - Group FIFOs of four entries serialize the ports. Codewords 224 to 255
@@ -576,9 +580,12 @@ are the exception and are listed as known failures.
        block's first read is not built. ``flip_tail_read_first`` puts the
        last half's flips for block words 0 to 10 behind closed-form flips
        on their engine, with the other lane's inner half on the same
-       engine, and the outer flip store overflows before the first read
-       (known failure). ``flip_outer_store_short`` is the shortest such
-       stream found.
+       engine. With the eight shared engines the outer flip store overflowed
+       before the first read. With one engine per macro and the outer store
+       of 272 positions every output word matches the model and
+       ``a_no_pending_at_read`` is silent, and the scenario misses only its
+       own load check (known failure). ``flip_outer_store_short``, the
+       shortest overflowing stream found before, passes.
    * - R24
      - Medium
      - Smaller groups and per-group readiness shorten no worst-case drain,
