@@ -741,11 +741,12 @@ sets their limit of 1,800 s.
                                        TAKE 6
    xupd_store_inner_fill  smtbmc       As xupd_store_inner             Cover, 50 cycles  Pass,       127 s
                           yices                                                          step 47
-   xupd_store_outer       abc bmc3     Outer front end, 2 banks of 16  Bounded, 150      Pass        81 s
+   xupd_store_outer       abc bmc3     Outer front end, 2 banks of 136 Bounded, 150      Pass        109 s
                                        rows, full time scale, TAKE 4   cycles
-   xupd_store_outer_step  abc bmc3     As xupd_store_outer, one slot   Slot step, 138    Pass        432 s
+   xupd_store_outer_step  abc bmc3     As xupd_store_outer, one slot   Slot step, 138    Time-out    600 s
                                        from a boundary with up to 8    cycles
-                                       rows owed a bank
+                                       rows owed a bank, frame 136
+                                       reached; limit now 1,500 s
    bufctl_queue           smtbmc       Full size, full rate, engine    k-induction,      Pass        4 s
                           yices        of macro 0 kept                 depth 20
    bufctl_port_wait       smtbmc       As bufctl_queue, ports to       k-induction,      Pass        6 s

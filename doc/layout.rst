@@ -128,23 +128,26 @@ equal to its RTL by ``make build/pnr/<unit>/eq.res``. The next table gives
 the results, with the commit whose RTL and constraints each layout came
 from. Slack is given in ps, and the proof time is the equivalence checker's
 own wall time. Every unit has all nets routed and no DRC violation. The RTL
-and constraints of the units laid out at bc33574 are unchanged at b705e22.
+and constraints of the units laid out at bc33574 and b705e22 are unchanged
+at b2110fb, where zf_bufctl, zf_xupd and zf_rx_out were laid out again
+after the flip path rework (one flip engine per macro, outer flip store of
+272 positions, correction events of 7 bits).
 
 .. table:: Layout results
 
    ===========  =======  =======  ==========  ========  =======  ========  =======  =========
    Unit         Commit   Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  Proof (s)
    ===========  =======  =======  ==========  ========  =======  ========  =======  =========
-   zf_rx_out    bc33574  9,681    1,232       +486      +44      +1431     +19      2
+   zf_rx_out    b2110fb  9,674    1,231       +615      +46      +1320     +21      1
    zf_regs      bc33574  1,223    131         +700      +39      +921      +21      1
    zf_rx_align  bc33574  19,617   2,842       +1150     +40      +1503     +18      9
    zf_inner     b705e22  51,805   6,670       +707      +41      +1412     +19      8
    zf_tx        bc33574  66,485   11,497      +1061     +19      +1421     +8       15
    zf_rx_map    bc33574  106,569  15,944      +484      +21      +1127     +18      27
-   zf_bufctl    bc33574  38,444   5,258       +428      +19      +784      +16      10
+   zf_bufctl    b2110fb  58,194   7,965       +512      +14      +856      +15      11
    zf_sched     bc33574  252,473  35,051      +227      +45      +867      +15      97
    zf_outer     bc33574  285,046  39,462      +317      +16      +1110     +8       438
-   zf_xupd      b705e22  225,833  29,982      +515      +34      +1166     +12      80
+   zf_xupd      b2110fb  239,077  31,758      +548      +22      +1191     +18      108
    ===========  =======  =======  ==========  ========  =======  ========  =======  =========
 
 6. Limits

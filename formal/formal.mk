@@ -20,6 +20,11 @@ FORMAL_TIMEOUT_sched_window          ?= 1800
 FORMAL_TIMEOUT_sched_window_full     ?= 1800
 FORMAL_TIMEOUT_sched_outer_contract  ?= 1800
 
+# The outer store holds a whole outer half since the flip path rework, 136
+# rows a bank in the two-bank copy, and the slot step took 600 s to reach
+# frame 136 of 138 with three other proofs running.
+FORMAL_TIMEOUT_xupd_store_outer_step ?= 1500
+
 # $(call formal_record_limit,PROOF): the limit of a proof's result in make ci,
 # a minute over the proof's own, so that the proof's limit decides and a
 # record never cuts a proof that is still within it.
@@ -47,7 +52,7 @@ FORMAL_STORE_INNER_SET := --set FLIP_PORTS=2 --set INNER_CAP=10 --set INNER_ENGI
                           --set RX_MACROS=1 --set UPD_GROUPS=1
 FORMAL_STORE_OUTER_SET := --set FLIP_PORTS=2 --set RX_MACROS=1 --set UPD_GROUPS=1
 FORMAL_STORE_RTL       := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_gf_pow_pkg.sv rtl/zf_xupd_map.sv \
-                          rtl/zf_xupd_front.sv
+                          rtl/zf_xupd_alpha.sv rtl/zf_xupd_front.sv
 
 # Reduced scheduler sizes: 4 inner and 4 outer codewords in one update group,
 # one read of each, an inner latency of 1 and a 10-word slot, which leaves the

@@ -109,10 +109,8 @@ The layout runs unit by unit. Each unit is synthesized alone and taken from
 its netlist through the router under the stock OpenROAD flow, with the same
 flow settings and constraints for every unit, at 425 MHz and at the slow
 (WC) and fast (BC) corners (doc/layout.rst). Section 5 of doc/layout.rst
-gives the commit of each unit's layout. zf_bufctl and zf_xupd were laid out
-before zf_bufctl took one flip engine per macro and the outer flip store of
-zf_xupd grew to 272 positions, and have not been laid out since. The other
-eight units were laid out from their present RTL. The next table is the one that `make pnr` printed. Cells are the
+gives the commit of each unit's layout. All ten units were laid out from
+their present RTL. The next table is the one that `make pnr` printed. Cells are the
 standard cells of the routed unit without taps and fill. They include the
 buffers that the layout adds for hold, long wires and the reset, so they
 exceed the synthesis counts above. Slack is taken after routing, with
@@ -120,16 +118,16 @@ parasitics extracted from the wires.
 
 | Unit | Cells | Macros | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
-| zf_rx_out | 9,681 | 0 | 1,232 | +486 | +44 | +1431 | +19 | 0 | 0 | met |
+| zf_rx_out | 9,674 | 0 | 1,231 | +615 | +46 | +1320 | +21 | 0 | 0 | met |
 | zf_regs | 1,223 | 0 | 131 | +700 | +39 | +921 | +21 | 0 | 0 | met |
 | zf_rx_align | 19,617 | 0 | 2,842 | +1150 | +40 | +1503 | +18 | 0 | 0 | met |
 | zf_inner | 51,805 | 0 | 6,670 | +707 | +41 | +1412 | +19 | 0 | 0 | met |
 | zf_tx | 66,485 | 15 | 11,497 | +1061 | +19 | +1421 | +8 | 0 | 0 | met |
 | zf_rx_map | 106,569 | 0 | 15,944 | +484 | +21 | +1127 | +18 | 0 | 0 | met |
-| zf_bufctl | 38,444 | 52 | 5,258 | +428 | +19 | +784 | +16 | 0 | 0 | met |
+| zf_bufctl | 58,194 | 52 | 7,965 | +512 | +14 | +856 | +15 | 0 | 0 | met |
 | zf_sched | 252,473 | 0 | 35,051 | +227 | +45 | +867 | +15 | 0 | 0 | met |
 | zf_outer | 285,046 | 0 | 39,462 | +317 | +16 | +1110 | +8 | 0 | 0 | met |
-| zf_xupd | 225,833 | 0 | 29,982 | +515 | +34 | +1166 | +12 | 0 | 0 | met |
+| zf_xupd | 239,077 | 0 | 31,758 | +548 | +22 | +1191 | +18 | 0 | 0 | met |
 
 Every unit met in the runs of the table. The minimum input delays are referred to the clock at one
 of the unit's own registers, because the neighbouring register hangs on the
@@ -143,7 +141,7 @@ zf_sched have larger cores than the others for the same reason
 The equivalence checker proved the routed netlist of every unit in the
 table equal to the RTL it was laid out from, from a reset, with the macros of zf_tx and zf_bufctl compared at their
 pins (`make build/pnr/<unit>/eq.res`). The longest proofs were those of
-zf_outer (438 s), zf_sched (97 s) and zf_xupd (80 s).
+zf_outer (438 s), zf_xupd (108 s) and zf_sched (97 s).
 
 The operating point is a raw bit error rate of 3.83 x 10^-3 (specification
 7.6). The next table gives the residual payload bit errors of the model with
@@ -275,9 +273,6 @@ section 6).
   (doc/layout.rst, section 6). The minimum input delays are referred to the
   first register that the timer lists, and the skew between leaves (up to
   28 ps in zf_sched) is covered only by the hold uncertainty of 20 ps.
-- zf_bufctl and zf_xupd were laid out and proved equal to their RTL before
-  the flip path rework (one engine per macro, outer flip store of 272
-  positions), and not since.
 - The flip stores of zf_xupd have no proved bound. With one engine per
   macro the engines keep up with every stream within the count rules, but a
   bank of a store offers its flips in decode order. A cycle model of the
