@@ -745,8 +745,8 @@ sets their limit of 1,800 s.
                                        rows, full time scale, TAKE 4   cycles
    xupd_store_outer_step  abc bmc3     As xupd_store_outer, one slot   Slot step, 138    Time-out    600 s
                                        from a boundary with up to 8    cycles
-                                       rows owed a bank, frame 136
-                                       reached; limit now 1,500 s
+                                       rows owed a bank, frame 137
+                                       open after 1,500 s
    bufctl_queue           smtbmc       Full size, full rate, engine    k-induction,      Pass        4 s
                           yices        of macro 0 kept                 depth 20
    bufctl_port_wait       smtbmc       As bufctl_queue, ports to       k-induction,      Pass        6 s

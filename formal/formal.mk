@@ -20,11 +20,6 @@ FORMAL_TIMEOUT_sched_window          ?= 1800
 FORMAL_TIMEOUT_sched_window_full     ?= 1800
 FORMAL_TIMEOUT_sched_outer_contract  ?= 1800
 
-# The outer store holds a whole outer half since the flip path rework, 136
-# rows a bank in the two-bank copy, and the slot step took 600 s to reach
-# frame 136 of 138 with three other proofs running.
-FORMAL_TIMEOUT_xupd_store_outer_step ?= 1500
-
 # $(call formal_record_limit,PROOF): the limit of a proof's result in make ci,
 # a minute over the proof's own, so that the proof's limit decides and a
 # record never cuts a proof that is still within it.

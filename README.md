@@ -291,6 +291,10 @@ section 6).
 - Both worst-case halves of a lane take 266 of the lane's 272 cycles, 6 to
   spare against the 8 that the target of 264 would leave (specification
   8.3). The group budgets stay at 16 and 12.
+- The slot step of the outer flip store proof (`xupd_store_outer_step`) is
+  undecided since the outer store holds a whole outer half: frame 137 of 138
+  was still open after 1,500 s, and it is listed as a known failure. The
+  check of the same copy from reset to 150 cycles passes.
 - The whole-unit update proofs see no increment with the group ports in
   place: the first comes in frame 10, and the whole unit to 10 frames was
   not decided in 1,500 s. The increment bound rests on the crossings handed
