@@ -172,7 +172,7 @@ so the receive delay of 26 rows meets that target.
 ## Verification status
 
 `make ci` runs lint, synthesis lint, the model tests, the galois cross-check,
-every unit testbench and 64 top-level scenarios in both simulators, the
+every unit testbench and 70 top-level scenarios in both simulators, the
 proofs, the mutants of the joined units, the equivalence proof of mutant m47,
 the x-start check of the netlist and the coverage report. Every
 top-level scenario starts from a random state of every flop and RAM model,
@@ -181,9 +181,10 @@ transfer and mid-transmit block with an access in the first cycle after it
 (doc/verification.rst). Tests that fail for a known cause are listed in
 `dv/tests/known_failures.txt` and reported as XFAIL.
 
-Every top-level scenario but `flip_engine_tail` and `flip_tail_read_first`
-passes in both simulators, bit exact against the model on every output word
-and counter (`make test`).
+Every top-level scenario passes in both simulators, bit exact against the
+model on every output word and counter (`make test`), but for the five
+listed below whose own load checks fail while their output matches the model
+and `flip_engine_tail`.
 That includes the directed full-rate scenarios of the review findings
 (doc/design_review.rst): both worst-case halves of a lane in every
 iteration, eight flips a round on one macro in every half, group bursts in
@@ -205,6 +206,11 @@ and with one engine per macro `flip_engine_flood`, `flip_engine_gaps`,
 `flip_engine_relock` pass. `flip_tail_read_first` is bit exact with every
 assertion silent, but its check that each even block's last inner half puts
 85 or more flips on the loaded macros fails (the model gives 68 to 76).
+`flip_cluster_inner` and `flip_cluster_both` put the flips of a half on one
+macro after another, and `flip_port_share`, `flip_port_share_gaps` and
+`flip_share_short` load the ports of both stores from one outer half. All
+are bit exact with every assertion silent, and the first four miss their own
+load checks in some halves (known failures).
 Over the passing Verilator runs of `make test`, `make coverage` reports 98.4%
 of lines and 97.2% of branches of the RTL, every unit at 90% or more, and 88
 of 88 cover bins.
@@ -216,13 +222,19 @@ cover that reaches its settled state, its updates from free inputs to 9
 frames and, with the group ports cut, to 10, the scheduler window unbounded
 at reduced sizes and to 140 cycles at full size, and the lane chain at full
 cycle counts unbounded, by induction with invariants that also run in
-simulation (doc/formal.rst). No proof is listed as a known failure. The mutant table holds 44 rows, all of joined units. In the last `make
-ci` 43 were killed, and m47 is proved equivalent by the equivalence checker
-(`make build/proof/mutant.m47.res`).
+simulation. The flip path proofs show that a flip store never overwrites
+under a stated bank head service (inner unbounded at reduced size, outer
+from reset to 150 cycles) and bound the queue wait and port wait of the
+per-macro flip engines unbounded. The outer store's slot step is undecided
+and listed as a known failure (doc/formal.rst). The mutant table holds 41
+rows, all of joined units. In the last `make ci` 40 were killed, and m47 is
+proved equivalent by the equivalence checker (`make
+build/proof/mutant.m47.res`).
 
 The full-size netlist of `make synth` runs scenario `awgn` from x in every
 flop and macro word, bit exact against the model (`make gate`, outside CI,
-PASS).
+PASS on the netlist after the zf_inner timing rework and before the flip path
+rework, not run since).
 
 The x-start check runs the netlist from x through `apb_first_cycle` with
 status reads under traffic, and every control output is known from the first
