@@ -1628,19 +1628,24 @@ class EngineLoad:
                 counts = [(t, 2) for t in self.slot0]
             for target, count in counts:
                 for _ in range(count):
-                    bits = OUTER_BITS[outer]
-                    bits = bits[on_pins[bits] & (MAP["class"][bits] == target)
-                                & ~self.load.used[bits]]
-                    if len(bits) == 0:
-                        raise NoRoom(f"engine load: outer codeword {outer} lacks pinned bits "
-                                     f"of class {target}")
-                    use = group_use[MAP["inner"][bits] // 32]
-                    choice = int(self.rng.choice(bits[use == use.min()]))
-                    self.load.used[choice] = True
-                    group_use[MAP["inner"][choice] // 32] += 1
+                    self.take_outer_bit(outer, on_pins & (MAP["class"] == target), group_use,
+                                        f"engine load: outer codeword {outer} lacks pinned bits "
+                                        f"of class {target}")
             if group_use.max() > GROUP_BUDGET_OUT:
                 raise NoRoom(f"engine load: Chien loads put {group_use.max()} crossings "
                              "on an inner group")
+
+    def take_outer_bit(self, outer, allowed, group_use, missing):
+        """Marks a free bit of outer codeword outer that allowed admits, on
+        an inner group with the fewest crossings so far."""
+        bits = OUTER_BITS[outer]
+        bits = bits[allowed[bits] & ~self.load.used[bits]]
+        if len(bits) == 0:
+            raise NoRoom(missing)
+        use = group_use[MAP["inner"][bits] // 32]
+        choice = int(self.rng.choice(bits[use == use.min()]))
+        self.load.used[choice] = True
+        group_use[MAP["inner"][choice] // 32] += 1
 
     def write(self, pattern):
         self.load.secure_pins()
@@ -1713,14 +1718,8 @@ class ReadFirstLoad(EngineLoad):
 
         def put(outer, where, count):
             for _ in range(count):
-                bits = OUTER_BITS[outer]
-                bits = bits[where[bits] & on_pins[bits] & ~self.load.used[bits]]
-                if len(bits) == 0:
-                    raise NoRoom(f"read-first load: outer codeword {outer} lacks bits")
-                use = group_use[MAP["inner"][bits] // 32]
-                choice = int(self.rng.choice(bits[use == use.min()]))
-                self.load.used[choice] = True
-                group_use[MAP["inner"][choice] // 32] += 1
+                self.take_outer_bit(outer, where & on_pins, group_use,
+                                    f"read-first load: outer codeword {outer} lacks bits")
 
         # Closed-form decodes first, three flips each on the engine's other
         # classes, READ_FIRST_FLOOD a class
@@ -1868,15 +1867,9 @@ class ClusterLoad(EngineLoad):
             slot, count = CLUSTER_CHIEN[index % len(CLUSTER_CHIEN)]
             target = self.slot0[slot]
             for _ in range(count):
-                bits = OUTER_BITS[outer]
-                bits = bits[on_pins[bits] & (MAP["class"][bits] == target) & ~self.load.used[bits]]
-                if len(bits) == 0:
-                    raise NoRoom(f"cluster load: outer codeword {outer} lacks pinned bits "
-                                 f"of class {target}")
-                use = group_use[MAP["inner"][bits] // 32]
-                choice = int(self.rng.choice(bits[use == use.min()]))
-                self.load.used[choice] = True
-                group_use[MAP["inner"][choice] // 32] += 1
+                self.take_outer_bit(outer, on_pins & (MAP["class"] == target), group_use,
+                                    f"cluster load: outer codeword {outer} lacks pinned bits "
+                                    f"of class {target}")
             if group_use.max() > GROUP_BUDGET_OUT:
                 raise NoRoom(f"cluster load: Chien loads put {group_use.max()} crossings "
                              "on an inner group")
