@@ -1794,12 +1794,7 @@ module tb_zf_top;
         blocks         = 12;
         void'($value$plusargs("blocks=%d", blocks));
       end
-      "flip_share_short": begin
-        engine_loads   = 1'b1;
-        block_settings = 1'b1;
-        blocks         = 2;
-      end
-      "flip_outer_store_short": begin
+      "flip_share_short", "flip_outer_store_short": begin
         engine_loads   = 1'b1;
         block_settings = 1'b1;
         blocks         = 2;
