@@ -222,13 +222,30 @@ package zf_pkg;
     out_syn_t inc;
   } out_inc_t;
 
+  // Block tags. A block takes the next tag of its lane when its first half
+  // starts, so the blocks in flight and in the store never share one.
+  localparam int BLK_TAGS      = 4;
+  localparam int FLIP_ACCEPT_W = 5;                       // flips accepted per tag and cycle
+
+  typedef logic [1:0] blk_tag_t;                          // {lane, block parity in the lane}
+
   // Single-bit correction of the receive store
   typedef struct packed {
+    blk_tag_t   tag;                                      // block of the flip
     macro_t     macro;
     macro_row_t row;
     piece_bit_t bit_index;
     logic       payload;                                  // counted by the correction counters
   } flip_req_t;
+
+  // Internal error events, one cycle each. Bit order is that of the
+  // INT_ERROR register.
+  typedef struct packed {
+    logic flip_late;                                      // flip pending at its block's first read
+    logic queue_full;                                     // push into a full flip engine queue
+    logic group_full;                                     // push into a full group FIFO
+    logic store_full;                                     // write into a full flip store bank
+  } int_err_t;
 
   // ==========================================================================
   // Counter events, summed by zf_rx_out every cycle
