@@ -88,15 +88,28 @@ Bits that are not listed read as zero and ignore writes.
    =======  ==========  ======  ===========  ================================================
    Address  Name        Access  Reset        Fields
    =======  ==========  ======  ===========  ================================================
-   0x000    ID          RO      0x5A460100   Block identifier and version
+   0x000    ID          RO      0x5A460100   See table ID fields
    0x004    CTRL        RW      0x0000007D   See table CTRL fields
    0x008    LOF_TIME    RW      0x00000A09   [15:0] OOF time to LOF, in frame periods
    0x00C    STATUS      RO      0x00000002   See table STATUS fields
    0x010    IRQ_STATUS  W1C     0x00000000   Interrupt causes, see table IRQ fields
    0x014    IRQ_ENABLE  RW      0x00000000   Enable per cause, same bits
    0x018    SNAPSHOT    WO      n/a          [0] write 1 to take a counter snapshot
+   0x01C    INT_ERROR   W1C     0x00000000   Internal error causes, see table INT_ERROR fields
    0x100    COUNTER     RO      0x00000000   16 counter snapshots, at 0x100 + 4i
    =======  ==========  ======  ===========  ================================================
+
+The identifier fields are listed in the next table.
+
+.. table:: ID fields
+
+   ======  =======  ======  =========================================
+   Bits    Name     Value   Description
+   ======  =======  ======  =========================================
+   31:16   BLOCK    0x5A46  Block identifier
+   15:8    MAJOR    1       Major version
+   7:0     MINOR    0       Minor version
+   ======  =======  ======  =========================================
 
 The control fields are listed in the next table.
 
@@ -142,7 +155,29 @@ cause is set, one cycle after the cause.
    3     TX_SOF_ERR       A client start of frame disagreed with the frame counter
    4     UNCORRECTABLE    A block stopped with uncorrectable codewords
    5     SATURATED        A live counter reached its maximum
+   6     INTERNAL_ERROR   A cause of INT_ERROR was set
    ====  ===============  ==========================================================
+
+INT_ERROR reports events inside the decoder that the design is built never
+to meet in any input stream (specification, section on internal errors). A
+cause is set by its event and cleared by writing one to its bit, and an event
+in the cycle of a clear leaves the bit set. Any event also sets the interrupt
+cause INTERNAL_ERROR. After an event the output data of the block concerned
+may differ from the model, the corrected-bit counters may not equal the
+Hamming distance for that block, and decoding goes on with the next block.
+Nothing stops or stalls. The causes are listed in the next table.
+
+.. table:: INT_ERROR fields
+
+   ====  ===========  =================================================================
+   Bit   Name         Event
+   ====  ===========  =================================================================
+   0     STORE_FULL   A flip was written into a full bank of a flip store of zf_xupd
+   1     GROUP_FULL   A crossing was pushed into a full group FIFO of zf_xupd
+   2     QUEUE_FULL   A flip was pushed into a full flip engine queue of zf_bufctl
+   3     FLIP_LATE    The first word of a block was read for output while a flip of
+                      that block was still pending
+   ====  ===========  =================================================================
 
 The counters are listed in the next table. Each is 32 bits wide, counts up and
 saturates. A write of one to SNAPSHOT bit 0 copies every live counter into its

@@ -34,8 +34,9 @@ module zf_regs
   input logic i_lof_evt,
   input logic i_relock_evt,
   input logic i_tx_sof_err_evt,
-  input logic i_uncorr_evt,
-  input logic i_saturated_evt,
+  input logic     i_uncorr_evt,
+  input logic     i_saturated_evt,
+  input int_err_t i_int_err,
 
   output logic                     o_snapshot,
   input  logic [CNT_NUM-1:0][31:0] i_counters,
@@ -55,11 +56,13 @@ module zf_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h010;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h014;
   localparam logic [APB_ADDR_W-1:0] ADDR_SNAPSHOT   = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_INT_ERROR  = 12'h01C;
   localparam logic [APB_ADDR_W-1:0] ADDR_COUNTER    = 12'h100;
 
   localparam logic [31:0] ID_VALUE           = 32'h5A46_0100;
   localparam logic [15:0] LOF_TIME_RESET     = 16'd2569;
-  localparam int          IRQ_BITS           = 6;
+  localparam int          IRQ_BITS           = 7;
+  localparam int          INT_ERROR_BITS     = $bits(int_err_t);
   localparam int          COUNTER_INDEX_W    = $clog2(CNT_NUM);
 
   localparam int IRQ_OOF         = 0;
@@ -68,6 +71,7 @@ module zf_regs
   localparam int IRQ_TX_SOF_ERR  = 3;
   localparam int IRQ_UNCORR      = 4;
   localparam int IRQ_SATURATED   = 5;
+  localparam int IRQ_INT_ERROR   = 6;
   // verilog_format: on
 
   // ==========================================================================
@@ -93,7 +97,7 @@ module zf_regs
         addr_readable = 1'b1;
         addr_writable = 1'b0;
       end
-      ADDR_CTRL, ADDR_LOF_TIME, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE: begin
+      ADDR_CTRL, ADDR_LOF_TIME, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_INT_ERROR: begin
         addr_readable = 1'b1;
         addr_writable = 1'b1;
       end
@@ -177,6 +181,7 @@ module zf_regs
     irq_events[IRQ_TX_SOF_ERR] = i_tx_sof_err_evt;
     irq_events[IRQ_UNCORR]     = i_uncorr_evt;
     irq_events[IRQ_SATURATED]  = i_saturated_evt;
+    irq_events[IRQ_INT_ERROR]  = i_int_err != '0;
   end
   assign irq_clear      = (write_ok && i_paddr == ADDR_IRQ_STATUS) ? i_pwdata[IRQ_BITS-1:0] : '0;
 
@@ -196,6 +201,24 @@ module zf_regs
   end
 
   assign o_irq      = irq_r;
+
+  // ==========================================================================
+  // Internal errors
+  // ==========================================================================
+
+  logic [INT_ERROR_BITS-1:0] int_error_r;
+  logic [INT_ERROR_BITS-1:0] int_error_clear;
+
+  assign int_error_clear = (write_ok && i_paddr == ADDR_INT_ERROR) ? i_pwdata[INT_ERROR_BITS-1:0] : '0;
+
+  // An event in the cycle of a clear stays set, as for the interrupt causes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      int_error_r <= '0;
+    end else begin
+      int_error_r <= (int_error_r & ~int_error_clear) | i_int_err;
+    end
+  end
 
   // ==========================================================================
   // Snapshot request
@@ -223,6 +246,7 @@ module zf_regs
       ADDR_STATUS: read_value = {27'd0, i_tx_locked, i_mfas_lock, i_lof, i_oof, i_in_frame};
       ADDR_IRQ_STATUS: read_value = {{(32 - IRQ_BITS) {1'b0}}, irq_status_r};
       ADDR_IRQ_ENABLE: read_value = {{(32 - IRQ_BITS) {1'b0}}, irq_enable_r};
+      ADDR_INT_ERROR: read_value = {{(32 - INT_ERROR_BITS) {1'b0}}, int_error_r};
       default: read_value = addr_counter ? i_counters[counter_index] : '0;
     endcase
   end
@@ -266,6 +290,31 @@ module zf_regs
   ) |-> o_irq == $past(
     |(irq_status_nxt & irq_enable_r)
   ));
+
+  // A cause is held until cleared, and only an event sets it
+  a_int_error_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+    i_rst_n
+  ) |-> ((($past(
+    int_error_r
+  ) & ~$past(
+    int_error_clear
+  )) | $past(
+    i_int_err
+  )) & ~int_error_r) == '0);
+
+  a_int_error_set_by_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+    i_rst_n
+  ) |-> (int_error_r & ~($past(
+    int_error_r
+  ) | $past(
+    i_int_err
+  ))) == '0);
+
+  a_int_error_irq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_int_err != '0) |=> irq_status_r[IRQ_INT_ERROR]);
 
   a_iterations_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

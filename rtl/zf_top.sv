@@ -60,6 +60,7 @@ module zf_top
   logic                         tx_locked;
   logic                         tx_sof_err_evt;
   logic                         uncorr_evt;
+  int_err_t                     int_err;
 
   zf_regs u_regs (
     .i_clk           (i_clk),
@@ -88,6 +89,7 @@ module zf_top
     .i_tx_sof_err_evt(tx_sof_err_evt),
     .i_uncorr_evt    (uncorr_evt),
     .i_saturated_evt (saturated_evt),
+    .i_int_err       (int_err),
     .o_snapshot      (snapshot),
     .i_counters      (counters),
     .o_irq           (o_irq)
@@ -369,6 +371,12 @@ module zf_top
   );
 
   assign uncorr_evt = (uncorr_inner != '0) || (uncorr_outer != '0);
+
+  // ==========================================================================
+  // Internal errors
+  // ==========================================================================
+
+  assign int_err = '0;
 
   // ==========================================================================
   // Receive output and counters

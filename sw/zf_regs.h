@@ -17,9 +17,13 @@
 #define ZF_IRQ_STATUS           0x010u
 #define ZF_IRQ_ENABLE           0x014u
 #define ZF_SNAPSHOT             0x018u
+#define ZF_INT_ERROR            0x01Cu
 #define ZF_COUNTER(index)       (0x100u + 4u * (unsigned)(index))
 
 #define ZF_ID_VALUE             0x5A460100u
+#define ZF_ID_BLOCK_SHIFT       16u
+#define ZF_ID_MAJOR_SHIFT       8u
+#define ZF_ID_MINOR_SHIFT       0u
 
 /* ==========================================================================
  * CTRL
@@ -53,6 +57,16 @@
 #define ZF_IRQ_TX_SOF_ERR       (1u << 3)
 #define ZF_IRQ_UNCORRECTABLE    (1u << 4)
 #define ZF_IRQ_SATURATED        (1u << 5)
+#define ZF_IRQ_INTERNAL_ERROR   (1u << 6)
+
+/* ==========================================================================
+ * Internal error causes, INT_ERROR
+ * ========================================================================== */
+
+#define ZF_INT_ERROR_STORE_FULL (1u << 0)
+#define ZF_INT_ERROR_GROUP_FULL (1u << 1)
+#define ZF_INT_ERROR_QUEUE_FULL (1u << 2)
+#define ZF_INT_ERROR_FLIP_LATE  (1u << 3)
 
 /* ==========================================================================
  * Counter indices
