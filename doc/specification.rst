@@ -28,7 +28,7 @@ limited-correction early iterations and early termination of "More on Folded
 BCH FEC" (slides "Decoding Overview" and "(t-1) Limited Correction
 Iterations"). The FEC is proprietary and makes no claim to G.975.1.
 
-The unit list of the requirements is kept with three departures, each set by
+The unit list of the requirements is kept with two departures, each set by
 the schedule of section 8:
 
 - zf_inner has four engines, not three. With three, the inner read of a half
@@ -37,9 +37,11 @@ the schedule of section 8:
 - zf_outer searches 512 positions a cycle, as eight engines of 64 would, with
   four Chien engines of 128 positions that run in rounds of four jobs. The
   rounds let the roots of one round be listed while the next round searches.
-- The corrections of one codeword that meet in a cycle are written to its
-  bank through the codeword's group port one after the other, one codeword
-  write a cycle (section 8.6), rather than summed into one write.
+
+As the requirements ask, corrections of one codeword that meet in a cycle are
+merged. Two crossings of one codeword and lane that leave a group port in the
+same cycle go to the bank as one write that carries the sum of their
+increments (section 8.6).
 
 Everything runs on one clock, ``i_clk``, at 425 MHz, with one synchronous
 active-low reset, ``i_rst_n``. Ports and registers are given in the interface
