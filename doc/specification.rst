@@ -45,7 +45,7 @@ increments (section 8.6).
 
 Everything runs on one clock, ``i_clk``, at 425 MHz, with one synchronous
 active-low reset, ``i_rst_n``. Ports and registers are given in the interface
-specification (doc/interface.rst). This document gives every rule that the
+specification. This document gives every rule that the
 reference model and the RTL share.
 
 2. Frame
@@ -721,8 +721,9 @@ model figures are given in the next table (``build/model/zf_ber --p 3.83e-3
 
 The second sub-port doubles the power units of the ports, 16 for GF(2^12)
 and 16 for GF(2^10). With the second head copy, the joins and the second
-port registers it takes zf_xupd from 160,912 to 201,134 cells
-(``make build/synth/zf_xupd/synth.log``).
+port registers it added about 40,000 cells to zf_xupd in the build that
+introduced it (``make build/synth/zf_xupd/synth.log``). The cells of the
+present build are given by module in the zf_xupd unit documentation.
 
 9. Corrections and flips
 ========================
@@ -1162,12 +1163,14 @@ the power units of zf_xupd (about 55,000). Flip storage is about 9,000 cells
 in the 52 engine queues of zf_bufctl, whose estimate of 50,200 then misses its
 share of 20,000 through the engines, the stream path and the write path of
 each macro, which every single-port macro without a write mask needs. The zf_xupd rows
-estimate the flip path of section 9 without flip stores. The RTL still keeps
-flip stores of 320 inner and 272 outer positions (section 9.2) and takes the
-count rules on four decodes a cycle as two pairs, and it synthesizes to
-205,167 cells. Its breakdown by structure is given in the zf_xupd unit
-documentation. The synthesized figures of each unit and of the full-size design
-are given in the README with the make target that measured them.
+estimate the flip path of section 9 without flip stores and group FIFOs of
+four entries. The RTL keeps flip stores of 320 inner and 272 outer positions
+(section 9.2), group FIFOs as deep as their budgets (section 8.6), and takes
+the count rules on four decodes a cycle as two pairs, and it synthesizes to
+216,877 cells (``make synth``). Its breakdown by structure is given in the
+zf_xupd unit documentation. The synthesized figures of each unit and of the
+full-size design are given in the README with the make target that measured
+them.
 
 The full-size design is synthesized with every unit kept in place, so that
 its count splits into the units and the top level. The share of the top
@@ -1195,15 +1198,18 @@ alone and in place (``make synth``, macros excluded).
    ===============  ==========  ==========  ==========
 
 The table was measured before zf_bufctl took one flip engine per macro and
-the outer flip store grew to 272 positions. None of the difference is
-structure that the unit runs leave out. zf_top
-itself holds 14 cells (the uncorrectable event and the gate of the Chien
-deferral count) and no register, and no pipeline register sits between the
-units. The wrappers are instantiated inside the units and are counted there in
+the outer flip store grew to 272 positions. On the present RTL the units
+alone sum to 847,724 cells and the full-size design to 879,143, so the top
+level and its wrappers take 31,419, and zf_outer takes 257,931 cells in
+place. The present run gives no other unit's count in place. None of the
+difference is structure that the unit runs leave out. zf_top itself holds 14
+cells in the run of the table and 16 in the present one (the uncorrectable
+event and the gate of the Chien deferral count) and no register, and no
+pipeline register sits between the units. The wrappers are instantiated inside the units and are counted there in
 both runs, so the 1,884 clock gates of ``zf_clock_gate`` and the 67 macros
 behind ``zf_ram_sp`` are the same in both. Buffers for fan-out are left to the
 layout in both runs. The difference is the same logic mapped to other cells,
-and most of it lies in zf_outer (24,502 of 31,643 in the present run). In
+and most of it lies in zf_outer (24,502 of 31,643 in the run of the table). In
 place, its XOR trees take 22,073 fewer full-adder cells and 40,187 more
 two-input XOR and XNOR cells than alone. Runs of zf_outer made by hand
 outside make showed that its mapping does not follow the port delays of the
@@ -1220,5 +1226,5 @@ sources before the present rework gave 782,266 cells, 12,159 more than with the 
 39,581 above the sum of the units. The extra cells were mainly inverters
 (16,772 above the units, against 3,178 in place). The flat run was therefore
 replaced by the run in place, which is also the hierarchy that the layout
-settings keep. The difference of 31,643 cells against the share of 4,000 is
-a miss.
+settings keep. The difference of 31,419 cells in the present run against
+the share of 4,000 is a miss.
