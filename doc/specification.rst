@@ -824,7 +824,7 @@ Chien decodes, held back behind the closed-form decodes, put 11 flips on one
 macro within eight cycles, and the banks that hold them wait while the next
 Chien round arrives. A store of 128 positions, as first built, would overflow
 under it. An overflow of a store fails the assertion ``a_no_overwrite`` of
-zf_xupd.
+zf_xupd and raises the internal error event STORE_FULL (section 9.4).
 
 The outer front goes first on every port, but an outer head that waits for
 its queue lets the inner head of its bank go. An outer half has at most 272
@@ -900,6 +900,65 @@ section 9.2 lands every flip of an outer half by B+162, 44 cycles before the
 read.
 In the RTL the deadline rests on the assertion ``a_no_pending_at_read`` of
 zf_bufctl in the top-level scenarios, and no proof covers it.
+In silicon, a miss raises the internal error event FLIP_LATE (section 9.4).
+
+9.4 Internal error detection
+----------------------------
+
+The count rules of section 7.3 and the sizes of sections 8.6 and 9 are meant
+to keep every group FIFO, flip store and flip engine queue from overflowing,
+and to land every flip before its block is read. Because the store bound and
+the deadline rest on the cycle models and on simulation rather than on a
+proof, the design also checks these bounds in operation. Four events are
+detected, each a single-cycle pulse of the unit that sees it. They are listed
+in the next table, with the simulation assertion that checks the same
+condition.
+
+.. table:: Internal error events
+
+   ===  ==========  =========  ==============================================  ==========================
+   Bit  Event       Unit       Condition                                       Assertion
+   ===  ==========  =========  ==============================================  ==========================
+   0    STORE_FULL  zf_xupd    A flip is written into a flip store bank that   ``a_no_overwrite``
+                               is full (section 9.2)
+   1    GROUP_FULL  zf_xupd    A crossing is pushed into a group FIFO that is  ``a_fifo_bound``
+                               full (section 8.6)
+   2    QUEUE_FULL  zf_bufctl  A flip is pushed into a flip engine queue that  ``a_used_range`` of
+                               is full (section 9.1)                           zf_flip_engine
+   3    FLIP_LATE   zf_bufctl  A flip of a block is still pending when the     ``a_no_pending_at_read``
+                               block's first word is read for output
+                               (section 9.3)
+   ===  ==========  =========  ==============================================  ==========================
+
+FLIP_LATE needs the block of every flip. A block takes a tag of two bits
+when its first half starts: its lane and the parity of its count in that
+lane. The block in a lane's halves and the lane's previous block, whose words
+may still wait for output, therefore never share a tag. Every flip carries
+the tag of its block. In every cycle zf_xupd gives zf_bufctl the number of
+flips accepted for each tag, and at the start of a block's first half its
+tag and the store address of its first word. zf_bufctl keeps one pending count per
+tag, which rises by the flips accepted and falls by the flips landed, a
+merged write counting two. When the word at the block's first address is read
+for output, a count that is not zero raises FLIP_LATE. A flip is counted
+from its acceptance, so the check covers a flip that waits in a flip store
+as well as one in an engine queue.
+
+After an event the data of the block concerned may be wrong. A lost flip
+leaves its bit uncorrected, a lost crossing leaves a syndrome wrong for the
+rest of the block's decode, and a flip that lands after its word was read
+can change a word of a later block at the same store address. Nothing else
+follows from an event. Decoding goes on, no unit holds, stalls or drops a
+word because of it, and the row delay is kept.
+
+Each event sets its bit of the register INT_ERROR, as numbered in the table.
+The bits are sticky until software clears them by writing one, and they are
+zero after reset. Any
+event also sets the interrupt cause INTERNAL_ERROR. The register and the
+cause are given in the interface specification (section 3).
+
+No hold guard exists in the built design. The decode hold input of zf_outer
+is tied low at the top level, so no hold can be raised and none is given a
+cause. Only the simulation assertion that the hold is never raised is kept.
 
 10. Transmit path
 =================
