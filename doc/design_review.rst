@@ -36,16 +36,22 @@ The findings of the first review are listed in the next table.
                    overwrite data not yet read                                   (specification 6.2)
    R3    High      A free-running slot grid is misaligned after a relock, and    Grid aligned to each admitted block, cut at half boundaries     ``lof_mid_block``, model test
                    restarting it truncates blocks at random points               (specification 8.2, 8.4)                                        ``relock_cut``
-   R4    High      Flips concentrated on one macro stall the engines or land     Flip budget per macro class and half, queues sized to the       ``flip_class_adversarial``
-                   after their word was read                                     budgets, pending-flip assertion (specification 7.3, 9)
-   R5    Medium    A deadline guard that stops blocks at once depends on queue   No timing-dependent guard, cuts only at half boundaries         ``lof_mid_block``
-                   fill, which the model cannot reproduce                        on relock
+   R4    High      Flips concentrated on one macro stall the engines or land     Flip budgets per macro class for the half and the round, one    ``flip_class_adversarial``. Unit
+                   after their word was read                                     flip engine per macro and flip stores sized by halves           tests ``tb_zf_xupd`` (STORE_FULL)
+                                                                                 (specification 7.3, 9). The pending-flip assertion checks the   and ``tb_zf_bufctl`` (QUEUE_FULL,
+                                                                                 deadline in simulation, and the events STORE_FULL, QUEUE_FULL   FLIP_LATE), whose event cases have
+                                                                                 and FLIP_LATE report a breach in operation (specification       no run recorded here
+                                                                                 9.4)
+   R5    Medium    A deadline guard that stops blocks at once depends on queue   No timing-dependent guard, cuts only at half boundaries         ``lof_mid_block``. The FLIP_LATE
+                   fill, which the model cannot reproduce                        on relock. No hold guard is built, and FLIP_LATE reports a      case of unit test ``tb_zf_bufctl``
+                                                                                 late flip without stopping anything (specification 9.4)         has no run recorded here
    R6    High      An exact FAS match fails in 21% of frames at the operating    At most 3 of 48 FAS bits wrong counts as good in frame, MFAS    model test ``false_oof``,
                    point, so false OOF events ruin the residual error target     from a flywheel (specification 5.1, 5.3)                        unit test ``zf_rx_align``
    R7    Medium    A setting switched at a block boundary changes blocks in      Settings sampled with the block's last word and carried with    ``cfg_every_slot``
                    mid-decode                                                    it (specification 8.1, 12)
-   R8    High      One lane's chain overruns its 272-cycle window at full rate   Four inner engines, Chien roots mapped during the search, a     ``worst_case_budget``
-                   with three inner engines                                      written budget of 248 cycles
+   R8    High      One lane's chain overruns its 272-cycle window at full rate   Four inner engines, Chien roots listed while the next round     ``worst_case_budget``
+                   with three inner engines                                      searches, and a lane chain of at most 266 of its 272 cycles
+                                                                                 (specification 1, 8.3)
    R9    High      The cell estimate exceeds the 450,000-cell limit              Per-unit shares and synthesis of each unit as it is built       ``make synth``
    R10   Medium    A bit flipped twice is counted twice by the correction        None within the storage limit. The Hamming check skips blocks   ``awgn``
                    counters                                                      with a repeated flip, and the limitation is a known issue
@@ -65,17 +71,21 @@ gives each case, its status and its cover.
    S1    High      One errored MFAS byte at lock loads a wrong multiframe count  The count is loaded only from two consistent received values    model test ``mfas_error_at_lock``,
                    and every later block straddles two real blocks               and reloaded after three consistent mismatches                  unit test ``zf_rx_align``
                                                                                  (specification 5.3)
-   S2    High      Flips of a block's last half, queued behind a full queue,     Flip storage depth and deadline derived from the count          unit test ``zf_bufctl``,
-                   land after the word was read and corrupt a later word         rules, the offer timing and the service rate of a class,        ``worst_case_budget``,
-                                                                                 with the earlier halves' and the other lane's flips counted     ``flip_class_adversarial``
-                                                                                 ahead. The last flip of a block lands at most 68 cycles after
-                                                                                 its last slot, before the read at 71 (specification 9.2)
+   S2    High      Flips of a block's last half, queued behind a full queue,     Flip storage and deadline derived from the count rules, the     Unit test ``tb_zf_bufctl``,
+                   land after the word was read and corrupt a later word         offer timing and the service rate of one engine per macro,      ``worst_case_budget``,
+                                                                                 with the earlier halves' and the other lane's flips counted     ``flip_class_adversarial``. The
+                                                                                 ahead. In the engine queues the last flip of a block lands at   FLIP_LATE case of ``tb_zf_bufctl``
+                                                                                 most 60 cycles after its last slot, before the read at 71       has no run recorded here
+                                                                                 (specification 9.3). The flip stores are not in that bound,
+                                                                                 and FLIP_LATE reports a flip still pending at the read
+                                                                                 (specification 9.4)
    S3    High      A retiring block's accepted Chien decode clears the outer     Syndrome writes are dropped in a block's final outer half,      unit test ``zf_sched``,
                    syndromes of the waiting block that shares its bank           with solved flags kept for the outer count (specification       ``nonconverge_full_rate``
                                                                                  8.5)
-   S4    Medium    Sixteen update ports per cycle cannot fit the cell limit      Eight update ports per bank, and a cap of 512 corrected bits    ``make synth``, unit test
-                                                                                 per inner half (specification 7.3). The cell counts of          ``zf_xupd_model``
-                                                                                 zf_xupd and zf_sched stay far over their shares (README).
+   S4    Medium    Sixteen update ports per cycle cannot fit the cell limit      Eight group ports per bank of two sub-ports each, group         ``make synth``, unit test
+                                                                                 budgets of 16 and 12 crossings, and a cap of 160 corrected      ``zf_xupd_model``
+                                                                                 bits per inner half (specification 7.3, 8.6). The cell counts
+                                                                                 of zf_xupd and zf_sched stay far over their shares (README).
    S5    Medium    The storage total leaves out the transmit outer parity and    Outer parity is computed as rows leave the transmit store,      ``tx_loopback_clean``,
                    the receive tags                                              and receive tags are regenerated at the output                  ``los_relock``
    ====  ========  ============================================================  ==============================================================  ===================================
@@ -129,8 +139,9 @@ gives each finding, its fix and its cover.
        after the last decode and overrun the lane bound.
      - Group budgets of 16 crossings per outer group in an inner half and
        12 per inner group in an outer half, with the drain as a row of the
-       worst case of each half (specification 8.3, 8.6). The two worst cases
-       still do not fit one lane together, which is listed.
+       worst case of each half (specification 8.3, 8.6). With two writes a
+       group port cycle both worst cases fit one lane, in 266 of its 272
+       cycles.
      - ``inner_tail_group``, ``chien_round_group``, ``inner_outer_group``,
        ``outer_inner_group``, proofs ``xupd_group_outer`` and
        ``xupd_group_inner``
@@ -178,10 +189,11 @@ README's known issues.
        2,975,321 payload bit errors in 4.0 x 10^9, and even without group
        budgets the Chien budget of 16 leaves 840,206 (specification 7.6,
        8.6).
-     - Open. The budgets are the largest that the lane bound allows at one
-       correction a cycle per group port. Sixteen groups a code would cut
-       the count at 16 and 12 to about a third at the cost of eight more
-       power units a bank (model description 7.6). The miss is listed.
+     - Open. The budgets stay at 16 and 12, with which both worst-case
+       halves take 266 of the lane's 272 cycles (specification 8.3).
+       Sixteen groups a code would cut the count at 16 and 12 to about a
+       third at the cost of eight more group ports a bank (model
+       description 7.6). The miss is listed.
      - ``make ber``, ``make ber MODEL_BER_ARGS="--group 64"``
    * - T2
      - High
@@ -215,13 +227,17 @@ README's known issues.
        priority lets the next slot's flips to one class go first, so the
        last flips of a block can be offered after its first word is read
        (specification 9.1, 9.2).
-     - Fixed in the specification. Eight shared engines apply the flips in
-       queue order, and the deadline of specification 9.3 is derived from
-       the half and round budgets and the queue depth, with no assumption
-       about offer order. zf_xupd still keeps flip stores ahead of its
-       ports, which the derivation does not cover, so the deadline of the
-       RTL rests on the pending-flip assertion in simulation. Listed.
-     - ``retire_class_burst``, which passes in both simulators
+     - Fixed in the specification. The engine of each macro applies its
+       flips in queue order, and the deadline of specification 9.3 is
+       derived from the half and round budgets and the queue depth, with no
+       assumption about offer order. zf_xupd still keeps flip stores ahead
+       of its ports, which the derivation does not cover, so the deadline
+       of the RTL rests on the pending-flip assertion in simulation. Listed.
+       In operation a flip still pending at its block's first read raises
+       FLIP_LATE (specification 9.4).
+     - ``retire_class_burst``, which passes in both simulators. The
+       FLIP_LATE case of the unit test ``tb_zf_bufctl`` has no run
+       recorded here
    * - T5
      - Medium
      - Whether an admitted block enters the free lane or waits depends on
@@ -243,7 +259,7 @@ README's known issues.
        priority is stated (specification 8.6).
      - Fixed. An outer half commits only after the outer decoder has
        delivered the other lane's outer half, and its first decode comes
-       ``OUTER_FIRST_DEC`` = 20 cycles after the commit, later than the 18
+       ``OUTER_FIRST_DEC`` = 20 cycles after the commit, later than the 11
        cycles of the other lane's drain, so two outer drains never meet at a
        port (specification 8.6).
      - ``outer_drain_meet``, which passes in both simulators
@@ -251,9 +267,9 @@ README's known issues.
      - Low
      - The stated condition for the two worst cases to fit one lane was
        wrong.
-     - Fixed. With ``OUTER_DONE_LATENCY`` = 127 the condition is
-       ``GROUP_BUDGET_IN`` + ``GROUP_BUDGET_OUT`` <= 19 (specification 8.3).
-       The budgets sum to 28, which is listed.
+     - Fixed. Specification 8.3 derives both worst cases from the rates,
+       latencies and budgets. With two writes a group port cycle they take
+       122 + 144 = 266 of the lane's 272 cycles.
      - Arithmetic of specification 8.3
    * - T8
      - Low
@@ -295,25 +311,29 @@ zf_bufctl may change.
        inner group 0, which the next inner half of the lane reads first. At
        one write a cycle per group the read of group 0 starts late, and the
        lane chain overruns the slot.
-     - Open. The budget is 12 crossings per inner group in an outer half,
-       written at one codeword a cycle, and the drain of 18 cycles is a row
-       of the worst case of the outer half (specification 8.3, 8.6). A late
-       outer half is evaluated when it lands and delays the lane's next
-       half, but per-group readiness and wider ports are not built, so both
-       worst cases together need 297 cycles of the lane's 272. Listed.
+     - Fixed. The budget is 12 crossings per inner group in an outer half,
+       and each group port writes two codewords a cycle, so the drain after
+       the last result is 11 cycles, a row of the worst case of the outer
+       half (specification 8.3, 8.6). Both worst cases together take 266 of
+       the lane's 272 cycles. A late outer half is evaluated when it lands
+       and delays the lane's next half. Per-group readiness is not built.
      - ``chien_inner_group0``, which passes in both simulators
    * - R17
      - High
      - Both lanes' halves of one slot reach their flip budgets on one macro,
        with the last decodes of a block's last half on it, so the flips of
        that half queue behind the other lane's and land late.
-     - Eight shared read-modify-write engines that serve both lanes in
+     - One read-modify-write engine per macro that serves both lanes in
        queue order, round budgets of 8 flips per class for 32 inner
        codewords or four Chien decodes beside the half budgets of 20 and 13,
        and a deadline of B+195 against the read at B+206 that counts the
        other lane's flips and the earlier halves' (specification 7.3, 9.1,
-       9.3).
-     - ``flip_budget_macro``, which passes in both simulators
+       9.3). The deadline covers the engine queues. A push into a full
+       engine queue raises QUEUE_FULL, and a flip still pending at its
+       block's first read raises FLIP_LATE (specification 9.4).
+     - ``flip_budget_macro``, which passes in both simulators. The
+       QUEUE_FULL and FLIP_LATE cases of the unit test ``tb_zf_bufctl``
+       have no run recorded here
    * - R18
      - High
      - Four-error inner decodes on every engine while the flip queues are
@@ -323,15 +343,17 @@ zf_bufctl may change.
        per macro, so a port's flip is taken whenever its macro's queue has
        room, and zf_xupd's flip stores hold two inner halves (320
        positions) and one outer half (272). The store bound is not proved
-       (specification 9.2). Listed.
+       (specification 9.2). Listed. A write into a full store bank raises
+       STORE_FULL (specification 9.4).
      - ``flip_queue_hold``, which passes in both simulators.
        ``flip_engine_flood``, ``flip_engine_gaps`` and
        ``stress_flip_engine``, which load the seven macros of one set
        m mod 8 = e from both lanes in every half, overflowed the inner flip
        store with the eight shared engines and pass in both simulators with
        one engine per macro, as does ``flip_inner_store_short``, the
-       shortest such stream found. The flip store proofs of doc/formal.rst
-       section 4
+       shortest such stream found. The flip store proofs of the formal
+       proofs document (section 4). The STORE_FULL case of the unit test
+       ``tb_zf_xupd`` has no run recorded here
    * - R19
      - Medium
      - With skip-unchanged, a retiring block's last Chien decodes set
@@ -404,10 +426,13 @@ scenarios that fail are listed in dv/tests/known_failures.txt.
        the lane's 272 cycles, so every commit comes in its boundary cycle
        (specification 8.3). The flip stores of zf_xupd have no proved bound,
        so the deadline of the RTL still rests on the pending-flip assertion
-       (listed).
+       (listed). In operation a flip still pending at the block's first read
+       raises FLIP_LATE (specification 9.4).
      - ``wait_last_iterations``, which passes in both simulators, with
        ``a_no_pending_at_read`` of zf_bufctl on in every test. The
-       cycle-exact model run of the engines is not written.
+       cycle-exact model of one engine (``make flip-model``) queues the tail
+       of the deadline on one macro (specification 9.3). The FLIP_LATE case
+       of the unit test ``tb_zf_bufctl`` has no run recorded here.
    * - V4
      - High
      - Bursts of four-correction decodes that fill one outer group each
@@ -415,10 +440,12 @@ scenarios that fail are listed in dv/tests/known_failures.txt.
        past its bound.
      - Fixed. The group FIFOs are as deep as their budgets and write two
        codewords a cycle, and no hold at acceptance is built, so nothing
-       stalls the inner half (R21, R22).
+       stalls the inner half (R21, R22). A push into a full group FIFO
+       raises GROUP_FULL (specification 9.4).
      - ``group_fifo_bursts``, which passes in both simulators, with the
        half bound assertions of zf_sched on. The zf_sched and zf_xupd unit
-       scenario is not written.
+       scenario is not written. The GROUP_FULL case of the unit test
+       ``tb_zf_xupd`` has no run recorded here.
    * - V5
      - High
      - The worst case of a half leaves out the hold after its last result
@@ -426,18 +453,22 @@ scenarios that fail are listed in dv/tests/known_failures.txt.
        bound.
      - Fixed by leaving the hold out (R21). No half waits for a flip
        queue, so the worst case of section 8.3 has no hold row. The round
-       budgets defer the tail that the scenario builds.
+       budgets defer the tail that the scenario builds. A flip waits at its
+       port while the queue of its macro is full, and a push into a full
+       queue raises QUEUE_FULL (specification 9.1, 9.4).
      - ``flip_engine_tail``, whose case check fails because the round
        budgets defer the tail it builds (known failure). No proof that every
-       half is evaluated within its bound is written.
+       half is evaluated within its bound is written. The QUEUE_FULL case
+       of the unit test ``tb_zf_bufctl`` has no run recorded here.
    * - V6
      - High
      - The structure estimates add up to far more cells than the limit.
-     - Open. ``make synth`` gives 848,329 cells for the full-size design
+     - Open. ``make synth`` gives 879,143 cells for the full-size design
        with the units kept in place, against 450,000, after the lane
        rework added the four-path solver and the second power unit of
-       every group port. Each unit over its
-       share is listed with the structure that sets it.
+       every group port, and the flip path rework one flip engine per macro
+       and the outer flip store of 272 positions. Each unit over its share
+       is listed with the structure that sets it.
      - ``make synth``, per unit and at full size
    * - V7
      - Medium
@@ -473,9 +504,10 @@ scenarios that fail are listed in dv/tests/known_failures.txt.
      - Low
      - The unit structure differs from the requirements without a stated
        reason, and one example contradicts ``OUTER_DONE_LATENCY``.
-     - Fixed in the specification. Section 1 states the three departures
-       from the requirements' unit list with their reasons, and the drain
-       example of section 8.6 is given at the outer done bound.
+     - Fixed in the specification. Section 1 states the two departures
+       from the requirements' unit list with their reasons and that
+       crossings of one codeword that meet in a cycle are merged, and the
+       drain example of section 8.6 is given at the outer done bound.
      - Unit test ``zf_outer`` (16 Chien jobs of degree 8 against the
        done bound)
    * - V11
@@ -508,8 +540,9 @@ build that has the solver at four codewords a cycle, group ports of two
 writes a cycle and admission by slots. Every scenario named in the table
 passes in both simulators, bit exact against the model with every assertion
 on, and prints the latest lane step after its boundary, which was 0 cycles
-in each (``make test``). The flip engine scenarios, which were added later,
-are the exception and are listed as known failures.
+in each (``make test``). Of the flip engine scenarios, which were added
+later, those that miss their own load or case checks are listed as known
+failures.
 
 .. list-table:: Fourth revision review
    :header-rows: 1
@@ -532,11 +565,14 @@ are the exception and are listed as known failures.
      - No hold at acceptance is built, so crossings leave at acceptance and
        no legal stream stalls a decoder. The narrow flip buffer per engine
        was sized from the class and round budgets at 205 to 231 entries with
-       up to 24 pushes a cycle, about 284,000 cells (specification 9.2), so
-       the flip stores of zf_xupd stay in its place, with one flip engine
-       per macro in zf_bufctl. Their bound is not proved, which is listed
-       as a known issue. zf_outer's decode hold
-       stays tied low, with an assertion that it is never raised.
+       up to 24 pushes a cycle, about 284,000 cells (zf_xupd
+       microarchitecture, section 3.6), so the flip stores of zf_xupd stay
+       in its place, with one flip engine per macro in zf_bufctl. Their
+       bound is not proved, which is listed as a known issue, and a write
+       into a full store bank raises STORE_FULL (specification 9.4). The
+       decode hold input of zf_outer is tied low at the top level, so no
+       hold guard is built, and an assertion checks in simulation that the
+       hold is never raised.
      - ``flip_round_macro``: every inner half accepts one issue group of
        round 6 and one of round 7 with 8 flips each on one macro
        (codewords 248 to 251 in inner half 5), and every outer half two
@@ -546,7 +582,8 @@ are the exception and are listed as known failures.
        ``flip_cluster_inner`` and ``flip_cluster_both`` order the flips
        macro by macro. All pass bit exact with every assertion silent; the
        two cluster scenarios miss their own load checks in some halves
-       (known failures).
+       (known failures). The STORE_FULL case of the unit test
+       ``tb_zf_xupd`` has no run recorded here.
    * - R22
      - High
      - Group FIFOs of four entries serialize the ports. Codewords 224 to 255
@@ -557,12 +594,14 @@ are the exception and are listed as known failures.
      - Each group FIFO is as deep as its group budget, takes a whole
        cycle's crossings and writes two codewords a cycle, any two of its
        group, with crossings of one codeword joined into one write
-       (specification 8.6).
+       (specification 8.6). A push into a full group FIFO raises
+       GROUP_FULL (specification 9.4).
      - ``group_burst_runs``: that pattern in inner half 1 and a last Chien
        round of four eight-error decodes on inner groups 0 to 3 in outer
        half 1 of every block. The group port proofs (unbounded at reduced
        budgets) and the zf_xupd unit test, which measures drains of 13 and
-       11 cycles.
+       11 cycles. The GROUP_FULL case of the unit test ``tb_zf_xupd`` has
+       no run recorded here.
    * - R23
      - High
      - The flip deadline assumes that a block's last half commits at its
@@ -572,7 +611,9 @@ are the exception and are listed as known failures.
      - Both worst-case halves fit the lane's 272 cycles (266, specification
        8.3), so every commit comes in its boundary cycle and lambda_max is
        0. The deadline of specification 9.3 is taken from that commit. It
-       covers the engine queues, not the flip stores of R21.
+       covers the engine queues, not the flip stores of R21. A flip of the
+       block still pending at its first read raises FLIP_LATE
+       (specification 9.4).
      - ``last_inner_bursts``: codewords 224 to 255 with three errors each,
        groups 0 to 7 in consecutive result cycles, deferred by the group
        budget until inner half 6 of every block, with
@@ -585,7 +626,8 @@ are the exception and are listed as known failures.
        of 272 positions every output word matches the model and
        ``a_no_pending_at_read`` is silent, and the scenario misses only its
        own load check (known failure). ``flip_outer_store_short``, the
-       shortest overflowing stream found before, passes.
+       shortest overflowing stream found before, passes. The FLIP_LATE
+       case of the unit test ``tb_zf_bufctl`` has no run recorded here.
    * - R24
      - Medium
      - Smaller groups and per-group readiness shorten no worst-case drain,
