@@ -48,8 +48,8 @@ The unit is split into the modules listed in the next table.
 ========
 
 All ports are synchronous to ``i_clk``. The ports are listed in the next
-table, with the group ports at ``GROUP_RATE`` = 1 (the second dimension of
-each group port, its sub-port, is left out). Every output depends on
+table. The group ports have ``GROUP_RATE`` = 2 sub-ports each, given as the
+second dimension of their width. Every output depends on
 registers only, so no input reaches an output in the same cycle. The read
 ports pass the bank heads through a lane multiplexer without a register.
 
@@ -68,7 +68,7 @@ ports pass the bank heads through a lane multiplexer without a register.
    i_syn_out            in     64x96      Outer syndromes of the block
    o_in_valid           out    1          Group of four inner codewords
    o_in_cw_valid        out    4          Codeword not clean
-   o_in_tag             out    13         Lane, iteration, group, last group
+   o_in_tag             out    11         Lane, iteration, group, last group
    o_in_syn             out    4x40       Syndromes of codewords ``4 group + e``
    o_kes_valid          out    1          Solver read of four outer codewords
    o_kes_cw_valid       out    4          Codeword not clean
@@ -89,14 +89,14 @@ ports pass the bank heads through a lane multiplexer without a register.
    i_out_clear_valid    in     1          Clear of outer codeword ``i_out_clear_cw``
    i_out_clear_lane     in     1          Lane of the outer clear
    i_out_clear_cw       in     6          Outer codeword to clear
-   i_out_inc_valid      in     8x1        Outer group port ``g`` valid
-   i_out_inc_lane       in     8x1        Lane of the outer increment
-   i_out_inc_index      in     8x3        Codeword ``8 index + g``
-   i_out_inc            in     8x96       Outer increment
-   i_in_inc_valid       in     8x1        Inner group port ``g`` valid
-   i_in_inc_lane        in     8x1        Lane of the inner increment
-   i_in_inc_index       in     8x5        Codeword ``32 g + index``
-   i_in_inc             in     8x40       Inner increment
+   i_out_inc_valid      in     8x2        Outer group port ``g`` valid
+   i_out_inc_lane       in     8x2        Lane of the outer increment
+   i_out_inc_index      in     8x2x3      Codeword ``8 index + g``
+   i_out_inc            in     8x2x96     Outer increment
+   i_in_inc_valid       in     8x2        Inner group port ``g`` valid
+   i_in_inc_lane        in     8x2        Lane of the inner increment
+   i_in_inc_index       in     8x2x5      Codeword ``32 g + index``
+   i_in_inc             in     8x2x40     Inner increment
    i_xupd_busy          in     2          Updates of the lane still in zf_xupd
    o_lane_base          out    2x12       Store base address of each lane's block
    o_lane_iter          out    2x3        Iteration of each lane's current half
@@ -128,9 +128,9 @@ clock with none of them selected.
    Inner         Admission cycle                     Load of all 256 codewords from zf_rx_map
    Inner         Inner half, read                    Rotation by 4 codewords a read step
    Inner         Inner half, after each read         Up to 4 clears a cycle
-   Inner         Outer half, except the last half    One increment per inner group a cycle
+   Inner         Outer half, except the last half    Up to two increments per inner group a cycle
    Outer         Admission cycle                     Load of all 64 codewords from zf_rx_map
-   Outer         Inner half, before the solver read  One increment per outer group a cycle
+   Outer         Inner half, before the solver read  Up to two increments per outer group a cycle
    Outer         Inner half, solver read             Rotation by 4 codewords a read
    Outer         Outer half, except the last half    One clear a cycle
    ============  ==================================  ===============================================
@@ -240,7 +240,7 @@ from the step cycle ``S`` at full rate.
    S+1              Updates of the lane checked landed
    S+2 to S+65      Groups 0 to 63 on the inner read port, clean codewords with
                     ``o_in_cw_valid`` low
-   S+66 to S+78     Wait of ``INNER_LATENCY`` cycles for the last decode
+   S+66 to S+78     Wait of ``INNER_LATENCY`` + 1 cycles for the last result
    from S+79        Landing check: ``i_xupd_busy`` of the lane low and no update
                     of the lane at the ports
    next 16 cycles   Reads 0 to 15 on the solver port
@@ -301,8 +301,10 @@ boundary by the admission cycle, so the rule reads lane state alone:
   iteration, or its block is cut in this slot, and in every case its solver
   read is over.
 
-An early stop evaluated in the admission slot does not free the lane for
-this admission. In either case the block's syndromes are loaded into the
+A clean block is loaded too, into the lane that the rule chooses, but never
+enters it. Loading it keeps the wide clean test off the path to the bank
+clock gates. An early stop evaluated in the admission slot does not free the
+lane for this admission. In either case the block's syndromes are loaded into the
 chosen lane's banks in this cycle (section 3.5). A block that finds no lane,
 or another block waiting, or the grid running while its last word is not a
 slot end, is refused and counted as cut. Each of these cases fails an
@@ -415,6 +417,7 @@ The concurrent assertions are listed in the next table.
    a_iterations_set              zf_sched_ctrl       Iteration setting 1 to 6 at admission
    a_one_inner_reader            zf_sched            One lane reads its inner bank at a time
    a_one_kes_reader              zf_sched            One lane feeds the solver at a time
+   a_load_clean                  zf_sched            A clean block loads as all-zero banks
    a_in_inc_half                 zf_sched            Inner increments only in a lane's outer half
    a_out_inc_half                zf_sched            Outer increments only in a lane's inner half
    a_in_clear_half               zf_sched            Inner clears only in a lane's inner half
@@ -499,7 +502,10 @@ four cells of the estimate. At ``GROUP_RATE`` = 1 the present RTL comes out
 at about the same count, because the increment data of each codeword is
 gated by its own index match since any sub-port may carry any codeword.
 Earlier RTL with one source a bit gave three cells a bit and 120,240 cells.
-The unit is about 61,000 cells over its share at either rate.
+The present RTL, at ``KES_RATE`` = 4 and ``GROUP_RATE`` = 2, synthesizes to
+154,675 cells, with a worst slack of +80 ps with an ideal clock and +41 ps by
+the layout estimate (``make synth``). The unit is about 61,000 cells over its
+share.
 
 9. Verification
 ===============
