@@ -24,8 +24,9 @@ next round searches. The accepted decodes leave on ``o_dec`` one per cycle,
 closed-form decodes first and Chien decodes after, each group by codeword
 index. ``o_done`` ends the half and carries the Chien deferrals of the lane.
 
-The decode output can be held with ``i_dec_hold``. The top level ties it low,
-and it is kept only as a guard that must never be raised (section 10).
+The decode output can be held with ``i_dec_hold``. The top level ties it
+low, so no hold guard exists in the built design, and a simulation assertion
+checks that the input is never raised (section 10).
 
 The KES of one lane runs while the other lane's half is delivered, so each
 lane has its own buffer. A lane's buffer is cleared by the first read of its
@@ -82,7 +83,7 @@ table.
    i_commit_lane     in     1      Lane of the committed half
    i_discard_valid   in     1      Relock cut of a lane
    i_discard_lane    in     1      Lane that is cut
-   i_dec_hold        in     1      Guard, tied low at the top level
+   i_dec_hold        in     1      Decode hold, tied low at the top level
    o_dec_valid       out    1      Accepted decode valid
    o_dec             out    107    Lane, codeword, count and degrees
    o_done            out    1      The committed half has delivered everything
@@ -402,8 +403,9 @@ codewords.
 ===============
 
 The correction path takes every decode as it leaves, so the top level ties
-``i_dec_hold`` low. The hold is kept only as a guard, and the assertion
-``a_hold_guard_never_raised`` fails if it is ever raised. The parameter
+``i_dec_hold`` low and no hold guard exists in the built design. In
+simulation the assertion ``a_hold_guard_never_raised`` fails if the input is
+ever raised. The parameter
 ``HOLD_GUARD`` (default 1) enables that assertion. Only the unit testbench
 clears it, because it raises the hold on purpose to check the mechanism
 below.
@@ -454,8 +456,8 @@ The following assertions of zf_outer check the hold.
 11.1 Structure estimates
 ------------------------
 
-The share of zf_outer is 135,000 cells. About 5,000 of it are kept for the
-Chien candidate rule of the specification, which is not built yet, so the
+The share of zf_outer is 135,000 cells. About 5,000 of it were set aside for
+a Chien candidate rule, which the specification does not adopt, so the
 present function has 130,000. Each structure was estimated from the bits it
 holds and the cost of a part synthesized alone, as in the specification's
 area table, before the solver went from two paths to four. The estimates are
@@ -572,7 +574,8 @@ Even with it the unit would stay far over its share.
 ----------------------------
 
 The full-size run of ``make synth`` keeps every unit as a module of its own,
-and zf_outer then maps to 257,323 cells against 232,821 alone. The cause is
+and zf_outer then maps to 257,931 cells against 232,821 alone (257,323 in
+the run of the specification's table, section 14.2). The cause is
 the kept module itself. Runs by hand outside make synthesized a wrapper that
 held only zf_outer, under the unit constraints. They are listed in the next
 table.
