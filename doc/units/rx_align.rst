@@ -233,9 +233,13 @@ constraints. The result is given in the next table.
    ==============  ===========
    Cells           16,554
    Registers       4,254
-   Share           20,000
+   Share           17,000
    Worst slack     +795 ps
    ==============  ===========
+
+The run of ``make synth`` on the present RTL gives 16,572 cells, with a
+worst slack of +889 ps with an ideal clock and +569 ps by the layout
+estimate.
 
 The synthesized netlist passes the unit testbench in the project simulator,
 started from unknown values with the platform cell models.
