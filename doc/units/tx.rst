@@ -280,7 +280,9 @@ is given in the next table.
    Spare time, layout estimate         335 ps
    ==================================  ============
 
-The unit stays above its share. The next table gives the cells by part. The
+The run of ``make synth`` on the same RTL gives 58,237 cells and the same
+slacks. The unit stays above its share. The next table gives the cells by
+part. The
 modules were synthesized alone with the same script, so the encoder half
 includes about 1,280 inverters at its output ports that the whole unit does
 not need. The last row is the unit less the parts above it.
