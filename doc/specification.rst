@@ -732,8 +732,8 @@ present build are given by module in the zf_xupd unit documentation.
 -------------
 
 Every accepted position flips one bit of the receive store. zf_xupd turns it,
-at acceptance, into a flip that names a macro, a macro row, a macro bit and a
-payload mark (section 11). The crossings of a result leave at acceptance for
+at acceptance, into a flip that names a macro, a macro row, a macro bit, a
+payload mark (section 11) and the tag of its block (section 9.4). The crossings of a result leave at acceptance for
 the group ports (section 8.6). Its flips enter the flip store of the front
 end that decided it, 320 positions for inner results and 272 for outer
 results, which offers them on ``FLIP_PORTS`` ports. zf_bufctl takes a port's
