@@ -150,8 +150,9 @@ gives each finding, its fix and its cover.
      - The shares cannot hold the named structures, in particular the
        key-equation solver at the rate that the lane bound needs.
      - Each unit was estimated by structure before its rework
-       (specification 14), and the solver keeps two codewords a cycle, which
-       the lane bound needs at full rate (zf_outer description 4).
+       (specification 14), and the solver takes four codewords a cycle,
+       which the lane bound needs at full rate (zf_outer microarchitecture,
+       section 4).
      - ``make synth``
    * - R15
      - High
@@ -159,7 +160,9 @@ gives each finding, its fix and its cover.
        cells, so the banks alone nearly fill the share, and the shares left
        nothing for the top level.
      - Banks rotate for reading and sit behind a clock gate per codeword, so
-       a bit is three cells with no read multiplexer. ``make synth`` reports
+       a bit is three cells with no read multiplexer, and four with the
+       select between the two sub-ports of a group port (zf_sched
+       microarchitecture, section 8). ``make synth`` reports
        the full-size design beside the sum of the units.
      - ``make synth``
 
@@ -202,7 +205,7 @@ README's known issues.
        152, while a waiting block's syndromes move into the same lane's
        banks at cycle 135 (specification 8.3, 8.5).
      - Fixed in part. The outer commit waits until the lane's last solver
-       pair is ``OUTER_COMMIT_GAP`` cycles old, and a waiting block's
+       read is ``OUTER_COMMIT_GAP`` cycles old, and a waiting block's
        syndromes move only once the other lane's solver read is over
        (specification 8.3, 8.5). Specification 8.5 now ends that read by
        cycle 116 of the slot, so a waiting block never meets it, and
