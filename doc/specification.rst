@@ -397,8 +397,8 @@ point the model gives the same residual errors for caps of 512, 192 and 160,
 with no decode deferred by the cap (``build/model/zf_ber --p 3.83e-3 --blocks
 4000 --budgeted-only --group-in 16 --group-out 12`` with ``--cap-in``).
 
-The cap bounds the flips of an inner half to 160. Flip storage is sized by
-the queues of section 9.1, not by the cap.
+The cap bounds the flips of an inner half to 160, and the inner flip store
+holds two inner halves at the cap (section 9.2).
 
 A decode is accepted only when every one of these budgets holds after its own
 corrections and those of the accepted decodes before it in decode order. A
