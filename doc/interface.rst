@@ -225,6 +225,8 @@ register, syndrome or memory.
    A write of DESCRAMBLE_EN or SCRAMBLE_EN                Applies from the next frame boundary of its own path
    A counter increment in the cycle of a snapshot         The increment counts in the new interval
    An interrupt event in the cycle its bit is cleared     The bit stays set
+   An internal error event in the cycle its INT_ERROR     The bit stays set
+   bit is cleared
    An APB access while reset is asserted                  Error response, no effect
    An APB access in the first cycle after reset           Taken normally
    A relock while blocks are in flight                    Each block in a lane finishes the half of the current
