@@ -28,7 +28,8 @@ formal_record_limit = $(shell echo $$(( $(or $(FORMAL_TIMEOUT_$(1)),$(FORMAL_TIM
 FORMAL_SCHED_RTL := rtl/zf_pkg.sv rtl/zf_sched_lane.sv rtl/zf_sched_ctrl.sv rtl/zf_sched.sv
 FORMAL_BUFCTL_RTL := rtl/zf_pkg.sv rtl/zf_flip_engine.sv rtl/zf_bufctl.sv
 FORMAL_XUPD_RTL  := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_gf_pow_pkg.sv rtl/zf_xupd_map.sv \
-                    rtl/zf_xupd_alpha.sv rtl/zf_xupd_front.sv rtl/zf_xupd_group.sv \
+                    rtl/zf_xupd_alpha.sv rtl/zf_xupd_rules.sv rtl/zf_xupd_store.sv \
+                    rtl/zf_xupd_front.sv rtl/zf_xupd_group.sv \
                     rtl/zf_xupd_power12.sv rtl/zf_xupd_power10.sv rtl/zf_xupd.sv
 
 # Small update unit for the drain and group proofs: flip stores of 4 and 2
@@ -47,7 +48,8 @@ FORMAL_STORE_INNER_SET := --set FLIP_PORTS=2 --set INNER_CAP=10 --set INNER_ENGI
                           --set RX_MACROS=1 --set UPD_GROUPS=1
 FORMAL_STORE_OUTER_SET := --set FLIP_PORTS=2 --set RX_MACROS=1 --set UPD_GROUPS=1
 FORMAL_STORE_RTL       := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_gf_pow_pkg.sv rtl/zf_xupd_map.sv \
-                          rtl/zf_xupd_alpha.sv rtl/zf_xupd_front.sv
+                          rtl/zf_xupd_alpha.sv rtl/zf_xupd_rules.sv rtl/zf_xupd_store.sv \
+                          rtl/zf_xupd_front.sv
 
 # Reduced scheduler sizes: 4 inner and 4 outer codewords in one update group,
 # one read of each, an inner latency of 1 and a 10-word slot, which leaves the

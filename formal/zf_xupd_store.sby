@@ -49,12 +49,16 @@ in_front: store_inner/zf_xupd_pkg.sv
 in_front: store_inner/zf_gf_pow_pkg.sv
 in_front: store_inner/zf_xupd_map.sv
 in_front: store_inner/zf_xupd_alpha.sv
+in_front: store_inner/zf_xupd_rules.sv
+in_front: store_inner/zf_xupd_store.sv
 in_front: store_inner/zf_xupd_front.sv
 out_front: store_outer/zf_pkg.sv
 out_front: store_outer/zf_xupd_pkg.sv
 out_front: store_outer/zf_gf_pow_pkg.sv
 out_front: store_outer/zf_xupd_map.sv
 out_front: store_outer/zf_xupd_alpha.sv
+out_front: store_outer/zf_xupd_rules.sv
+out_front: store_outer/zf_xupd_store.sv
 out_front: store_outer/zf_xupd_front.sv
 zf_xupd_store_props.sv
 zf_xupd_store_bind.sv
@@ -66,12 +70,16 @@ in_front: store_inner/zf_xupd_pkg.sv build/formal/strip_xupd_store_inner/zf_xupd
 in_front: store_inner/zf_gf_pow_pkg.sv build/formal/strip_xupd_store_inner/zf_gf_pow_pkg.sv
 in_front: store_inner/zf_xupd_map.sv build/formal/strip_xupd_store_inner/zf_xupd_map.sv
 in_front: store_inner/zf_xupd_alpha.sv build/formal/strip_xupd_store_inner/zf_xupd_alpha.sv
+in_front: store_inner/zf_xupd_rules.sv build/formal/strip_xupd_store_inner/zf_xupd_rules.sv
+in_front: store_inner/zf_xupd_store.sv build/formal/strip_xupd_store_inner/zf_xupd_store.sv
 in_front: store_inner/zf_xupd_front.sv build/formal/strip_xupd_store_inner/zf_xupd_front.sv
 out_front: store_outer/zf_pkg.sv build/formal/strip_xupd_store_outer/zf_pkg.sv
 out_front: store_outer/zf_xupd_pkg.sv build/formal/strip_xupd_store_outer/zf_xupd_pkg.sv
 out_front: store_outer/zf_gf_pow_pkg.sv build/formal/strip_xupd_store_outer/zf_gf_pow_pkg.sv
 out_front: store_outer/zf_xupd_map.sv build/formal/strip_xupd_store_outer/zf_xupd_map.sv
 out_front: store_outer/zf_xupd_alpha.sv build/formal/strip_xupd_store_outer/zf_xupd_alpha.sv
+out_front: store_outer/zf_xupd_rules.sv build/formal/strip_xupd_store_outer/zf_xupd_rules.sv
+out_front: store_outer/zf_xupd_store.sv build/formal/strip_xupd_store_outer/zf_xupd_store.sv
 out_front: store_outer/zf_xupd_front.sv build/formal/strip_xupd_store_outer/zf_xupd_front.sv
 formal/zf_fv_macros.svh
 formal/zf_xupd_store_props.sv

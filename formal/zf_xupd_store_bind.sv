@@ -1,9 +1,9 @@
 // ============================================================================
 // zf_xupd_store_bind.sv
-// Flip store check bound into both front ends
+// Flip store check bound into the store of each front end
 // ============================================================================
 
-bind zf_xupd_front zf_xupd_store_props #(
+bind zf_xupd_store zf_xupd_store_props #(
   .OUTER(OUTER)
 ) u_store_props (
   .i_clk       (i_clk),

@@ -271,8 +271,8 @@ module zf_xupd_store_fv_top
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
       logic [OWED_W-1:0] count;
-      count = ((OWED_W'(u_front.write_r) + OWED_W'(BANKS - 1 - bank)) >> $clog2(BANKS)) +
-          OWED_W'(2 * 2 * ROWS) - OWED_W'(u_front.flip_row_r[bank]);
+      count = ((OWED_W'(u_front.u_store.write_r) + OWED_W'(BANKS - 1 - bank)) >> $clog2(BANKS)) +
+          OWED_W'(2 * 2 * ROWS) - OWED_W'(u_front.u_store.flip_row_r[bank]);
       if (count >= OWED_W'(2 * 2 * ROWS)) count = count - OWED_W'(2 * 2 * ROWS);
       if (count >= OWED_W'(2 * ROWS)) count = count - OWED_W'(2 * ROWS);
       owed[bank] = count;
@@ -286,7 +286,7 @@ module zf_xupd_store_fv_top
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
       l_slot : assert (int'(slot_r) < SLOT);
-      l_write : assert (int'(u_front.write_r) < 2 * BANKS * ROWS);
+      l_write : assert (int'(u_front.u_store.write_r) < 2 * BANKS * ROWS);
       l_drained : assert ((slot_r <= SLOT_W'(LAST_WRITE)) || (in_flight == '0));
     end
   end
@@ -296,9 +296,9 @@ module zf_xupd_store_fv_top
       if (!started_r) begin
         assume ((slot_r == '0) && !open_r && !u_front.ctx1_r.valid && !u_front.ctx2_r.valid);
         assume (!u_front.ctx3_r.valid && !u_front.pend_valid_r && (u_front.pend_accept_r == '0));
-        assume (int'(u_front.write_r) < 2 * BANKS * ROWS);
+        assume (int'(u_front.u_store.write_r) < 2 * BANKS * ROWS);
         for (int bank = 0; bank < BANKS; bank++) begin
-          assume (int'(u_front.flip_row_r[bank]) < 2 * ROWS);
+          assume (int'(u_front.u_store.flip_row_r[bank]) < 2 * ROWS);
           assume (owed[bank] <= OWED_W'(CARRY));
           assume (head_valid[bank] == (owed[bank] != '0));
           assume ((wait_r[bank] < TAKE_W'(TAKE)) && (head_valid[bank] || (wait_r[bank] == '0)));
@@ -316,7 +316,7 @@ module zf_xupd_store_fv_top
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     always_ff @(posedge i_clk) begin
       if (i_rst_n) begin
-        l_row : assert (int'(u_front.flip_row_r[bank]) < 2 * ROWS);
+        l_row : assert (int'(u_front.u_store.flip_row_r[bank]) < 2 * ROWS);
         l_owed : assert ((owed[bank] <= OWED_W'(ROWS)) && (head_valid[bank] == (owed[bank] != '0)));
         l_wait : assert ((wait_r[bank] < TAKE_W'(TAKE)) && (head_valid[bank] || (wait_r[bank] == '0)));
         c_fill : cover (owed[bank] >= OWED_W'(FILL));
@@ -372,7 +372,7 @@ module zf_xupd_store_fv_top
       remaining = (slot_r <= SLOT_W'(LAST_WRITE)) ? CAP_W'(INNER_CAP) - written_r : '0;
       for (int bank = 0; bank < BANKS; bank++) begin
         logic [CAP_W-1:0] first;
-        first = CAP_W'((bank - int'(u_front.write_r)) & (BANKS - 1));
+        first = CAP_W'((bank - int'(u_front.u_store.write_r)) & (BANKS - 1));
         to_come[bank] = (remaining > first) ?
             CAP_W'((remaining - first - CAP_W'(1)) >> $clog2(BANKS)) + CAP_W'(1) : '0;
         phi[bank] = PHI_W'(TAKE) * PHI_W'(owed[bank]) - PHI_W'(wait_r[bank]);

@@ -52,6 +52,8 @@ strip/zf_xupd_pkg.sv
 strip/zf_gf_pow_pkg.sv
 strip/zf_xupd_map.sv
 strip/zf_xupd_alpha.sv
+strip/zf_xupd_rules.sv
+strip/zf_xupd_store.sv
 strip/zf_xupd_front.sv
 strip/zf_xupd_group.sv
 strip/zf_xupd_power12.sv
@@ -67,6 +69,8 @@ small/zf_xupd_pkg.sv
 small/zf_gf_pow_pkg.sv
 small/zf_xupd_map.sv
 small/zf_xupd_alpha.sv
+small/zf_xupd_rules.sv
+small/zf_xupd_store.sv
 small/zf_xupd_front.sv
 small/zf_xupd_group.sv
 small/zf_xupd_power12.sv
@@ -82,6 +86,8 @@ strip/zf_xupd_pkg.sv build/formal/strip/zf_xupd_pkg.sv
 strip/zf_gf_pow_pkg.sv build/formal/strip/zf_gf_pow_pkg.sv
 strip/zf_xupd_map.sv build/formal/strip/zf_xupd_map.sv
 strip/zf_xupd_alpha.sv build/formal/strip/zf_xupd_alpha.sv
+strip/zf_xupd_rules.sv build/formal/strip/zf_xupd_rules.sv
+strip/zf_xupd_store.sv build/formal/strip/zf_xupd_store.sv
 strip/zf_xupd_front.sv build/formal/strip/zf_xupd_front.sv
 strip/zf_xupd_group.sv build/formal/strip/zf_xupd_group.sv
 strip/zf_xupd_power12.sv build/formal/strip/zf_xupd_power12.sv
@@ -92,6 +98,8 @@ small/zf_xupd_pkg.sv build/formal/strip_xupd_small/zf_xupd_pkg.sv
 small/zf_gf_pow_pkg.sv build/formal/strip_xupd_small/zf_gf_pow_pkg.sv
 small/zf_xupd_map.sv build/formal/strip_xupd_small/zf_xupd_map.sv
 small/zf_xupd_alpha.sv build/formal/strip_xupd_small/zf_xupd_alpha.sv
+small/zf_xupd_rules.sv build/formal/strip_xupd_small/zf_xupd_rules.sv
+small/zf_xupd_store.sv build/formal/strip_xupd_small/zf_xupd_store.sv
 small/zf_xupd_front.sv build/formal/strip_xupd_small/zf_xupd_front.sv
 small/zf_xupd_group.sv build/formal/strip_xupd_small/zf_xupd_group.sv
 small/zf_xupd_power12.sv build/formal/strip_xupd_small/zf_xupd_power12.sv

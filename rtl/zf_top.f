@@ -51,6 +51,8 @@ rtl/zf_tx_store.sv
 rtl/zf_tx.sv
 rtl/zf_xupd.sv
 rtl/zf_xupd_alpha.sv
+rtl/zf_xupd_rules.sv
+rtl/zf_xupd_store.sv
 rtl/zf_xupd_front.sv
 rtl/zf_xupd_group.sv
 rtl/zf_xupd_map.sv

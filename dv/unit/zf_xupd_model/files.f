@@ -3,6 +3,8 @@ rtl/zf_xupd_pkg.sv
 rtl/zf_gf_pow_pkg.sv
 rtl/zf_xupd_map.sv
 rtl/zf_xupd_alpha.sv
+rtl/zf_xupd_rules.sv
+rtl/zf_xupd_store.sv
 rtl/zf_xupd_front.sv
 rtl/zf_xupd_group.sv
 rtl/zf_xupd_power12.sv
