@@ -98,6 +98,7 @@ module zf_xupd_store_fv_top
     .i_base_macro (i_base_macro),
     .i_base_row   (i_base_row),
     .i_half_start (half_start),
+    .i_lane_tag   ('0),
     .o_cross_valid(cross_valid),
     .o_cross_item (cross_item),
     .o_head_valid (head_valid),

@@ -7,47 +7,55 @@ module zf_xupd
   import zf_pkg::*;
   import zf_xupd_pkg::*;
 (
-  input  logic                                                           i_clk,
-  input  logic                                                           i_rst_n,
+  input  logic                                                              i_clk,
+  input  logic                                                              i_rst_n,
   // Inner results
-  input  logic                                                           i_in_valid,
-  input  logic      [INNER_ENGINES-1:0]                                  i_in_cw_valid,
-  input  in_tag_t                                                        i_in_tag,
-  input  in_dec_t   [INNER_ENGINES-1:0]                                  i_in_dec,
+  input  logic                                                              i_in_valid,
+  input  logic      [INNER_ENGINES-1:0]                                     i_in_cw_valid,
+  input  in_tag_t                                                           i_in_tag,
+  input  in_dec_t   [INNER_ENGINES-1:0]                                     i_in_dec,
   // Outer results
-  input  logic                                                           i_out_dec_valid,
-  input  out_dec_t                                                       i_out_dec,
-  input  logic                                                           i_out_done,
-  input  lane_t                                                          i_out_done_lane,
+  input  logic                                                              i_out_dec_valid,
+  input  out_dec_t                                                          i_out_dec,
+  input  logic                                                              i_out_done,
+  input  lane_t                                                             i_out_done_lane,
   // Lanes
-  input  rx_addr_t  [              1:0]                                  i_lane_base,
-  input  iter_t     [              1:0]                                  i_lane_iter,
-  input  logic      [              1:0]                                  i_half_start,
-  input  logic      [              1:0]                                  i_half_inner,
+  input  rx_addr_t  [              1:0]                                     i_lane_base,
+  input  iter_t     [              1:0]                                     i_lane_iter,
+  input  logic      [              1:0]                                     i_half_start,
+  input  logic      [              1:0]                                     i_half_inner,
   // Syndrome clears
-  output logic      [INNER_ENGINES-1:0]                                  o_in_clear_valid,
-  output lane_t                                                          o_in_clear_lane,
-  output in_cw_t    [INNER_ENGINES-1:0]                                  o_in_clear_cw,
-  output logic                                                           o_out_clear_valid,
-  output lane_t                                                          o_out_clear_lane,
-  output out_cw_t                                                        o_out_clear_cw,
+  output logic      [INNER_ENGINES-1:0]                                     o_in_clear_valid,
+  output lane_t                                                             o_in_clear_lane,
+  output in_cw_t    [INNER_ENGINES-1:0]                                     o_in_clear_cw,
+  output logic                                                              o_out_clear_valid,
+  output lane_t                                                             o_out_clear_lane,
+  output out_cw_t                                                           o_out_clear_cw,
   // Syndrome increments, one port per group
-  output logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  o_out_inc_valid,
-  output lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  o_out_inc_lane,
-  output logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][OUT_INDEX_W-1:0] o_out_inc_index,
-  output out_syn_t  [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  o_out_inc,
-  output logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  o_in_inc_valid,
-  output lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  o_in_inc_lane,
-  output logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][ IN_INDEX_W-1:0] o_in_inc_index,
-  output in_syn_t   [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  o_in_inc,
-  output logic      [              1:0]                                  o_busy,
+  output logic      [   UPD_GROUPS-1:0][   GROUP_RATE-1:0]                  o_out_inc_valid,
+  output lane_t     [   UPD_GROUPS-1:0][   GROUP_RATE-1:0]                  o_out_inc_lane,
+  output logic      [   UPD_GROUPS-1:0][   GROUP_RATE-1:0][OUT_INDEX_W-1:0] o_out_inc_index,
+  output out_syn_t  [   UPD_GROUPS-1:0][   GROUP_RATE-1:0]                  o_out_inc,
+  output logic      [   UPD_GROUPS-1:0][   GROUP_RATE-1:0]                  o_in_inc_valid,
+  output lane_t     [   UPD_GROUPS-1:0][   GROUP_RATE-1:0]                  o_in_inc_lane,
+  output logic      [   UPD_GROUPS-1:0][   GROUP_RATE-1:0][ IN_INDEX_W-1:0] o_in_inc_index,
+  output in_syn_t   [   UPD_GROUPS-1:0][   GROUP_RATE-1:0]                  o_in_inc,
+  output logic      [              1:0]                                     o_busy,
   // Flips
-  output logic      [   FLIP_PORTS-1:0]                                  o_flip_valid,
-  output flip_req_t [   FLIP_PORTS-1:0]                                  o_flip,
-  input  logic      [   FLIP_PORTS-1:0]                                  i_flip_ready,
+  output logic      [   FLIP_PORTS-1:0]                                     o_flip_valid,
+  output flip_req_t [   FLIP_PORTS-1:0]                                     o_flip,
+  input  logic      [   FLIP_PORTS-1:0]                                     i_flip_ready,
   // Counter events
-  output logic      [     MAX_ITER-1:0][           5:0]                  o_corr_iter,
-  output logic      [              5:0]                                  o_flip_defer
+  output logic      [     MAX_ITER-1:0][              5:0]                  o_corr_iter,
+  output logic      [              5:0]                                     o_flip_defer,
+  // Block tags
+  output logic      [     BLK_TAGS-1:0][FLIP_ACCEPT_W-1:0]                  o_flip_accept,
+  output logic                                                              o_tag_arm,
+  output blk_tag_t                                                          o_tag_arm_tag,
+  output rx_addr_t                                                          o_tag_arm_base,
+  // Internal errors
+  output logic                                                              o_err_store_full,
+  output logic                                                              o_err_group_full
 );
 
   localparam int PORTS = FLIP_PORTS;
@@ -113,11 +121,62 @@ module zf_xupd
   end
 
   // ==========================================================================
+  // Block tags
+  // ==========================================================================
+
+  // A block takes the next tag of its lane at its first half, the inner half
+  // of iteration 1. The scheduler steps the iteration and the base with the
+  // half start, so both are read a cycle later. Two lanes never start a block
+  // in one cycle, because admissions are at least a slot apart.
+
+  logic     [1:0] first_half_r;
+  logic     [1:0] tag_parity_r;
+  logic     [1:0] arm;
+  blk_tag_t [1:0] lane_tag;
+  logic           tag_arm_r;
+  blk_tag_t       tag_arm_tag_r;
+  rx_addr_t       tag_arm_base_r;
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      arm[lane]      = first_half_r[lane] && (i_lane_iter[lane] == iter_t'(1));
+      lane_tag[lane] = {lane_t'(lane), tag_parity_r[lane]};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_half_r <= '0;
+      tag_parity_r <= '1;
+      tag_arm_r    <= 1'b0;
+    end else begin
+      first_half_r <= i_half_start & i_half_inner;
+      tag_parity_r <= tag_parity_r ^ arm;
+      tag_arm_r    <= arm != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (arm[1]) begin
+      tag_arm_tag_r  <= {lane_t'(1), !tag_parity_r[1]};
+      tag_arm_base_r <= i_lane_base[1];
+    end else begin
+      tag_arm_tag_r  <= {lane_t'(0), !tag_parity_r[0]};
+      tag_arm_base_r <= i_lane_base[0];
+    end
+  end
+
+  assign o_tag_arm      = tag_arm_r;
+  assign o_tag_arm_tag  = tag_arm_tag_r;
+  assign o_tag_arm_base = tag_arm_base_r;
+
+  // ==========================================================================
   // Front-end outputs
   // ==========================================================================
 
   localparam int IN_FILL_W = $clog2(BANKS * IN_QUEUE_ROWS) + 1;
   localparam int OUT_FILL_W = $clog2(BANKS * OUT_QUEUE_ROWS) + 1;
+  localparam int STORE_CNT_W = $clog2(INNER_CAP + 1);
 
   logic        [     IN_ITEMS-1:0]                                      in_cross_valid;
   cross_item_t [     IN_ITEMS-1:0]                                      in_cross_item;
@@ -135,6 +194,12 @@ module zf_xupd
   macro_t      [        BANKS-1:0]                                      out_head_macro;
   logic        [        BANKS-1:0]                                      out_head_taken;
   logic        [   OUT_FILL_W-1:0]                                      out_fill;
+  logic        [  STORE_CNT_W-1:0]                                      in_store_count;
+  blk_tag_t                                                             in_store_tag;
+  logic                                                                 in_store_full;
+  logic        [  STORE_CNT_W-1:0]                                      out_store_count;
+  blk_tag_t                                                             out_store_tag;
+  logic                                                                 out_store_full;
 
   // ==========================================================================
   // Inner and outer front ends
@@ -180,6 +245,7 @@ module zf_xupd
     .i_base_macro (base_macro_r),
     .i_base_row   (base_row_r),
     .i_half_start (i_half_start & i_half_inner),
+    .i_lane_tag   (lane_tag),
     .o_cross_valid(in_cross_valid),
     .o_cross_item (in_cross_item),
     .o_cross_head (in_cross_head),
@@ -188,6 +254,9 @@ module zf_xupd
     .o_head_macro (in_head_macro),
     .i_head_taken (in_head_taken),
     .o_fill       (in_fill),
+    .o_store_count(in_store_count),
+    .o_store_tag  (in_store_tag),
+    .o_store_full (in_store_full),
     .o_clear_valid(o_in_clear_valid),
     .o_clear_lane (o_in_clear_lane),
     .o_clear_cw   (in_clear_cw),
@@ -234,6 +303,7 @@ module zf_xupd
     .i_base_macro (base_macro_r),
     .i_base_row   (base_row_r),
     .i_half_start (i_half_start & ~i_half_inner),
+    .i_lane_tag   (lane_tag),
     .o_cross_valid(out_cross_valid),
     .o_cross_item (out_cross_item),
     .o_cross_head (out_cross_head),
@@ -242,6 +312,9 @@ module zf_xupd
     .o_head_macro (out_head_macro),
     .i_head_taken (out_head_taken),
     .o_fill       (out_fill),
+    .o_store_count(out_store_count),
+    .o_store_tag  (out_store_tag),
+    .o_store_full (out_store_full),
     .o_clear_valid(out_clear_valid),
     .o_clear_lane (o_out_clear_lane),
     .o_clear_cw   (out_clear_cw),
@@ -264,6 +337,8 @@ module zf_xupd
 
   logic [UPD_GROUPS-1:0][1:0] out_group_busy;
   logic [UPD_GROUPS-1:0][1:0] in_group_busy;
+  logic [UPD_GROUPS-1:0]      out_group_full;
+  logic [UPD_GROUPS-1:0]      in_group_full;
 
   for (genvar g = 0; g < UPD_GROUPS; g++) begin : g_group
     zf_xupd_group #(
@@ -279,7 +354,8 @@ module zf_xupd
       .o_inc_lane   (o_out_inc_lane[g]),
       .o_inc_index  (o_out_inc_index[g]),
       .o_inc        (o_out_inc[g]),
-      .o_busy       (out_group_busy[g])
+      .o_busy       (out_group_busy[g]),
+      .o_full       (out_group_full[g])
     );
 
     zf_xupd_group #(
@@ -295,7 +371,8 @@ module zf_xupd
       .o_inc_lane   (o_in_inc_lane[g]),
       .o_inc_index  (o_in_inc_index[g]),
       .o_inc        (o_in_inc[g]),
-      .o_busy       (in_group_busy[g])
+      .o_busy       (in_group_busy[g]),
+      .o_full       (in_group_full[g])
     );
   end
 
@@ -436,6 +513,37 @@ module zf_xupd
   assign o_flip_defer = flip_defer_r;
 
   // ==========================================================================
+  // Flip acceptance and internal errors
+  // ==========================================================================
+
+  // The count of a flip leaves in the cycle after its store write, ahead of
+  // the flip, which reaches its port a cycle later at the earliest.
+
+  logic [BLK_TAGS-1:0][FLIP_ACCEPT_W-1:0] flip_accept_r;
+  logic                                   err_store_full_r;
+  logic                                   err_group_full_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flip_accept_r    <= '0;
+      err_store_full_r <= 1'b0;
+      err_group_full_r <= 1'b0;
+    end else begin
+      for (int tag = 0; tag < BLK_TAGS; tag++) begin
+        flip_accept_r[tag] <=
+            ((in_store_tag == blk_tag_t'(tag)) ? FLIP_ACCEPT_W'(in_store_count) : '0) +
+            ((out_store_tag == blk_tag_t'(tag)) ? FLIP_ACCEPT_W'(out_store_count) : '0);
+      end
+      err_store_full_r <= in_store_full || out_store_full;
+      err_group_full_r <= (out_group_full != '0) || (in_group_full != '0);
+    end
+  end
+
+  assign o_flip_accept    = flip_accept_r;
+  assign o_err_store_full = err_store_full_r;
+  assign o_err_group_full = err_group_full_r;
+
+  // ==========================================================================
   // Lane activity
   // ==========================================================================
 
@@ -514,6 +622,57 @@ module zf_xupd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_out_done |-> !(i_out_dec_valid && (i_out_dec.lane != i_out_done_lane)))
   else $error("zf_xupd: outer decode of another lane in the cycle of done");
+
+  // Tags. A tag is taken again only once no flip of its last block is held
+  // in a flip store or at a port.
+  logic [BLK_TAGS-1:0] port_tags;
+
+  always_comb begin
+    port_tags = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      if (flip_valid_r[port]) port_tags[flip_r[port].tag] = 1'b1;
+      if (spare_valid_r[port]) port_tags[spare_r[port].tag] = 1'b1;
+    end
+  end
+
+  a_one_arm :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) arm != 2'b11)
+  else $error("zf_xupd: both lanes took a tag in one cycle");
+
+  a_tag_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tag_arm |-> !(
+    port_tags[o_tag_arm_tag] || u_front_inner.u_store.held_tags[o_tag_arm_tag] ||
+    u_front_outer.u_store.held_tags[o_tag_arm_tag]))
+  else $error("zf_xupd: tag %0d taken again while flips of its last block are held", o_tag_arm_tag);
+
+  a_tag_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tag_arm |-> (o_tag_arm_tag == lane_tag[o_tag_arm_tag[1]]))
+  else $error("zf_xupd: armed tag is not the tag of its lane");
+
+  // Acceptance counts follow the store writes of both fronts
+  a_accept_total :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept_total(
+    o_flip_accept
+  ) == $past(
+    int'(in_store_count) + int'(out_store_count)
+  ))
+  else $error("zf_xupd: acceptance counts differ from the flips written");
+
+  a_error_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_err_store_full == $past(
+    in_store_full || out_store_full
+  )) && (o_err_group_full == $past(
+    (out_group_full != '0) || (in_group_full != '0)
+  )))
+  else $error("zf_xupd: error event out of step with its source");
+
+  function automatic int accept_total(logic [BLK_TAGS-1:0][FLIP_ACCEPT_W-1:0] count);
+    int sum;
+    sum = 0;
+    for (int tag = 0; tag < BLK_TAGS; tag++) sum += int'(count[tag]);
+    return sum;
+  endfunction
 
   function automatic logic flips_distinct(logic [PORTS-1:0] valid, flip_req_t [PORTS-1:0] req);
     for (int p = 0; p < PORTS; p++) begin

@@ -16,7 +16,8 @@ module zf_xupd_front
   localparam int ITEM_CNT_W = $clog2(ITEMS + 1),
   localparam int ROWS       = OUTER ? OUT_QUEUE_ROWS : IN_QUEUE_ROWS,
   localparam int SIZE       = BANKS * ROWS,
-  localparam int PTR_W      = $clog2(SIZE) + 1
+  localparam int PTR_W      = $clog2(SIZE) + 1,
+  localparam int CAP_W      = $clog2(INNER_CAP + 1)
 ) (
   input  logic                                                    i_clk,
   input  logic                                                    i_rst_n,
@@ -33,6 +34,8 @@ module zf_xupd_front
   input  macro_row_t  [           1:0]                            i_base_row,
   // Halves of this kind, for results from the next cycle on
   input  logic        [           1:0]                            i_half_start,
+  // Block tag of each lane, for results from this cycle on
+  input  blk_tag_t    [           1:0]                            i_lane_tag,
   // Accepted crossings, one slot per position
   output logic        [     ITEMS-1:0]                            o_cross_valid,
   output cross_item_t [     ITEMS-1:0]                            o_cross_item,
@@ -43,6 +46,10 @@ module zf_xupd_front
   output macro_t      [     BANKS-1:0]                            o_head_macro,
   input  logic        [     BANKS-1:0]                            i_head_taken,
   output logic        [     PTR_W-1:0]                            o_fill,
+  // Flips written into the flip store in this cycle, and their block
+  output logic        [     CAP_W-1:0]                            o_store_count,
+  output blk_tag_t                                                o_store_tag,
+  output logic                                                    o_store_full,
   // Results of the count rules
   output logic        [   DECODES-1:0]                            o_clear_valid,
   output lane_t                                                   o_clear_lane,
@@ -58,13 +65,13 @@ module zf_xupd_front
   localparam int POWER_W = OUTER ? IN_M : OUT_M;  // field of the crossing codeword
   localparam int NEED_W = $clog2(OUT_POS + 1);  // one width for both front ends
   localparam int MATCH_W = NEED_W;
-  localparam int CAP_W = $clog2(INNER_CAP + 1);
 
   typedef struct packed {
     logic                valid;
     lane_t               lane;
     iter_t               iter;
     logic                epoch;
+    blk_tag_t            tag;
     logic [TARGET_W-1:0] cw_base;
     logic [DECODES-1:0]  dec_valid;
     logic [ITEMS-1:0]    item_valid;
@@ -108,6 +115,7 @@ module zf_xupd_front
     ctx_in.lane      = i_lane;
     ctx_in.iter      = i_iter;
     ctx_in.epoch     = lane_epoch_r[i_lane];
+    ctx_in.tag       = i_lane_tag[i_lane];
     ctx_in.cw_base   = i_cw_base;
     ctx_in.dec_valid = i_dec_valid;
     for (int e = 0; e < DECODES; e++) begin
@@ -177,6 +185,7 @@ module zf_xupd_front
       place_item[x].flip.row       = macro_row_t'(row_sum);
       place_item[x].flip.bit_index = map_item[x].bit_index;
       place_item[x].flip.payload   = map_item[x].crosses;
+      place_item[x].flip.tag       = '0;  // set at the store from the result's tag
       place_item[x].crosses        = map_item[x].crosses;
       place_item[x].target         = map_item[x].target;
       place_item[x].degree         = map_item[x].degree;
@@ -237,6 +246,7 @@ module zf_xupd_front
 
   logic                                    pend_valid_r;
   lane_t                                   pend_lane_r;
+  blk_tag_t                                pend_tag_r;
   logic        [  ITEMS-1:0]               pend_item_r;
   logic        [  ITEMS-1:0]               pend_cross_r;
   logic        [DECODES-1:0]               pend_accept_r;
@@ -266,6 +276,7 @@ module zf_xupd_front
 
   always_ff @(posedge i_clk) begin
     pend_lane_r  <= ctx3_r.lane;
+    pend_tag_r   <= ctx3_r.tag;
     pend_iter_r  <= ctx3_r.iter;
     pend_cross_r <= cross_r;
     pend_data_r  <= place_item_r;
@@ -400,7 +411,8 @@ module zf_xupd_front
 
   always_comb begin
     for (int x = 0; x < ITEMS; x++) begin
-      pend_flip[x] = pend_data_r[x].flip;
+      pend_flip[x]     = pend_data_r[x].flip;
+      pend_flip[x].tag = pend_tag_r;
     end
   end
 
@@ -418,8 +430,12 @@ module zf_xupd_front
     .o_head_item  (o_head_item),
     .o_head_macro (o_head_macro),
     .i_head_taken (i_head_taken),
-    .o_fill       (o_fill)
+    .o_fill       (o_fill),
+    .o_full       (o_store_full)
   );
+
+  assign o_store_count = pend_total;
+  assign o_store_tag   = pend_tag_r;
 
   // ==========================================================================
   // Counter events

@@ -27,7 +27,9 @@ module zf_xupd_group
   output logic        [GROUP_RATE-1:0][   INDEX_W-1:0] o_inc_index,
   output logic        [GROUP_RATE-1:0][     SYN_W-1:0] o_inc,
   // Lane activity
-  output logic        [           1:0]                 o_busy
+  output logic        [           1:0]                 o_busy,
+  // Push into a full FIFO
+  output logic                                         o_full
 );
 
   localparam int RATE = GROUP_RATE;
@@ -100,6 +102,10 @@ module zf_xupd_group
   // kind begins, so the ring holds the budget. The head pointer is one-hot,
   // so every read is an AND-OR over the entries and never indexes past the
   // end of a ring that is not a power of two.
+  //
+  // Should a push still meet a full ring, the crossings beyond the room are
+  // dropped, the ring stays consistent and the event is raised. The room and
+  // the tail of a full ring come from registers, so the arrivals only select.
 
   localparam int PTR_W = $clog2(DEPTH);
   localparam int SUM_W = PTR_W + 1;
@@ -116,6 +122,10 @@ module zf_xupd_group
   logic   [  ITEMS-1:0][PTR_W-1:0] slot;
   logic   [  DEPTH-1:0]            written;
   entry_t [  DEPTH-1:0]            entry_nxt;
+  logic   [  LEVEL_W:0]            room;
+  logic                            over;
+  logic   [  PTR_W-1:0]            write_full;
+  logic                            full_r;
 
   function automatic logic [PTR_W-1:0] ring_add(logic [PTR_W-1:0] base, logic [RANK_W-1:0] step);
     logic [SUM_W+RANK_W-1:0] sum;
@@ -139,8 +149,13 @@ module zf_xupd_group
     return result;
   endfunction
 
-  assign take      = (level_r >= LEVEL_W'(RATE)) ? TAKE_W'(RATE) : TAKE_W'(level_r);
-  assign level_nxt = (LEVEL_W + 1)'(level_r) - (LEVEL_W + 1)'(take) + (LEVEL_W + 1)'(arrivals);
+  assign take       = (level_r >= LEVEL_W'(RATE)) ? TAKE_W'(RATE) : TAKE_W'(level_r);
+  assign level_nxt  = (LEVEL_W + 1)'(level_r) - (LEVEL_W + 1)'(take) + (LEVEL_W + 1)'(arrivals);
+
+  // Room after the pops, and the tail of the ring once filled
+  assign room       = (LEVEL_W + 1)'(DEPTH) - (LEVEL_W + 1)'(level_r) + (LEVEL_W + 1)'(take);
+  assign write_full = ring_add(write_r, RANK_W'(room));
+  assign over       = level_nxt > (LEVEL_W + 1)'(DEPTH);
 
   // Pops
   always_comb begin
@@ -163,7 +178,7 @@ module zf_xupd_group
     entry_nxt = '0;
     for (int e = 0; e < DEPTH; e++) begin
       for (int x = 0; x < ITEMS; x++) begin
-        if (match[x] && (slot[x] == PTR_W'(e))) begin
+        if (match[x] && ((LEVEL_W + 1)'(rank[x]) < room) && (slot[x] == PTR_W'(e))) begin
           written[e]   = 1'b1;
           entry_nxt[e] = entry_nxt[e] | item[x];
         end
@@ -177,11 +192,13 @@ module zf_xupd_group
       write_r <= '0;
       level_r <= '0;
       valid_r <= '0;
+      full_r  <= 1'b0;
     end else begin
       read_r  <= read_nxt;
-      write_r <= ring_add(write_r, arrivals);
-      level_r <= LEVEL_W'(level_nxt);
+      write_r <= over ? write_full : ring_add(write_r, arrivals);
+      level_r <= over ? LEVEL_W'(DEPTH) : LEVEL_W'(level_nxt);
       valid_r <= (valid_r & ~popped) | written;
+      full_r  <= over;
     end
   end
 
@@ -190,6 +207,8 @@ module zf_xupd_group
       if (written[e]) entry_r[e] <= entry_nxt[e];
     end
   end
+
+  assign o_full = full_r;
 
   // ==========================================================================
   // Head copies
@@ -380,6 +399,22 @@ module zf_xupd_group
   a_fifo_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) level_nxt <= (LEVEL_W + 1)'(DEPTH))
   else $error("zf_xupd_group: group %0d holds more crossings than its budget", GROUP);
+
+  // A full ring keeps exactly the crossings that fit, and the event
+  // follows the push by one cycle
+  a_full_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) over |-> ($countones(
+    written
+  ) == int'(room)))
+  else $error("zf_xupd_group: group %0d kept other than the room of a full ring", GROUP);
+
+  a_full_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_full == $past(over))
+  else $error("zf_xupd_group: full event of group %0d not one cycle after its push", GROUP);
+
+  a_level_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r <= LEVEL_W'(DEPTH))
+  else $error("zf_xupd_group: level of group %0d above its depth", GROUP);
 
   for (genvar k = 0; k < RATE; k++) begin : g_rate_check
     entry_t head_entry;

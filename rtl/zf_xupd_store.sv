@@ -31,7 +31,9 @@ module zf_xupd_store
   output flip_req_t [  BANKS-1:0]             o_head_item,
   output macro_t    [  BANKS-1:0]             o_head_macro,
   input  logic      [  BANKS-1:0]             i_head_taken,
-  output logic      [  PTR_W-1:0]             o_fill
+  output logic      [  PTR_W-1:0]             o_fill,
+  // Write into a full bank
+  output logic                                o_full
 );
 
   localparam int PATTERN_W = (DECODES > 1) ? DECODES - 1 : 1;
@@ -57,6 +59,11 @@ module zf_xupd_store
   localparam int WRAP = 2 * SIZE;
   localparam int ROW_WRAP = 2 * ROWS;
   localparam int IN_W = $clog2(ITEMS + 1);
+  localparam int BANK_WRITES = (ITEMS + BANKS - 1) / BANKS;  // writes per bank and cycle
+  localparam int MAX_STEP = (BANK_WRITES > 1) ? BANK_WRITES : 1;  // head rows per cycle
+  localparam int STEP_W = $clog2(MAX_STEP + 1);
+  localparam int FREE_W = $clog2(ROWS + 2);
+  localparam int WRITES_W = $clog2(BANK_WRITES + 1);
 
   logic      [      PTR_W-1:0]                  write_r;
   logic      [     RPTR_W-1:0]                  flip_row_r     [BANKS];
@@ -70,9 +77,35 @@ module zf_xupd_store
   logic      [       SPAN-1:0][STORE_ROW_W-1:0] fill_row;
   macro_t    [      BANKS-1:0]                  head_macro_nxt;
   macro_t    [      BANKS-1:0]                  head_macro_r;
+  logic      [      BANKS-1:0][     FREE_W-1:0] free;
+  logic      [      BANKS-1:0][   WRITES_W-1:0] writes;
+  logic      [      BANKS-1:0][     STEP_W-1:0] step_kept;
+  logic      [      BANKS-1:0][     STEP_W-1:0] step_taken;
+  logic      [      BANKS-1:0][     STEP_W-1:0] head_step;
+  logic      [      BANKS-1:0]                  bank_over;
+  logic      [      BANKS-1:0]                  bank_valid;
+  logic      [      BANKS-1:0]                  reload_nxt;
+  logic      [      BANKS-1:0]                  reload_r;
+  logic                                         full_r;
 
   function automatic logic [STORE_ROW_W-1:0] store_row(logic [RPTR_W-1:0] row);
     return STORE_ROW_W'((row >= RPTR_W'(ROWS)) ? row - RPTR_W'(ROWS) : row);
+  endfunction
+
+  function automatic logic [RPTR_W-1:0] pointer_step(logic [RPTR_W-1:0] row,
+                                                     logic [STEP_W-1:0] step);
+    logic [RPTR_W:0] sum;
+    sum = (RPTR_W + 1)'(row) + (RPTR_W + 1)'(step);
+    if (sum >= (RPTR_W + 1)'(ROW_WRAP)) sum = sum - (RPTR_W + 1)'(ROW_WRAP);
+    return RPTR_W'(sum);
+  endfunction
+
+  function automatic logic [STORE_ROW_W-1:0] row_step(logic [STORE_ROW_W-1:0] row,
+                                                      logic [STEP_W-1:0] step);
+    logic [STORE_ROW_W:0] sum;
+    sum = (STORE_ROW_W + 1)'(row) + (STORE_ROW_W + 1)'(step);
+    if (sum >= (STORE_ROW_W + 1)'(ROWS)) sum = sum - (STORE_ROW_W + 1)'(ROWS);
+    return STORE_ROW_W'(sum);
   endfunction
 
   // Offset of each decode behind the write pointer, for every pattern of
@@ -158,11 +191,39 @@ module zf_xupd_store
       head        = {flip_row_r[bank], BANK_W'(bank)};
       ahead[bank] = write_r - head;
       if (write_r < head) ahead[bank] = ahead[bank] + PTR_W'(WRAP);
-      o_head_valid[bank] = (ahead[bank] != '0) && (ahead[bank] <= PTR_W'(SIZE));
+      bank_valid[bank]   = (ahead[bank] != '0) && (ahead[bank] <= PTR_W'(SIZE));
+      o_head_valid[bank] = bank_valid[bank] && !reload_r[bank];
       o_head_item[bank]  = '0;
       for (int row = 0; row < ROWS; row++) begin
         if (head_row_r[bank] == STORE_ROW_W'(row)) o_head_item[bank] = flip_store_r[bank][row];
       end
+    end
+  end
+
+  // Full banks. The count rules keep every bank within its rows. A write
+  // that still reaches a full bank overwrites its oldest flip, and the head
+  // steps past the flips lost, so that the bank keeps its newest ROWS flips
+  // and its pointers stay consistent. The steps with and without a take are
+  // formed apart, so that the take only selects. The macro register below
+  // follows the take alone, so after a step past lost flips the head is
+  // held back for a cycle while the register reloads. This keeps the write
+  // count off the macro path, which is the longest of the store.
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      logic [PTR_W:0] rounded;
+      rounded      = (PTR_W + 1)'(ahead[bank]) + (PTR_W + 1)'(BANKS - 1);
+      free[bank]   = bank_valid[bank] ? FREE_W'(ROWS) - FREE_W'(rounded >> BANK_W) : FREE_W'(ROWS);
+      writes[bank] = '0;
+      for (int offset = 0; offset < SPAN; offset++) begin
+        writes[bank] = writes[bank] + WRITES_W'(fill_valid[offset][bank]);
+      end
+      step_kept[bank] = (FREE_W'(writes[bank]) > free[bank]) ?
+          STEP_W'(FREE_W'(writes[bank]) - free[bank]) : '0;
+      step_taken[bank] = (FREE_W'(writes[bank]) > free[bank] + FREE_W'(1)) ?
+          STEP_W'(FREE_W'(writes[bank]) - free[bank]) : STEP_W'(1);
+      head_step[bank] = i_head_taken[bank] ? step_taken[bank] : step_kept[bank];
+      bank_over[bank] = i_head_taken[bank] ?
+          (FREE_W'(writes[bank]) > free[bank] + FREE_W'(1)) : (FREE_W'(writes[bank]) > free[bank]);
     end
   end
 
@@ -191,6 +252,7 @@ module zf_xupd_store
         end
       end
       head_macro_nxt[bank] = i_head_taken[bank] ? step_macro : stay_macro;
+      reload_nxt[bank]     = bank_over[bank];
     end
   end
 
@@ -200,6 +262,8 @@ module zf_xupd_store
     if (!i_rst_n) begin
       write_r      <= '0;
       head_macro_r <= '0;
+      full_r       <= 1'b0;
+      reload_r     <= '0;
       for (int bank = 0; bank < BANKS; bank++) begin
         flip_row_r[bank] <= '0;
         head_row_r[bank] <= '0;
@@ -207,22 +271,22 @@ module zf_xupd_store
     end else begin
       write_r      <= write_nxt;
       head_macro_r <= head_macro_nxt;
+      full_r       <= bank_over != '0;
+      reload_r     <= reload_nxt;
       for (int bank = 0; bank < BANKS; bank++) begin
-        if (i_head_taken[bank]) begin
-          flip_row_r[bank] <= (flip_row_r[bank] == RPTR_W'(ROW_WRAP - 1)) ? '0 :
-              flip_row_r[bank] + 1'b1;
-          head_row_r[bank] <= (head_row_r[bank] == STORE_ROW_W'(ROWS - 1)) ? '0 :
-              head_row_r[bank] + 1'b1;
-        end
+        flip_row_r[bank] <= pointer_step(flip_row_r[bank], head_step[bank]);
+        head_row_r[bank] <= row_step(head_row_r[bank], head_step[bank]);
       end
     end
   end
+
+  assign o_full = full_r;
 
   // Positions still held, for the fill measurement
   always_comb begin
     o_fill = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
-      if (o_head_valid[bank] && (ahead[bank] > o_fill)) o_fill = ahead[bank];
+      if (bank_valid[bank] && (ahead[bank] > o_fill)) o_fill = ahead[bank];
     end
   end
 
@@ -253,6 +317,39 @@ module zf_xupd_store
     end
     return 1'b1;
   endfunction
+
+  // The event stands for exactly the writes that the simulation check
+  // above finds, and no bank holds more than its rows afterwards.
+  a_full_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (bank_over != '0) == !no_overwrite(
+    write_nxt, flip_row_r, i_head_taken
+  ))
+  else $error("zf_xupd_store: full event disagrees with the overwrite check");
+
+  a_full_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_full == $past(bank_over != '0))
+  else $error("zf_xupd_store: full event not one cycle after its write");
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_held
+    a_bank_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ahead[bank] <= PTR_W'(SIZE)) || (ahead[bank] > PTR_W'(WRAP - BANKS)))
+    else $error("zf_xupd_store: bank %0d holds more than its rows", bank);
+  end
+
+  // Tags of the flips held, for the tag check of zf_xupd
+  logic [BLK_TAGS-1:0] held_tags;
+
+  always_comb begin
+    held_tags = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int index = 0; index < ROWS; index++) begin
+        if (bank_valid[bank] && (index * BANKS < int'(ahead[bank]))) begin
+          held_tags[flip_store_r[bank][(int'(head_row_r[bank])+index)%ROWS].tag] = 1'b1;
+        end
+      end
+    end
+  end
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_head_row
     a_head_row :

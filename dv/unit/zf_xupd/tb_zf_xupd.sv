@@ -51,6 +51,12 @@ module tb_zf_xupd;
   int                                                             ready_pct;
   logic      [     MAX_ITER-1:0][           5:0]                  corr_iter;
   logic      [              5:0]                                  flip_defer;
+  logic      [     BLK_TAGS-1:0][FLIP_ACCEPT_W-1:0]               flip_accept;
+  logic                                                           tag_arm;
+  blk_tag_t                                                       tag_arm_tag;
+  rx_addr_t                                                       tag_arm_base;
+  logic                                                           err_store_full;
+  logic                                                           err_group_full;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -89,7 +95,13 @@ module tb_zf_xupd;
     .o_flip           (flip),
     .i_flip_ready     (flip_ready),
     .o_corr_iter      (corr_iter),
-    .o_flip_defer     (flip_defer)
+    .o_flip_defer     (flip_defer),
+    .o_flip_accept    (flip_accept),
+    .o_tag_arm        (tag_arm),
+    .o_tag_arm_tag    (tag_arm_tag),
+    .o_tag_arm_base   (tag_arm_base),
+    .o_err_store_full (err_store_full),
+    .o_err_group_full (err_group_full)
   );
 
   // ==========================================================================
@@ -98,8 +110,8 @@ module tb_zf_xupd;
 
   // Expected and observed results are kept as multisets and XOR sums, since
   // merging and queueing make the cycle of each result free.
-  int            exp_flips       [bit        [20:0]];
-  int            dut_flips       [bit        [20:0]];
+  int            exp_flips       [bit        [22:0]];
+  int            dut_flips       [bit        [22:0]];
   bit     [95:0] exp_out_inc     [bit        [ 6:0]];
   bit     [95:0] dut_out_inc     [bit        [ 6:0]];
   bit     [39:0] exp_in_inc      [bit        [ 8:0]];
@@ -132,8 +144,26 @@ module tb_zf_xupd;
   int            bank_writes     [       2];
   int            last_bank_inc   [       2];
 
-  function automatic bit [20:0] flip_key(flip_req_t req);
-    return {req.payload, req.macro, req.row, req.bit_index};
+  // Block tags, acceptance counts and internal errors. The first block of a
+  // lane after reset takes tag {lane, 0}, and each later one the other parity.
+  int            tag_parity      [       2];
+  bit     [13:0] exp_arms        [$];
+  int            arms_seen;
+  longint        exp_accept      [BLK_TAGS];
+  longint        dut_accept      [BLK_TAGS];
+  int            store_events;
+  int            group_events;
+  bit            flips_lossy;
+  int            flips_lost;
+  int            inc_keep;
+  int            group_expected;
+
+  function automatic bit [22:0] flip_key(flip_req_t req);
+    return {req.tag, req.payload, req.macro, req.row, req.bit_index};
+  endfunction
+
+  function automatic blk_tag_t lane_tag(int lane);
+    return {lane_t'(lane), tag_parity[lane][0]};
   endfunction
 
   // Store position of a block bit: word a = base + word_in_block (mod
@@ -147,6 +177,7 @@ module tb_zf_xupd;
     req.row       = macro_row_t'((5 * address + piece) / RX_MACROS);
     req.bit_index = piece_bit_t'(piece_bit);
     req.payload   = payload;
+    req.tag       = '0;
     return req;
   endfunction
 
@@ -229,10 +260,15 @@ module tb_zf_xupd;
     if (!outer) half_bits[lane] += count;
     exp_clears[{outer, lane[0], cw[7:0]}]++;
     exp_corr[iter-1] += longint'(count);
+    exp_accept[lane_tag(lane)] += longint'(count);
     for (int k = 0; k < count; k++) begin
-      exp_flips[flip_key(
-        place(int'(lane_base[lane]), word[k], piece[k], piece_bit[k], crosses[k]!=0)
-      )]++;
+      flip_req_t req;
+      req     = place(int'(lane_base[lane]), word[k], piece[k], piece_bit[k], crosses[k] != 0);
+      req.tag = lane_tag(lane);
+      exp_flips[flip_key(req)]++;
+      // A full group FIFO keeps only the first crossings of the result
+      if (crosses[k] != 0 && inc_keep == 0) continue;
+      if (crosses[k] != 0 && inc_keep > 0) inc_keep--;
       if (crosses[k] != 0) begin
         if (outer) begin
           bit [39:0] inc;
@@ -296,6 +332,19 @@ module tb_zf_xupd;
       if (out_clear_valid) dut_clears[{1'b1, out_clear_lane, 2'b00, out_clear_cw}]++;
       for (int iter = 0; iter < MAX_ITER; iter++) dut_corr[iter] += longint'(corr_iter[iter]);
       dut_defer += longint'(flip_defer);
+      for (int tag = 0; tag < BLK_TAGS; tag++) dut_accept[tag] += longint'(flip_accept[tag]);
+      if (err_store_full) store_events++;
+      if (err_group_full) group_events++;
+      if (tag_arm) begin
+        bit [13:0] expected;
+        arms_seen++;
+        if (exp_arms.size() == 0) $fatal(1, "tag %0d armed without a first half", tag_arm_tag);
+        expected = exp_arms.pop_front();
+        if ({tag_arm_tag, tag_arm_base} != expected) begin
+          $fatal(1, "tag arm %0d at base %0d, expected tag %0d at base %0d", tag_arm_tag,
+                 tag_arm_base, expected[13:12], expected[11:0]);
+        end
+      end
       if (int'(u_dut.in_fill) > peak_in_fill) peak_in_fill = int'(u_dut.in_fill);
       if (int'(u_dut.out_fill) > peak_out_fill) peak_out_fill = int'(u_dut.out_fill);
     end
@@ -456,6 +505,12 @@ module tb_zf_xupd;
     half_start    <= 2'b11;
     half_inner[0] <= lane0_inner;
     half_inner[1] <= !lane0_inner;
+    if ((lane0_inner ? iter0 : iter1) == 1) begin
+      int lane;
+      lane = lane0_inner ? 0 : 1;
+      tag_parity[lane] ^= 1;
+      exp_arms.push_back({lane_tag(lane), lane_base[lane]});
+    end
     for (int lane = 0; lane < 2; lane++) begin
       foreach (budget_count[lane][c]) budget_count[lane][c] = 0;
       foreach (group_count[lane][g]) group_count[lane][g] = 0;
@@ -495,11 +550,28 @@ module tb_zf_xupd;
   endtask
 
   task automatic compare(string name);
+    flips_lost = 0;
     foreach (exp_flips[key]) begin
-      if (!dut_flips.exists(key) || dut_flips[key] != exp_flips[key]) begin
-        $fatal(1, "%s: flip %h expected %0d times, seen %0d", name, key, exp_flips[key],
-               dut_flips.exists(key) ? dut_flips[key] : 0);
+      int seen;
+      seen = dut_flips.exists(key) ? dut_flips[key] : 0;
+      if (flips_lossy && seen <= exp_flips[key]) begin
+        flips_lost += exp_flips[key] - seen;
+      end else if (seen != exp_flips[key]) begin
+        $fatal(1, "%s: flip %h expected %0d times, seen %0d", name, key, exp_flips[key], seen);
       end
+    end
+    for (int tag = 0; tag < BLK_TAGS; tag++) begin
+      if (dut_accept[tag] != exp_accept[tag]) begin
+        $fatal(1, "%s: %0d flips accepted for tag %0d, expected %0d", name, dut_accept[tag], tag,
+               exp_accept[tag]);
+      end
+    end
+    if (exp_arms.size() != 0) $fatal(1, "%s: %0d tag arms missing", name, exp_arms.size());
+    if (!flips_lossy && store_events != 0) begin
+      $fatal(1, "%s: %0d flip store full events", name, store_events);
+    end
+    if (group_events != group_expected) begin
+      $fatal(1, "%s: %0d group full events, expected %0d", name, group_events, group_expected);
     end
     foreach (dut_flips[key]) begin
       if (!exp_flips.exists(key)) $fatal(1, "%s: unexpected flip %h", name, key);
@@ -549,6 +621,7 @@ module tb_zf_xupd;
     end
     $display("%s: %0d decodes, %0d positions, %0d deferred (%0d by the cap, %0d by a group)", name,
              decodes_taken, positions_taken, exp_defer, cap_defers, group_defers);
+    if (flips_lossy) $display("%s: %0d flips lost to a full flip store", name, flips_lost);
     clear_reference();
   endtask
 
@@ -571,6 +644,13 @@ module tb_zf_xupd;
     positions_taken = 0;
     cap_defers      = 0;
     group_defers    = 0;
+    for (int tag = 0; tag < BLK_TAGS; tag++) begin
+      exp_accept[tag] = 0;
+      dut_accept[tag] = 0;
+    end
+    store_events   = 0;
+    group_events   = 0;
+    group_expected = 0;
   endtask
 
   // One decode with a single crossing position into idle lanes. The cycles
@@ -753,6 +833,214 @@ module tb_zf_xupd;
   endtask
 
   // ==========================================================================
+  // Block tags and internal errors
+  // ==========================================================================
+
+  // Two blocks on each lane. Every first half takes the next tag of its lane
+  // and announces it with the lane base, and every flip carries the tag of
+  // its block.
+  task automatic block_tags();
+    int                cycles;
+    int                arms_before;
+    bit [BLK_TAGS-1:0] tags_seen;
+    arms_before = arms_seen;
+    tags_seen   = '0;
+    for (int block = 0; block < 2; block++) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        @(negedge clk);
+        lane_base[lane] <= rx_addr_t'($urandom_range(RX_DELAY - 1));
+        repeat (4) @(negedge clk);
+        start_halves(lane == 0, (lane == 0) ? 1 : 2, (lane == 1) ? 1 : 2);
+        fork
+          inner_half(lane, 1, 24, 20, 0, 0);
+          outer_half(1 - lane, 12, 20, 0);
+        join
+        wait_idle(cycles);
+        foreach (exp_flips[key]) tags_seen[key[22:21]] = 1'b1;
+        compare($sformatf("block %0d of lane %0d", block, lane));
+      end
+    end
+    $display("block tags: %0d arms, tags %b carried by flips", arms_seen - arms_before, tags_seen);
+    if (arms_seen - arms_before != 4) begin
+      $fatal(1, "block tags: %0d arms for four first halves", arms_seen - arms_before);
+    end
+    if (tags_seen != '1) $fatal(1, "block tags: flips carried only tags %b", tags_seen);
+  endtask
+
+  // Lanes to the end of busy, flips left waiting
+  task automatic wait_busy();
+    int quiet;
+    int cycles;
+    quiet  = 0;
+    cycles = 0;
+    while (quiet < 4) begin
+      @(posedge clk);
+      cycles++;
+      quiet = (busy == 2'b00) ? quiet + 1 : 0;
+      if (cycles > IDLE_LIMIT) $fatal(1, "lanes still busy after %0d cycles", IDLE_LIMIT);
+    end
+  endtask
+
+  task automatic normal_round(string name);
+    int cycles;
+    ready_pct = 70;
+    start_halves(1'b1, 4, 4);
+    fork
+      inner_half(0, 4, 64, 30, 0, 0);
+      outer_half(1, 40, 30, 0);
+    join
+    wait_idle(cycles);
+    compare(name);
+  endtask
+
+  // Halves into one flip store with every flip port held. Two inner halves
+  // fill the inner store to at most its 320 positions, since each is capped
+  // at 160, so the third writes into full banks. The group budgets let an
+  // outer half write about 100 flips, so the outer store of 272 positions
+  // fills within five outer halves. A full bank keeps its newest flips, so
+  // the flips of the other outputs, counts and acceptances stay exact, and
+  // the flips that reach the ports are a part of those expected. The store's
+  // own overwrite check flags exactly these writes and is switched off
+  // meanwhile (in Verilator this switches off every assertion).
+  task automatic store_full(bit outer);
+    string name;
+    int    cycles;
+    name      = outer ? "full outer flip store" : "full inner flip store";
+    ready_pct = 0;
+    repeat (2) @(negedge clk);
+    $assertoff(0, tb_zf_xupd.u_dut.u_front_inner.u_store.a_no_overwrite);
+    $assertoff(0, tb_zf_xupd.u_dut.u_front_outer.u_store.a_no_overwrite);
+    for (int half = 0; half < (outer ? 5 : 3); half++) begin
+      if (!outer && half == 2 && store_events != 0) begin
+        $fatal(1, "%s: full event before the third half", name);
+      end
+      if (outer) begin
+        start_halves(1'b1, 3, 4);
+        outer_half(1, 64, 0, 0);
+      end else begin
+        start_halves(1'b1, 3, 3);
+        inner_half(0, 3, 64, 0, 1, 0);
+      end
+      wait_busy();
+    end
+    if (store_events == 0) $fatal(1, "%s: no full event", name);
+    if (group_events != 0) $fatal(1, "%s: group full event", name);
+    $display("%s: %0d full events", name, store_events);
+    ready_pct = 100;
+    wait_idle(cycles);
+    $asserton(0, tb_zf_xupd.u_dut.u_front_inner.u_store.a_no_overwrite);
+    $asserton(0, tb_zf_xupd.u_dut.u_front_outer.u_store.a_no_overwrite);
+    flips_lossy = 1'b1;
+    compare(name);
+    flips_lossy = 1'b0;
+    if (flips_lost == 0) $fatal(1, "%s: no flip was lost", name);
+  endtask
+
+  // The ring bound check of the group that is overfilled
+  task automatic group_bound_check(bit enable, int group);
+    if (enable) begin
+      case (group)
+        0: $asserton(0, tb_zf_xupd.u_dut.g_group[0].u_out_group.a_fifo_bound);
+        1: $asserton(0, tb_zf_xupd.u_dut.g_group[1].u_out_group.a_fifo_bound);
+        2: $asserton(0, tb_zf_xupd.u_dut.g_group[2].u_out_group.a_fifo_bound);
+        3: $asserton(0, tb_zf_xupd.u_dut.g_group[3].u_out_group.a_fifo_bound);
+        4: $asserton(0, tb_zf_xupd.u_dut.g_group[4].u_out_group.a_fifo_bound);
+        5: $asserton(0, tb_zf_xupd.u_dut.g_group[5].u_out_group.a_fifo_bound);
+        6: $asserton(0, tb_zf_xupd.u_dut.g_group[6].u_out_group.a_fifo_bound);
+        default: $asserton(0, tb_zf_xupd.u_dut.g_group[7].u_out_group.a_fifo_bound);
+      endcase
+    end else begin
+      case (group)
+        0: $assertoff(0, tb_zf_xupd.u_dut.g_group[0].u_out_group.a_fifo_bound);
+        1: $assertoff(0, tb_zf_xupd.u_dut.g_group[1].u_out_group.a_fifo_bound);
+        2: $assertoff(0, tb_zf_xupd.u_dut.g_group[2].u_out_group.a_fifo_bound);
+        3: $assertoff(0, tb_zf_xupd.u_dut.g_group[3].u_out_group.a_fifo_bound);
+        4: $assertoff(0, tb_zf_xupd.u_dut.g_group[4].u_out_group.a_fifo_bound);
+        5: $assertoff(0, tb_zf_xupd.u_dut.g_group[5].u_out_group.a_fifo_bound);
+        6: $assertoff(0, tb_zf_xupd.u_dut.g_group[6].u_out_group.a_fifo_bound);
+        default: $assertoff(0, tb_zf_xupd.u_dut.g_group[7].u_out_group.a_fifo_bound);
+      endcase
+    end
+  endtask
+
+  // Both lanes in inner halves at once, which the ports of the unit allow
+  // though the scheduler never does. One inner result of 16 crossings on one
+  // outer group fills that group's ring, and the same result on the other
+  // lane a cycle later finds room for the two crossings that leave in that
+  // cycle. The rest are dropped and the event is raised once. The count
+  // rules keep each lane within the ring, so one lane alone cannot do this.
+  task automatic group_full();
+    in_dec_t [INNER_ENGINES-1:0] dec_vec;
+    int                          crossings;
+    int                          target;
+    int                          cycles;
+    int row, p, cross_cw, cross_deg;
+    int degrees[INNER_ENGINES][OUT_T];
+    int count[INNER_ENGINES];
+    @(negedge clk);
+    lane_iter  <= {iter_t'(3), iter_t'(3)};
+    half_start <= 2'b11;
+    half_inner <= 2'b11;
+    for (int lane = 0; lane < 2; lane++) begin
+      foreach (budget_count[lane][c]) budget_count[lane][c] = 0;
+      foreach (group_count[lane][g]) group_count[lane][g] = 0;
+      foreach (round_count[lane][c]) round_count[lane][c] = 0;
+      round_id[lane]     = -1;
+      chien_seen[lane]   = 0;
+      half_bits[lane]    = 0;
+      budget_limit[lane] = FLIP_BUDGET_IN;
+      group_limit[lane]  = GROUP_BUDGET_IN;
+    end
+    @(negedge clk);
+    half_start <= 2'b00;
+    repeat (4) @(negedge clk);
+
+    void'(zfm_map_inner(240, IN_N - 1, row, p, target, cross_deg));
+    dec_vec   = '0;
+    crossings = 0;
+    for (int e = 0; e < INNER_ENGINES; e++) begin
+      foreach (degrees[e][k]) degrees[e][k] = 0;
+      count[e] = 0;
+      for (int tries = 0; tries < 4000 && count[e] < IN_T; tries++) begin
+        int degree;
+        degree = $urandom_range(IN_N - 1, IN_PAR);
+        if (in_list(degrees[e], count[e], degree)) continue;
+        if (zfm_map_inner(240 + e, degree, row, p, cross_cw, cross_deg) == 0) continue;
+        if (cross_cw % UPD_GROUPS != target % UPD_GROUPS) continue;
+        degrees[e][count[e]]     = degree;
+        dec_vec[e].pos[count[e]] = in_deg_t'(degree);
+        count[e]++;
+      end
+      dec_vec[e].ok    = 1'b1;
+      dec_vec[e].count = 3'(count[e]);
+      crossings += count[e];
+    end
+    if (crossings != GROUP_BUDGET_IN) begin
+      $fatal(1, "full group FIFO: %0d crossings drawn, %0d needed", crossings, GROUP_BUDGET_IN);
+    end
+
+    group_bound_check(1'b0, target % UPD_GROUPS);
+    for (int lane = 0; lane < 2; lane++) begin
+      inc_keep = (lane == 0) ? -1 : GROUP_RATE;
+      for (int e = 0; e < INNER_ENGINES; e++) begin
+        reference_decode(1'b0, lane, 3, 240 + e, count[e], degrees[e]);
+      end
+      in_valid    <= 1'b1;
+      in_cw_valid <= '1;
+      in_tag      <= '{lane: lane_t'(lane), iter: iter_t'(3), group: 6'(60), last: 1'b0};
+      in_dec      <= dec_vec;
+      @(negedge clk);
+    end
+    inc_keep    = -1;
+    in_valid    <= 1'b0;
+    in_cw_valid <= '0;
+    wait_idle(cycles);
+    group_bound_check(1'b1, target % UPD_GROUPS);
+    group_expected = 1;
+    compare("full group FIFO");
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -790,6 +1078,11 @@ module tb_zf_xupd;
     both_sub_ports  = '{0, 0};
     bank_writes     = '{0, 0};
     last_bank_inc   = '{0, 0};
+    tag_parity      = '{1, 1};
+    arms_seen       = 0;
+    flips_lossy     = 1'b0;
+    inc_keep        = -1;
+    clear_reference();
     for (int iter = 0; iter < MAX_ITER; iter++) begin
       exp_corr[iter] = 0;
       dut_corr[iter] = 0;
@@ -884,6 +1177,18 @@ module tb_zf_xupd;
       compare($sformatf("capped inner half %0d", round));
     end
 
+    // Block tags over two blocks of each lane
+    ready_pct = 80;
+    block_tags();
+
+    // Internal errors, each followed by a normal round
+    store_full(1'b0);
+    normal_round("after a full inner flip store");
+    store_full(1'b1);
+    normal_round("after a full outer flip store");
+    group_full();
+    normal_round("after a full group FIFO");
+
     // Reset in mid-traffic, then a group in the first cycle after it
     start_halves(1'b0, 4, 4);
     fork
@@ -902,6 +1207,8 @@ module tb_zf_xupd;
     @(posedge clk);
     rst_n <= 1'b1;
     clear_reference();
+    tag_parity = '{1, 1};
+    exp_arms.delete();
     for (int lane = 0; lane < 2; lane++) begin
       foreach (budget_count[lane][c]) budget_count[lane][c] = 0;
       foreach (group_count[lane][g]) group_count[lane][g] = 0;
