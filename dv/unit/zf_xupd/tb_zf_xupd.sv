@@ -1181,7 +1181,9 @@ module tb_zf_xupd;
     ready_pct = 80;
     block_tags();
 
-    // Internal errors, each followed by a normal round
+    // Internal errors, each followed by a normal round. The store peaks of
+    // normal operation are reported ahead of them.
+    $display("flip store peaks: %0d inner and %0d outer positions", peak_in_fill, peak_out_fill);
     store_full(1'b0);
     normal_round("after a full inner flip store");
     store_full(1'b1);
@@ -1223,7 +1225,6 @@ module tb_zf_xupd;
     wait_idle(cycles);
     compare("after reset");
 
-    $display("flip store peaks: %0d inner and %0d outer positions", peak_in_fill, peak_out_fill);
     $display("cycles with both sub-ports written: %0d outer bank, %0d inner bank",
              both_sub_ports[1], both_sub_ports[0]);
     if (both_sub_ports[0] == 0 || both_sub_ports[1] == 0) begin
