@@ -26,7 +26,8 @@ FORMAL_TIMEOUT_sched_outer_contract  ?= 1800
 formal_record_limit = $(shell echo $$(( $(or $(FORMAL_TIMEOUT_$(1)),$(FORMAL_TIMEOUT)) + 60 )))
 
 FORMAL_SCHED_RTL := rtl/zf_pkg.sv rtl/zf_sched_lane.sv rtl/zf_sched_ctrl.sv rtl/zf_sched.sv
-FORMAL_BUFCTL_RTL := rtl/zf_pkg.sv rtl/zf_flip_engine.sv rtl/zf_bufctl.sv
+FORMAL_BUFCTL_RTL := rtl/zf_pkg.sv rtl/zf_flip_engine.sv rtl/zf_flip_pending.sv rtl/zf_flip_ports.sv \
+                     rtl/zf_bufctl.sv
 FORMAL_XUPD_RTL  := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_gf_pow_pkg.sv rtl/zf_xupd_map.sv \
                     rtl/zf_xupd_alpha.sv rtl/zf_xupd_front.sv rtl/zf_xupd_group.sv \
                     rtl/zf_xupd_power12.sv rtl/zf_xupd_power10.sv rtl/zf_xupd.sv

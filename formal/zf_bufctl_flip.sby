@@ -38,6 +38,8 @@ opt -fast
 strip/zf_pkg.sv
 zf_bufctl_stubs.sv
 strip/zf_flip_engine.sv
+strip/zf_flip_pending.sv
+strip/zf_flip_ports.sv
 strip/zf_bufctl.sv
 zf_flip_engine_props.sv
 zf_bufctl_room_props.sv
@@ -50,6 +52,8 @@ zf_bufctl_fv_top.sv
 strip/zf_pkg.sv build/formal/strip/zf_pkg.sv
 zf_bufctl_stubs.sv
 strip/zf_flip_engine.sv build/formal/strip/zf_flip_engine.sv
+strip/zf_flip_pending.sv build/formal/strip/zf_flip_pending.sv
+strip/zf_flip_ports.sv build/formal/strip/zf_flip_ports.sv
 strip/zf_bufctl.sv build/formal/strip/zf_bufctl.sv
 formal/zf_fv_macros.svh
 formal/zf_bufctl_stubs.sv

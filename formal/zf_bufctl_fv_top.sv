@@ -32,26 +32,34 @@ module zf_bufctl_fv_top
   // Store
   // ==========================================================================
 
-  rx_addr_t              wr_addr;
-  logic                  rd_valid;
-  word_t                 rd_data;
-  logic [FLIP_PORTS-1:0] flip_ready;
-  logic [           5:0] corr_ones;
-  logic [           5:0] corr_zeros;
+  rx_addr_t                  wr_addr;
+  logic                      rd_valid;
+  word_t                     rd_data;
+  logic     [FLIP_PORTS-1:0] flip_ready;
+  logic     [           5:0] corr_ones;
+  logic     [           5:0] corr_zeros;
+  logic                      err_queue_full;
+  logic                      err_flip_late;
 
   zf_bufctl u_dut (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_wr_valid  (i_wr_valid),
-    .i_wr_data   (i_wr_data),
-    .o_wr_addr   (wr_addr),
-    .o_rd_valid  (rd_valid),
-    .o_rd_data   (rd_data),
-    .i_flip_valid(i_flip_valid),
-    .i_flip      (i_flip),
-    .o_flip_ready(flip_ready),
-    .o_corr_ones (corr_ones),
-    .o_corr_zeros(corr_zeros)
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_wr_valid      (i_wr_valid),
+    .i_wr_data       (i_wr_data),
+    .o_wr_addr       (wr_addr),
+    .o_rd_valid      (rd_valid),
+    .o_rd_data       (rd_data),
+    .i_flip_valid    (i_flip_valid),
+    .i_flip          (i_flip),
+    .o_flip_ready    (flip_ready),
+    .o_corr_ones     (corr_ones),
+    .o_corr_zeros    (corr_zeros),
+    .i_flip_accept   ('0),
+    .i_tag_arm       (1'b0),
+    .i_tag_arm_tag   ('0),
+    .i_tag_arm_base  ('0),
+    .o_err_queue_full(err_queue_full),
+    .o_err_flip_late (err_flip_late)
   );
 
   // ==========================================================================

@@ -9,7 +9,7 @@
 `define ZF_FV_PORT_MACRO -1
 `endif
 
-bind zf_bufctl zf_bufctl_port_props #(
+bind zf_flip_ports zf_bufctl_port_props #(
   .MACRO(`ZF_FV_PORT_MACRO)
 ) u_port_props (
   .i_clk        (i_clk),
@@ -19,5 +19,5 @@ bind zf_bufctl zf_bufctl_port_props #(
   .i_flip_ready (o_flip_ready),
   .i_take       (take_r),
   .i_take_item  (take_item_r),
-  .i_engine_free(engine_free)
+  .i_engine_free(i_engine_free)
 );

@@ -6,21 +6,29 @@
 module zf_bufctl
   import zf_pkg::*;
 (
-  input  logic                         i_clk,
-  input  logic                         i_rst_n,
+  input  logic                                            i_clk,
+  input  logic                                            i_rst_n,
   // Write stream
-  input  logic                         i_wr_valid,
-  input  word_t                        i_wr_data,
-  output rx_addr_t                     o_wr_addr,
+  input  logic                                            i_wr_valid,
+  input  word_t                                           i_wr_data,
+  output rx_addr_t                                        o_wr_addr,
   // Read stream
-  output logic                         o_rd_valid,
-  output word_t                        o_rd_data,
+  output logic                                            o_rd_valid,
+  output word_t                                           o_rd_data,
   // Flips
-  input  logic      [  FLIP_PORTS-1:0] i_flip_valid,
-  input  flip_req_t [  FLIP_PORTS-1:0] i_flip,
-  output logic      [  FLIP_PORTS-1:0] o_flip_ready,
-  output logic      [CORR_EVENT_W-1:0] o_corr_ones,
-  output logic      [CORR_EVENT_W-1:0] o_corr_zeros
+  input  logic      [  FLIP_PORTS-1:0]                    i_flip_valid,
+  input  flip_req_t [  FLIP_PORTS-1:0]                    i_flip,
+  output logic      [  FLIP_PORTS-1:0]                    o_flip_ready,
+  output logic      [CORR_EVENT_W-1:0]                    o_corr_ones,
+  output logic      [CORR_EVENT_W-1:0]                    o_corr_zeros,
+  // Block tags
+  input  logic      [    BLK_TAGS-1:0][FLIP_ACCEPT_W-1:0] i_flip_accept,
+  input  logic                                            i_tag_arm,
+  input  blk_tag_t                                        i_tag_arm_tag,
+  input  rx_addr_t                                        i_tag_arm_base,
+  // Error events
+  output logic                                            o_err_queue_full,
+  output logic                                            o_err_flip_late
 );
 
   typedef logic [RX_MACROS-1:0] macro_mask_t;
@@ -265,79 +273,32 @@ module zf_bufctl
   // Flip ports
   // ==========================================================================
 
-  // Every macro has its own engine. A port's flip is taken when the queue of
-  // its macro has room and no lower port offers a flip to the same macro.
-  // Taken flips are registered and enter their queues in the next cycle, so
-  // the room of a queue counts a registered flip that is still on its way.
-
   localparam int FREE_W = $clog2(FLIP_QUEUE_DEPTH + 1);
-  localparam int MACRO_CODES = 1 << $bits(macro_t);
 
-  typedef logic [MACRO_CODES-1:0] macro_code_mask_t;
+  logic        [FLIP_PORTS-1:0]             flip_ready;
+  logic        [ RX_MACROS-1:0][FREE_W-1:0] engine_free;
+  macro_mask_t                              push_valid;
+  macro_row_t  [ RX_MACROS-1:0]             push_row;
+  piece_bit_t  [ RX_MACROS-1:0]             push_bit;
+  logic        [ RX_MACROS-1:0]             push_payload;
+  blk_tag_t    [ RX_MACROS-1:0]             push_tag;
 
-  logic             [FLIP_PORTS-1:0]             flip_ready;
-  logic             [FLIP_PORTS-1:0]             port_first;
-  logic             [ RX_MACROS-1:0][FREE_W-1:0] engine_free;
-  macro_code_mask_t                              engine_room;
-  macro_mask_t                                   push_valid;
-  logic             [FLIP_PORTS-1:0]             take_r;
-  flip_req_t        [FLIP_PORTS-1:0]             take_item_r;
-  macro_code_mask_t [FLIP_PORTS-1:0]             take_onehot;
-  macro_row_t       [ RX_MACROS-1:0]             push_row;
-  piece_bit_t       [ RX_MACROS-1:0]             push_bit;
-  logic             [ RX_MACROS-1:0]             push_payload;
-
-  always_comb begin
-    for (int p = 0; p < FLIP_PORTS; p++) begin
-      take_onehot[p]                       = '0;
-      take_onehot[p][take_item_r[p].macro] = take_r[p];
-    end
-  end
-
-  // Room of each queue, and the push of a registered take. Takes of one
-  // cycle name distinct macros. Codes past the last macro have no room.
-  always_comb begin
-    engine_room  = '0;
-    push_valid   = '0;
-    push_row     = '0;
-    push_bit     = '0;
-    push_payload = '0;
-    for (int m = 0; m < RX_MACROS; m++) begin
-      for (int p = 0; p < FLIP_PORTS; p++) begin
-        if (take_onehot[p][m]) begin
-          push_valid[m] = 1'b1;
-          push_row[m] |= take_item_r[p].row;
-          push_bit[m] |= take_item_r[p].bit_index;
-          push_payload[m] |= take_item_r[p].payload;
-        end
-      end
-      engine_room[m] = (engine_free[m] > FREE_W'(push_valid[m]));
-    end
-  end
-
-  always_comb begin
-    for (int p = 0; p < FLIP_PORTS; p++) begin
-      port_first[p] = 1'b1;
-      for (int q = 0; q < p; q++) begin
-        if (i_flip_valid[q] && (i_flip[q].macro == i_flip[p].macro)) port_first[p] = 1'b0;
-      end
-      flip_ready[p] = i_rst_n && port_first[p] && engine_room[i_flip[p].macro];
-    end
-  end
+  zf_flip_ports u_ports (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_flip_valid    (i_flip_valid),
+    .i_flip          (i_flip),
+    .o_flip_ready    (flip_ready),
+    .i_engine_free   (engine_free),
+    .o_push_valid    (push_valid),
+    .o_push_row      (push_row),
+    .o_push_bit      (push_bit),
+    .o_push_payload  (push_payload),
+    .o_push_tag      (push_tag),
+    .o_err_queue_full(o_err_queue_full)
+  );
 
   assign o_flip_ready = flip_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      take_r <= '0;
-    end else begin
-      take_r <= i_flip_valid & flip_ready;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    take_item_r <= i_flip;
-  end
 
   // ==========================================================================
   // Engines and macros
@@ -353,6 +314,7 @@ module zf_bufctl
   macro_mask_t                      flip_en;
   macro_mask_t                      flip_we;
   macro_mask_t                      flip_two;
+  blk_tag_t    [RX_MACROS-1:0]      flip_tag;
   piece_t      [RX_MACROS-1:0]      flip_wdata;
   macro_row_t  [RX_MACROS-1:0]      flip_row;
   piece_t      [RX_MACROS-1:0]      ram_rdata;
@@ -403,6 +365,7 @@ module zf_bufctl
       .i_push_row    (push_row[m]),
       .i_push_bit    (push_bit[m]),
       .i_push_payload(push_payload[m]),
+      .i_push_tag    (push_tag[m]),
       .o_free        (engine_free[m]),
       .i_busy_next   (busy_soon[m]),
       .i_busy_later  (busy_later[m]),
@@ -412,6 +375,7 @@ module zf_bufctl
       .o_ram_row     (flip_row[m]),
       .o_ram_wdata   (flip_wdata[m]),
       .o_land_two    (flip_two[m]),
+      .o_land_tag    (flip_tag[m]),
       .o_land_ones   (land_ones[m]),
       .o_land_zeros  (land_zeros[m])
     );
@@ -562,6 +526,29 @@ module zf_bufctl
   assign o_corr_zeros = corr_zeros_r;
 
   // ==========================================================================
+  // Pending flips per block
+  // ==========================================================================
+
+  logic read_ahead;
+
+  assign read_ahead = i_wr_valid && filled_r;
+
+  zf_flip_pending u_pending (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_flip_accept  (i_flip_accept),
+    .i_tag_arm      (i_tag_arm),
+    .i_tag_arm_tag  (i_tag_arm_tag),
+    .i_tag_arm_base (i_tag_arm_base),
+    .i_land         (flip_we),
+    .i_land_two     (flip_two),
+    .i_land_tag     (flip_tag),
+    .i_read_ahead   (read_ahead),
+    .i_read_addr    (ptr_r),
+    .o_err_flip_late(o_err_flip_late)
+  );
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 
@@ -574,20 +561,6 @@ module zf_bufctl
     assert (2 * RX_MACROS < (1 << CORR_W))
     else $fatal(1, "zf_bufctl: the correction counts cannot hold two landings per macro");
   end
-
-  a_takes_distinct :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) takes_distinct(take_onehot))
-  else $error("zf_bufctl: two flips taken for one macro in a cycle");
-
-  function automatic logic takes_distinct(macro_code_mask_t [FLIP_PORTS-1:0] onehot);
-    macro_code_mask_t seen;
-    seen = '0;
-    for (int p = 0; p < FLIP_PORTS; p++) begin
-      if ((seen & onehot[p]) != '0) return 1'b0;
-      seen |= onehot[p];
-    end
-    return 1'b1;
-  endfunction
 
   a_stream_disjoint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (stream_rd & stream_wr) == '0)
@@ -609,30 +582,6 @@ module zf_bufctl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (flip_en & (stream_rd | stream_wr)) == '0)
   else $error("zf_bufctl: flip access meets a stream access");
-
-  a_flip_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) flip_in_range(i_flip_valid, i_flip))
-  else $error("zf_bufctl: flip beyond the store");
-
-  for (genvar p = 0; p < FLIP_PORTS; p++) begin : g_hold_check
-    a_flip_hold :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip_valid[p] && !o_flip_ready[p]
-      |=> i_flip_valid[p] && $stable(
-      i_flip[p]
-    ))
-    else $error("zf_bufctl: flip withdrawn on port %0d before it was taken", p);
-  end
-
-  function automatic logic flip_in_range(logic [FLIP_PORTS-1:0] valid,
-                                         flip_req_t [FLIP_PORTS-1:0] req);
-    for (int p = 0; p < FLIP_PORTS; p++) begin
-      if (valid[p] && ((int'(req[p].macro) >= RX_MACROS) ||
-                       (int'(req[p].row) >= RX_DELAY * PIECES / RX_MACROS))) begin
-        return 1'b0;
-      end
-    end
-    return 1'b1;
-  endfunction
 
   // Shadow state of every macro word: live from its stream write until its
   // stream read, and the number of flips queued for it. Several ports can

@@ -16,6 +16,7 @@ module zf_flip_engine
   input  macro_row_t               i_push_row,
   input  piece_bit_t               i_push_bit,
   input  logic                     i_push_payload,
+  input  blk_tag_t                 i_push_tag,
   output logic       [COUNT_W-1:0] o_free,
   // Stream accesses of the macro in the next two cycles
   input  logic                     i_busy_next,
@@ -28,6 +29,7 @@ module zf_flip_engine
   output logic       [PIECE_W-1:0] o_ram_wdata,
   // Landing
   output logic                     o_land_two,
+  output blk_tag_t                 o_land_tag,
   output logic       [        1:0] o_land_ones,
   output logic       [        1:0] o_land_zeros
 );
@@ -35,6 +37,7 @@ module zf_flip_engine
   localparam int PTR_W = $clog2(DEPTH);
 
   typedef struct packed {
+    blk_tag_t   tag;
     macro_row_t row;
     piece_bit_t bit_index;
     logic       payload;
@@ -51,15 +54,22 @@ module zf_flip_engine
   logic   [  PTR_W:0] used;
   entry_t             head_entry;
   logic               head_valid;
+  logic               full;
+  logic               push;
 
+  // A push into a full queue is dropped, which keeps the queue consistent.
+  // The room rule of the ports never offers one.
   assign used       = tail_r - head_r;
   assign o_free     = COUNT_W'(DEPTH) - used;
   assign head_valid = (used != '0);
   assign head_entry = entry_r[PTR_W'(head_r)];
+  assign full       = used[PTR_W];
+  assign push       = i_push_valid && !full;
 
   always_ff @(posedge i_clk) begin
-    if (i_push_valid) begin
+    if (push) begin
       entry_r[PTR_W'(tail_r)] <= '{
+        tag: i_push_tag,
         row: i_push_row,
         bit_index: i_push_bit,
         payload: i_push_payload
@@ -75,7 +85,8 @@ module zf_flip_engine
   // c + 1 and c + 2 and is not being read by the previous flip. It reads its
   // row in c + 1 and writes it back in c + 2. In the read cycle the new head
   // joins the write when it names the same row and another bit. Two flips of
-  // one bit are never merged, so both land.
+  // one bit are never merged, so both land. A merge also needs the same block
+  // tag, so that a write with two flips lands two of one block.
 
   logic       pick;
   logic       merge;
@@ -88,7 +99,7 @@ module zf_flip_engine
 
   assign pick = head_valid && !i_busy_next && !i_busy_later && !read_valid_r;
   assign merge = read_valid_r && head_valid && (head_entry.row == op_r.row) &&
-      (head_entry.bit_index != op_r.bit_index);
+      (head_entry.bit_index != op_r.bit_index) && (head_entry.tag == op_r.tag);
 
   assign head_nxt = head_r + (PTR_W + 1)'(pick || merge);
 
@@ -101,7 +112,7 @@ module zf_flip_engine
       merge_valid_r <= 1'b0;
     end else begin
       head_r        <= head_nxt;
-      tail_r        <= tail_r + (PTR_W + 1)'(i_push_valid);
+      tail_r        <= tail_r + (PTR_W + 1)'(push);
       read_valid_r  <= pick;
       write_valid_r <= read_valid_r;
       merge_valid_r <= merge;
@@ -152,6 +163,7 @@ module zf_flip_engine
   assign o_ram_row   = op_r.row;
   assign o_ram_wdata = i_rdata ^ write_mask;
   assign o_land_two  = write_valid_r && merge_valid_r;
+  assign o_land_tag  = op_r.tag;
 
   // ==========================================================================
   // Landed bits
@@ -182,7 +194,7 @@ module zf_flip_engine
   end
 
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push_valid |-> (o_free != '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push_valid |-> !full)
   else $error("zf_flip_engine: push into a full queue");
 
   a_used_range :
@@ -199,7 +211,7 @@ module zf_flip_engine
 
   a_push_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push_valid |-> !$isunknown(
-    {i_push_row, i_push_bit, i_push_payload}
+    {i_push_tag, i_push_row, i_push_bit, i_push_payload}
   ))
   else $error("zf_flip_engine: unknown flip pushed");
 `endif

@@ -10,6 +10,8 @@ rtl/zf_xupd_pkg.sv
 rtl/zf_bufctl.sv
 rtl/zf_clock_gate.sv
 rtl/zf_flip_engine.sv
+rtl/zf_flip_pending.sv
+rtl/zf_flip_ports.sv
 rtl/zf_gf12_log.sv
 rtl/zf_inner.sv
 rtl/zf_inner_bm.sv
