@@ -12,6 +12,22 @@ module tb_zf_bufctl;
   localparam int BURST_MACRO = 17;
   localparam int CONFLICT_PCT = 40;
   localparam int PAYLOAD_PCT = 75;  // share of random flips marked as payload
+  localparam int FREE_TAG = BLK_TAGS - 1;  // tag of flips whose block is never armed
+  localparam int ACCEPT_MAX = (1 << FLIP_ACCEPT_W) - 1;
+
+  // Late checks: a base is read two cycles after the word that replaces it is
+  // presented, and its event follows two cycles after the read. A flip that
+  // lands in the cycle before the read is in time.
+  localparam int READ_DELAY = 2;
+  localparam int LATE_DELAY = 2;
+  localparam int BOUNDARY_LEAD = 40;  // words from an arm to its read
+  localparam int BOUNDARY_TRIALS = 60;
+  localparam int BUSY_FLIPS = 30;  // more than one engine lands before the read
+  localparam int BUSY_LEAD = 60;
+  localparam int HELD_FLIPS = 5;
+  localparam int HELD_LEAD = 100;
+  localparam int OVERFLOW_MACRO = 41;
+  localparam int OVERFLOW_FLIPS = 24;
 
   // Least flips that one macro lands in any window of L cycles at full rate
   // while its queue holds flips for it, 20 * L / 52 - 1 (specification
@@ -32,35 +48,47 @@ module tb_zf_bufctl;
   // Clock, reset and design
   // ==========================================================================
 
-  logic                         clk;
-  logic                         rst_n;
-  logic                         wr_valid;
-  word_t                        wr_data;
-  rx_addr_t                     wr_addr;
-  logic                         rd_valid;
-  word_t                        rd_data;
-  logic      [  FLIP_PORTS-1:0] flip_valid;
-  flip_req_t [  FLIP_PORTS-1:0] flip;
-  logic      [  FLIP_PORTS-1:0] flip_ready;
-  logic      [CORR_EVENT_W-1:0] corr_ones;
-  logic      [CORR_EVENT_W-1:0] corr_zeros;
+  logic                                            clk;
+  logic                                            rst_n;
+  logic                                            wr_valid;
+  word_t                                           wr_data;
+  rx_addr_t                                        wr_addr;
+  logic                                            rd_valid;
+  word_t                                           rd_data;
+  logic      [  FLIP_PORTS-1:0]                    flip_valid;
+  flip_req_t [  FLIP_PORTS-1:0]                    flip;
+  logic      [  FLIP_PORTS-1:0]                    flip_ready;
+  logic      [CORR_EVENT_W-1:0]                    corr_ones;
+  logic      [CORR_EVENT_W-1:0]                    corr_zeros;
+  logic      [    BLK_TAGS-1:0][FLIP_ACCEPT_W-1:0] flip_accept;
+  logic                                            tag_arm;
+  blk_tag_t                                        tag_arm_tag;
+  rx_addr_t                                        tag_arm_base;
+  logic                                            err_queue_full;
+  logic                                            err_flip_late;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
   zf_bufctl u_dut (
-    .i_clk       (clk),
-    .i_rst_n     (rst_n),
-    .i_wr_valid  (wr_valid),
-    .i_wr_data   (wr_data),
-    .o_wr_addr   (wr_addr),
-    .o_rd_valid  (rd_valid),
-    .o_rd_data   (rd_data),
-    .i_flip_valid(flip_valid),
-    .i_flip      (flip),
-    .o_flip_ready(flip_ready),
-    .o_corr_ones (corr_ones),
-    .o_corr_zeros(corr_zeros)
+    .i_clk           (clk),
+    .i_rst_n         (rst_n),
+    .i_wr_valid      (wr_valid),
+    .i_wr_data       (wr_data),
+    .o_wr_addr       (wr_addr),
+    .o_rd_valid      (rd_valid),
+    .o_rd_data       (rd_data),
+    .i_flip_valid    (flip_valid),
+    .i_flip          (flip),
+    .o_flip_ready    (flip_ready),
+    .o_corr_ones     (corr_ones),
+    .o_corr_zeros    (corr_zeros),
+    .i_flip_accept   (flip_accept),
+    .i_tag_arm       (tag_arm),
+    .i_tag_arm_tag   (tag_arm_tag),
+    .i_tag_arm_base  (tag_arm_base),
+    .o_err_queue_full(err_queue_full),
+    .o_err_flip_late (err_flip_late)
   );
 
 
@@ -88,6 +116,15 @@ module tb_zf_bufctl;
   int     deadline_row;
   int     deadline_land;
   int     payload_pct;
+
+  // Events and the checks of armed bases
+  int     late_events;
+  int     late_at        [        $];
+  int     full_events;
+  int     checks_done;
+  int     read_at        [        $];
+  int     late_expected;
+  int     full_expected;
 
   function automatic word_t random_word();
     word_t value;
@@ -134,20 +171,36 @@ module tb_zf_bufctl;
     int bit_index;
     int not_before;
     bit payload;
+    int tag;
+    bit accepted;
   } offer_t;
 
   offer_t port_q[FLIP_PORTS][$];
 
+  // A flip is accepted in the first cycle it is offered, unless it was
+  // accepted ahead of its offer with accept_ahead.
   function automatic void offer(int port, int index, int piece, int bit_index, int not_before,
-                                bit payload = 1'b1);
+                                bit payload = 1'b1, int tag = FREE_TAG, bit accepted = 1'b0);
     offer_t item;
     item.index      = index;
     item.piece      = piece;
     item.bit_index  = bit_index;
     item.not_before = not_before;
     item.payload    = payload;
+    item.tag        = tag;
+    item.accepted   = accepted;
     port_q[port].push_back(item);
     flips_sent++;
+  endfunction
+
+  // Acceptances with no offer yet, and arms, driven in the next free cycles
+  int accept_ahead[BLK_TAGS];
+  int arm_q_tag   [$];
+  int arm_q_base  [$];
+
+  function automatic void arm(int tag, int index);
+    arm_q_tag.push_back(tag);
+    arm_q_base.push_back(index % RX_DELAY);
   endfunction
 
   function automatic int offers_left();
@@ -158,21 +211,43 @@ module tb_zf_bufctl;
   endfunction
 
   always @(negedge clk) begin
-    logic      [FLIP_PORTS-1:0] valid_vec;
-    flip_req_t [FLIP_PORTS-1:0] req_vec;
+    logic      [FLIP_PORTS-1:0]                    valid_vec;
+    flip_req_t [FLIP_PORTS-1:0]                    req_vec;
+    int                                            accept_vec [BLK_TAGS];
+    logic      [  BLK_TAGS-1:0][FLIP_ACCEPT_W-1:0] accept_bus;
     valid_vec = '0;
     req_vec   = '0;
+    for (int t = 0; t < BLK_TAGS; t++) accept_vec[t] = 0;
+    tag_arm <= 1'b0;
     if (rst_n) begin
       for (int p = 0; p < FLIP_PORTS; p++) begin
         if (port_q[p].size() != 0 && port_q[p][0].not_before <= cycle) begin
           valid_vec[p] = 1'b1;
           req_vec[p] = place(port_q[p][0].index, port_q[p][0].piece, port_q[p][0].bit_index,
                              port_q[p][0].payload);
+          req_vec[p].tag = blk_tag_t'(port_q[p][0].tag);
+          if (!port_q[p][0].accepted) begin
+            accept_vec[port_q[p][0].tag]++;
+            port_q[p][0].accepted = 1'b1;
+          end
         end
       end
+      for (int t = 0; t < BLK_TAGS; t++) begin
+        while (accept_ahead[t] > 0 && accept_vec[t] < ACCEPT_MAX) begin
+          accept_vec[t]++;
+          accept_ahead[t]--;
+        end
+      end
+      if (arm_q_tag.size() != 0) begin
+        tag_arm      <= 1'b1;
+        tag_arm_tag  <= blk_tag_t'(arm_q_tag.pop_front());
+        tag_arm_base <= rx_addr_t'(arm_q_base.pop_front());
+      end
     end
-    flip_valid <= valid_vec;
-    flip       <= req_vec;
+    for (int t = 0; t < BLK_TAGS; t++) accept_bus[t] = FLIP_ACCEPT_W'(accept_vec[t]);
+    flip_valid  <= valid_vec;
+    flip        <= req_vec;
+    flip_accept <= accept_bus;
   end
 
   // A take applies the flip to the reference and checks the ready rule: a
@@ -185,8 +260,39 @@ module tb_zf_bufctl;
     always_comb engine_used[m] = int'(u_dut.g_engine[m].u_engine.used);
   end
 
+  // A push into a full queue, which only the forced room of the overflow
+  // case makes, drops the flip taken for that macro in the cycle before, so
+  // the reference takes it back.
+  typedef struct {
+    int macro;
+    int index;
+    int bus_index;
+    bit payload;
+    bit was_one;
+  } take_t;
+
+  take_t prev_take[$];
+  take_t this_take[$];
+  int    drops;
+  bit    forcing;
+
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      prev_take.delete();
+    end else begin
+      for (int m = 0; m < RX_MACROS; m++) begin
+        if (u_dut.push_valid[m] && engine_used[m] == FLIP_QUEUE_DEPTH) begin
+          foreach (prev_take[i]) begin
+            if (prev_take[i].macro == m) begin
+              hist[prev_take[i].index%HIST_SIZE][prev_take[i].bus_index] ^= 1'b1;
+              if (prev_take[i].payload && prev_take[i].was_one) model_ones--;
+              if (prev_take[i].payload && !prev_take[i].was_one) model_zeros--;
+              drops++;
+            end
+          end
+        end
+      end
+      this_take.delete();
       for (int p = 0; p < FLIP_PORTS; p++) begin
         int rank;
         int macro;
@@ -195,17 +301,19 @@ module tb_zf_bufctl;
         for (int q = 0; q < p; q++) begin
           if (flip_valid[q] && (int'(flip[q].macro) == macro)) rank++;
         end
-        if (flip_valid[p] && flip_ready[p] &&
+        if (flip_valid[p] && flip_ready[p] && !forcing &&
             (rank != 0 || engine_used[macro] == FLIP_QUEUE_DEPTH)) begin
           $fatal(1, "port %0d ready behind %0d lower offers to macro %0d, %0d queued, at cycle %0d",
                  p, rank, macro, engine_used[macro], cycle);
         end
-        if (flip_valid[p] && !flip_ready[p] && rank == 0 && engine_used[macro] == 0) begin
+        if (flip_valid[p] && !flip_ready[p] && !forcing && rank == 0 && engine_used[macro] == 0)
+        begin
           $fatal(1, "port %0d not ready for the empty queue of macro %0d at cycle %0d", p, macro,
                  cycle);
         end
         if (flip_valid[p] && flip_ready[p]) begin
           offer_t item;
+          take_t  taken;
           int     bus_index;
           item      = port_q[p].pop_front();
           bus_index = bus_bit(item.piece, item.bit_index);
@@ -213,11 +321,18 @@ module tb_zf_bufctl;
             if (hist[item.index%HIST_SIZE][bus_index]) model_ones++;
             else model_zeros++;
           end
+          taken.macro     = macro;
+          taken.index     = item.index;
+          taken.bus_index = bus_index;
+          taken.payload   = item.payload;
+          taken.was_one   = hist[item.index%HIST_SIZE][bus_index];
+          this_take.push_back(taken);
           hist[item.index%HIST_SIZE][bus_index] ^= 1'b1;
         end else if (flip_valid[p]) begin
           flips_held++;
         end
       end
+      prev_take = this_take;
     end
   end
 
@@ -565,10 +680,13 @@ module tb_zf_bufctl;
     int deadline_index;
     int last_result;
     int landed_after;
+    int checks;
     clear_class_stats();
     settle(0);
+    checks         = checks_done;
     last_result    = cycle + 4;
     deadline_index = words_in + (last_result - cycle) + TAIL_READ - 2 - RX_DELAY;
+    arm(0, deadline_index);
     macro          = (5 * (deadline_index % RX_DELAY)) % RX_MACROS;
     deadline_macro = macro;
     deadline_row   = (5 * (deadline_index % RX_DELAY)) / RX_MACROS;
@@ -577,11 +695,11 @@ module tb_zf_bufctl;
     for (int n = 0; n < TAIL_FLIPS - 1; n++) begin
       index = next_word_in(macro, index);
       offer(n % FLIP_PORTS, index, piece_in(index, macro), $urandom_range(PIECE_W - 1),
-            last_result - 2);
+            last_result - 2, 1'b1, 0);
       index++;
     end
     offer((TAIL_FLIPS - 1) % FLIP_PORTS, deadline_index, 0, $urandom_range(PIECE_W - 1),
-          last_result);
+          last_result, 1'b1, 0);
     while (cycle < last_result + TAIL_READ) begin
       @(negedge clk);
       drive(0, 0, -1);
@@ -593,6 +711,8 @@ module tb_zf_bufctl;
       "tail: macro %0d, %0d flips, the last landed %0d cycles after the last result, bound %0d, read at %0d",
       macro, TAIL_FLIPS, landed_after, TAIL_BOUND, TAIL_READ);
     if (deadline_land == 0 || landed_after > TAIL_BOUND) $fatal(1, "tail bound missed");
+    if (checks_done != checks + 1) $fatal(1, "tail: the armed base was not checked");
+    check_events("tail");
   endtask
 
   // Cycle in which the flip of the deadline word was written
@@ -604,6 +724,204 @@ module tb_zf_bufctl;
       end
     end
   end
+
+  // ==========================================================================
+  // Late flips and full queues
+  // ==========================================================================
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (err_flip_late) begin
+        late_events++;
+        late_at.push_back(cycle);
+      end
+      if (err_queue_full) full_events++;
+      if (u_dut.u_pending.check_r != '0) checks_done++;
+      if (u_dut.u_pending.read_r != '0) read_at.push_back(cycle);
+    end
+  end
+
+  task automatic check_events(string name);
+    if (late_events != late_expected || full_events != full_expected) begin
+      $fatal(1, "%s: %0d late and %0d queue full events, expected %0d and %0d", name, late_events,
+             full_events, late_expected, full_expected);
+    end
+  endtask
+
+  // Cycle in which the old word at the address of word `index` is read, at
+  // full rate from the word presented in this cycle on
+  function automatic int read_cycle(int index);
+    return cycle + (index + RX_DELAY - words_in) + READ_DELAY;
+  endfunction
+
+  task automatic idle_until(int last);
+    while (cycle < last) begin
+      @(negedge clk);
+      drive(0, 0, -1);
+    end
+  endtask
+
+  task automatic expect_late(string name, int read, bit late);
+    if (read_at.size() == 0 || read_at[$] != read) begin
+      $fatal(1, "%s: armed base read at %0d, expected %0d", name,
+             (read_at.size() != 0) ? read_at[$] : -1, read);
+    end
+    if (late) begin
+      late_expected++;
+      if (late_at.size() == 0 || late_at[$] != read + LATE_DELAY) begin
+        $fatal(1, "%s: late event at %0d, expected %0d", name,
+               (late_at.size() != 0) ? late_at[$] : -1, read + LATE_DELAY);
+      end
+    end
+    check_events(name);
+  endtask
+
+  // One tagged flip a trial, offered from eight to three cycles before the
+  // read of its armed base, until one has landed in the cycle before the
+  // read and one in the cycle of the read
+  task automatic late_boundary();
+    int seen_last;
+    int seen_late;
+    int trials;
+    int base;
+    int target;
+    int piece;
+    int read;
+    int tag;
+    seen_last = 0;
+    seen_late = 0;
+    trials    = 0;
+    while (trials < BOUNDARY_TRIALS && (seen_last == 0 || seen_late == 0)) begin
+      @(negedge clk);
+      drive(0, 0, -1);
+      tag    = trials % (BLK_TAGS - 1);
+      base   = words_in + BOUNDARY_LEAD - RX_DELAY;
+      read   = read_cycle(base);
+      target = base + 300 + trials;
+      piece  = trials % PIECES;
+      arm(tag, base);
+      deadline_macro = (5 * (target % RX_DELAY) + piece) % RX_MACROS;
+      deadline_row   = (5 * (target % RX_DELAY) + piece) / RX_MACROS;
+      deadline_land  = 0;
+      offer(trials % FLIP_PORTS, target, piece, $urandom_range(PIECE_W - 1), read - 8 + trials % 6,
+            1'b1, tag);
+      idle_until(read + LATE_DELAY + 2);
+      if (deadline_land == 0) $fatal(1, "late boundary: flip of trial %0d never landed", trials);
+      if (deadline_land == read - 1) seen_last++;
+      if (deadline_land == read) seen_late++;
+      expect_late("late boundary", read, deadline_land >= read);
+      deadline_macro = -1;
+      trials++;
+    end
+    $display("late boundary: %0d trials, %0d landed in the cycle before the read, %0d in its cycle",
+             trials, seen_last, seen_late);
+    if (seen_last == 0 || seen_late == 0) $fatal(1, "late boundary: both sides not reached");
+  endtask
+
+  // Flips accepted ahead and held back until after their base is read, then
+  // the same tag armed again with nothing pending
+  task automatic late_held();
+    int base;
+    int read;
+    int tag;
+    int checks;
+    tag = 2;
+    @(negedge clk);
+    drive(0, 0, -1);
+    base = words_in + HELD_LEAD - RX_DELAY;
+    read = read_cycle(base);
+    arm(tag, base);
+    accept_ahead[tag] += HELD_FLIPS;
+    for (int n = 0; n < HELD_FLIPS; n++) begin
+      offer(n, base + 400 + 13 * n, n % PIECES, $urandom_range(PIECE_W - 1), read + 1 + n, 1'b1,
+            tag, 1'b1);
+    end
+    idle_until(read + LATE_DELAY + 2);
+    expect_late("held flips", read, 1'b1);
+    settle(20);
+    @(negedge clk);
+    drive(0, 0, -1);
+    checks = checks_done;
+    base   = words_in + HELD_LEAD - RX_DELAY;
+    read   = read_cycle(base);
+    arm(tag, base);
+    idle_until(read + LATE_DELAY + 2);
+    expect_late("held flips, tag armed again", read, 1'b0);
+    if (checks_done != checks + 1) $fatal(1, "held flips: the second base was not checked");
+    $display("held flips: %0d flips offered after their base was read", HELD_FLIPS);
+  endtask
+
+  // More flips on one macro than its engine lands between their offer and
+  // the read of their base, each on a word read long after
+  task automatic late_busy();
+    int macro;
+    int index;
+    int base;
+    int read;
+    int tag;
+    int landed;
+    macro = 31;
+    tag   = 1;
+    @(negedge clk);
+    drive(0, 0, -1);
+    clear_class_stats();
+    base = words_in + BUSY_LEAD - RX_DELAY;
+    read = read_cycle(base);
+    arm(tag, base);
+    index = base + 400;
+    for (int n = 0; n < BUSY_FLIPS; n++) begin
+      index = next_word_in(macro, index);
+      offer(n % FLIP_PORTS, index, piece_in(index, macro), $urandom_range(PIECE_W - 1), cycle + 1,
+            1'b1, tag);
+      index++;
+    end
+    idle_until(read);
+    landed = writes[macro] + merges[macro];
+    idle_until(read + LATE_DELAY + 2);
+    expect_late("busy engine", read, landed < BUSY_FLIPS);
+    settle(20);
+    $display("busy engine: %0d of %0d flips landed before the read", landed, BUSY_FLIPS);
+    if (landed >= BUSY_FLIPS) $fatal(1, "busy engine: every flip landed before the read");
+    if (writes[macro] + merges[macro] != BUSY_FLIPS) $fatal(1, "busy engine: flips lost");
+    check_counts("busy engine");
+  endtask
+
+  // The room rule never lets a port push into a full queue, so this case
+  // forces the room of every queue high while one macro takes a flip every
+  // cycle. The checks that the room rule holds are off
+  // meanwhile. The flipped words are read only after the reset that
+  // follows, since the simulation shadow of pending flips does not follow a
+  // dropped push.
+  task automatic queue_overflow();
+    int index;
+    int first_drop;
+    @(negedge clk);
+    drive(0, 0, -1);
+    first_drop = drops;
+    index      = words_in - RX_DELAY / 2;
+    forcing    = 1'b1;
+    $assertoff(0, u_dut.u_ports.u_room_props);
+    $assertoff(0, u_dut.g_engine[OVERFLOW_MACRO].u_engine);
+    force u_dut.u_ports.engine_room = '1;
+    for (int n = 0; n < OVERFLOW_FLIPS; n++) begin
+      index = next_word_in(OVERFLOW_MACRO, index);
+      offer(n % FLIP_PORTS, index, piece_in(index, OVERFLOW_MACRO), $urandom_range(PIECE_W - 1),
+            cycle + 1);
+      index++;
+    end
+    settle(0);
+    release u_dut.u_ports.engine_room;
+    settle(30);
+    forcing = 1'b0;
+    $asserton(0, u_dut.u_ports.u_room_props);
+    $asserton(0, u_dut.g_engine[OVERFLOW_MACRO].u_engine);
+    full_expected += drops - first_drop;
+    $display("queue overflow: %0d flips, %0d pushes into the full queue", OVERFLOW_FLIPS,
+             drops - first_drop);
+    if (drops == first_drop) $fatal(1, "queue overflow: no push into a full queue");
+    check_events("queue overflow");
+    check_counts("queue overflow");
+  endtask
 
   // ==========================================================================
   // Queue service
@@ -677,7 +995,19 @@ module tb_zf_bufctl;
     measuring      = 1'b0;
     deadline_macro = -1;
     payload_pct    = PAYLOAD_PCT;
-    depth          = FLIP_QUEUE_DEPTH;
+    flip_accept    = '0;
+    tag_arm        = 1'b0;
+    tag_arm_tag    = '0;
+    tag_arm_base   = '0;
+    drops          = 0;
+    forcing        = 1'b0;
+    late_events    = 0;
+    full_events    = 0;
+    checks_done    = 0;
+    late_expected  = 0;
+    full_expected  = 0;
+    for (int t = 0; t < BLK_TAGS; t++) accept_ahead[t] = 0;
+    depth = FLIP_QUEUE_DEPTH;
     clear_model();
     clear_class_stats();
     repeat (3) @(posedge clk);
@@ -713,10 +1043,17 @@ module tb_zf_bufctl;
     parity_only();
     tail_deadline();
 
+    // Late flips against armed bases
+    late_boundary();
+    late_held();
+    late_busy();
+
     // Reset under traffic once every offered flip has landed, then refill
-    // with a word in the first cycle out of reset
+    // with a word in the first cycle out of reset. The forced queue overflow
+    // comes last, since its words are not read before the reset.
     run(500, 10, 4, -1);
     settle(200);
+    queue_overflow();
     @(negedge clk);
     rst_n = 1'b0;
     wr_valid <= 1'b0;
@@ -738,6 +1075,9 @@ module tb_zf_bufctl;
       $fatal(1, "counters: ones %0d zeros %0d, expected %0d and %0d", dut_ones, dut_zeros,
              model_ones, model_zeros);
     end
+    check_events("end of test");
+    $display("events: %0d late, %0d queue full, %0d armed bases checked", late_events, full_events,
+             checks_done);
     $display("words out %0d, flips %0d (ones %0d, zeros %0d)", words_out, flips_sent, model_ones,
              model_zeros);
     $display("PASS tb_zf_bufctl");
