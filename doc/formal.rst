@@ -66,8 +66,8 @@ The files are listed in the next table.
    formal/zf_flip_engine_props.sv  Queue wait and queue lemmas of one engine
    formal/zf_bufctl_room_props.sv  Queue room of the flip ports
    formal/zf_bufctl_port_props.sv  Room rule and wait bound of the flip ports
-   formal/zf_bufctl_queue_bind.sv  Binds into every engine and zf_bufctl
-   formal/zf_bufctl_port_bind.sv   Bind of the port checks into zf_bufctl
+   formal/zf_bufctl_queue_bind.sv  Binds into every engine and zf_flip_ports
+   formal/zf_bufctl_port_bind.sv   Bind of the port checks into zf_flip_ports
    formal/zf_bufctl_stubs.sv       Free-valued RAM wrapper
    formal/zf_bufctl_fv_top.sv      Store harness and flip port rules
    formal/zf_bufctl_flip.sby       Engine queue and port proof tasks
@@ -608,7 +608,7 @@ many flips a macro receives, so the bounds hold for any load.
 
 The properties are listed in the next table. ``zf_flip_engine_props`` is
 bound into every engine, ``zf_bufctl_room_props`` and
-``zf_bufctl_port_props`` into zf_bufctl.
+``zf_bufctl_port_props`` into zf_flip_ports, the flip ports of zf_bufctl.
 
 .. table:: Engine queue and port properties
 
@@ -620,11 +620,11 @@ bound into every engine, ``zf_bufctl_room_props`` and
    p_queue_used   zf_flip_engine        The queue holds at most its depth
    p_queue_order  zf_flip_engine        Every entry has waited longer than the
                                         one behind it
-   p_room         zf_bufctl             The flips taken in the last cycle fit the
+   p_room         zf_flip_ports         The flips taken in the last cycle fit the
                                         free entries of their queue, per macro
-   p_port_room    zf_bufctl             A port's flip is taken in every cycle in
+   p_port_room    zf_flip_ports         A port's flip is taken in every cycle in
                                         which its queue has room
-   p_port_wait    zf_bufctl             A flip offered for 11 cycles is taken in
+   p_port_wait    zf_flip_ports         A flip offered for 11 cycles is taken in
                                         the last of them (``PORT_WAIT``)
    =============  ====================  ==========================================
 
@@ -916,7 +916,7 @@ The unit testbench of zf_bufctl binds the queue checks of section 4.3
 (p_queue_wait, p_queue_used, p_queue_order and p_room) into the store it
 drives, with gaps, bursts on one macro and a reset under traffic. The unit
 test ``dv/unit/zf_bufctl_ports`` binds the same checks and the port
-properties for every macro into zf_bufctl at full rate. For 2,000 cycles
+properties for every macro into its flip ports at full rate. For 2,000 cycles
 every port offers a new flip as soon as its last one is taken, to one of ten
 macros that no other port names, so the queues of those macros stay full. The results are listed in the next table.
 
@@ -938,5 +938,6 @@ Both runs pass with the late-half properties and the invariants of section
 The zf_sched unit testbench and the top-level tests do not bind the property
 files. The scheduler's own concurrent assertions, among them
 ``a_half_bound`` and ``a_late_in_slot``, also run in the zf_sched unit
-testbench and in every top-level test. Both zf_bufctl_ports runs offer
-8,975 flips and pass p_port_room and p_port_wait on every port.
+testbench and in every top-level test. The zf_bufctl_ports runs offer
+8,986 flips (event-driven simulator) and 8,935 (Verilator) and pass
+p_port_room and p_port_wait on every port.
