@@ -131,7 +131,9 @@ own wall time. Every unit has all nets routed and no DRC violation. The RTL
 and constraints of the units laid out at bc33574 and b705e22 are unchanged
 at b2110fb, where zf_bufctl, zf_xupd and zf_rx_out were laid out again
 after the flip path rework (one flip engine per macro, outer flip store of
-272 positions, correction events of 7 bits).
+272 positions, correction events of 7 bits). zf_bufctl was laid out once more
+at aad7478, with the block tags in its queues and the pending counts per
+block.
 
 .. table:: Layout results
 
@@ -144,7 +146,7 @@ after the flip path rework (one flip engine per macro, outer flip store of
    zf_inner     b705e22  51,805   6,670       +707      +41      +1412     +19      8
    zf_tx        bc33574  66,485   11,497      +1061     +19      +1421     +8       15
    zf_rx_map    bc33574  106,569  15,944      +484      +21      +1127     +18      27
-   zf_bufctl    b2110fb  58,194   7,965       +512      +14      +856      +15      11
+   zf_bufctl    aad7478  64,065   8,630       +544      +17      +849      +13      37
    zf_sched     bc33574  252,473  35,051      +227      +45      +867      +15      97
    zf_outer     bc33574  285,046  39,462      +317      +16      +1110     +8       438
    zf_xupd      b2110fb  239,077  31,758      +548      +22      +1191     +18      108

@@ -110,7 +110,8 @@ its netlist through the router under the stock OpenROAD flow, with the same
 flow settings and constraints for every unit, at 425 MHz and at the slow
 (WC) and fast (BC) corners (doc/layout.rst). Section 5 of doc/layout.rst
 gives the commit of each unit's layout. All ten units were laid out from
-their present RTL. The next table is the one that `make pnr` printed. Cells are the
+their present RTL. The next table is the one that `make pnr` printed, with the
+zf_bufctl row from its own later run (`make build/pnr/zf_bufctl/pnr.res`). Cells are the
 standard cells of the routed unit without taps and fill. They include the
 buffers that the layout adds for hold, long wires and the reset, so they
 exceed the synthesis counts above. Slack is taken after routing, with
@@ -124,7 +125,7 @@ parasitics extracted from the wires.
 | zf_inner | 51,805 | 0 | 6,670 | +707 | +41 | +1412 | +19 | 0 | 0 | met |
 | zf_tx | 66,485 | 15 | 11,497 | +1061 | +19 | +1421 | +8 | 0 | 0 | met |
 | zf_rx_map | 106,569 | 0 | 15,944 | +484 | +21 | +1127 | +18 | 0 | 0 | met |
-| zf_bufctl | 58,194 | 52 | 7,965 | +512 | +14 | +856 | +15 | 0 | 0 | met |
+| zf_bufctl | 64,065 | 52 | 8,630 | +544 | +17 | +849 | +13 | 0 | 0 | met |
 | zf_sched | 252,473 | 0 | 35,051 | +227 | +45 | +867 | +15 | 0 | 0 | met |
 | zf_outer | 285,046 | 0 | 39,462 | +317 | +16 | +1110 | +8 | 0 | 0 | met |
 | zf_xupd | 239,077 | 0 | 31,758 | +548 | +22 | +1191 | +18 | 0 | 0 | met |
