@@ -753,6 +753,11 @@ sets their limit of 1,800 s.
                           yices        macro 0 checked                 depth 20
    =====================  ===========  ==============================  ================  ==========  ========
 
+After the block tags and pending counts were added to zf_bufctl,
+bufctl_queue and bufctl_port_wait were run again alone (``make
+formal-bufctl_queue`` and ``make formal-bufctl_port_wait``) and passed in
+33 s and 66 s on a loaded machine.
+
 The reduced sizes of sched_window keep one inner group and one solver read
 a half, and leave one cycle of slack in the inner slot as the full budget
 leaves some. The window and admission properties count slots and do not
