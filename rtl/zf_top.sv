@@ -129,28 +129,42 @@ module zf_top
   // Receive store
   // ==========================================================================
 
-  rx_addr_t                     store_wr_addr;
-  logic                         store_rd_valid;
-  word_t                        store_rd_data;
-  logic      [  FLIP_PORTS-1:0] flip_valid;
-  flip_req_t [  FLIP_PORTS-1:0] flip;
-  logic      [  FLIP_PORTS-1:0] flip_ready;
-  logic      [CORR_EVENT_W-1:0] corr_ones;
-  logic      [CORR_EVENT_W-1:0] corr_zeros;
+  rx_addr_t                                        store_wr_addr;
+  logic                                            store_rd_valid;
+  word_t                                           store_rd_data;
+  logic      [  FLIP_PORTS-1:0]                    flip_valid;
+  flip_req_t [  FLIP_PORTS-1:0]                    flip;
+  logic      [  FLIP_PORTS-1:0]                    flip_ready;
+  logic      [CORR_EVENT_W-1:0]                    corr_ones;
+  logic      [CORR_EVENT_W-1:0]                    corr_zeros;
+  logic      [    BLK_TAGS-1:0][FLIP_ACCEPT_W-1:0] flip_accept;
+  logic                                            tag_arm;
+  blk_tag_t                                        tag_arm_tag;
+  rx_addr_t                                        tag_arm_base;
+  logic                                            err_store_full;
+  logic                                            err_group_full;
+  logic                                            err_queue_full;
+  logic                                            err_flip_late;
 
   zf_bufctl u_bufctl (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_wr_valid  (align_valid),
-    .i_wr_data   (align_data),
-    .o_wr_addr   (store_wr_addr),
-    .o_rd_valid  (store_rd_valid),
-    .o_rd_data   (store_rd_data),
-    .i_flip_valid(flip_valid),
-    .i_flip      (flip),
-    .o_flip_ready(flip_ready),
-    .o_corr_ones (corr_ones),
-    .o_corr_zeros(corr_zeros)
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_wr_valid      (align_valid),
+    .i_wr_data       (align_data),
+    .o_wr_addr       (store_wr_addr),
+    .o_rd_valid      (store_rd_valid),
+    .o_rd_data       (store_rd_data),
+    .i_flip_valid    (flip_valid),
+    .i_flip          (flip),
+    .o_flip_ready    (flip_ready),
+    .o_corr_ones     (corr_ones),
+    .o_corr_zeros    (corr_zeros),
+    .i_flip_accept   (flip_accept),
+    .i_tag_arm       (tag_arm),
+    .i_tag_arm_tag   (tag_arm_tag),
+    .i_tag_arm_base  (tag_arm_base),
+    .o_err_queue_full(err_queue_full),
+    .o_err_flip_late (err_flip_late)
   );
 
   // ==========================================================================
@@ -367,7 +381,13 @@ module zf_top
     .o_flip           (flip),
     .i_flip_ready     (flip_ready),
     .o_corr_iter      (corr_iter),
-    .o_flip_defer     (flip_defer)
+    .o_flip_defer     (flip_defer),
+    .o_flip_accept    (flip_accept),
+    .o_tag_arm        (tag_arm),
+    .o_tag_arm_tag    (tag_arm_tag),
+    .o_tag_arm_base   (tag_arm_base),
+    .o_err_store_full (err_store_full),
+    .o_err_group_full (err_group_full)
   );
 
   assign uncorr_evt = (uncorr_inner != '0) || (uncorr_outer != '0);
@@ -376,7 +396,13 @@ module zf_top
   // Internal errors
   // ==========================================================================
 
-  assign int_err = '0;
+  always_comb begin
+    int_err            = '0;
+    int_err.store_full = err_store_full;
+    int_err.group_full = err_group_full;
+    int_err.queue_full = err_queue_full;
+    int_err.flip_late  = err_flip_late;
+  end
 
   // ==========================================================================
   // Receive output and counters
