@@ -1406,8 +1406,10 @@ def scenario_stress_worst(rng, pattern):
 # Flip engine loads
 # ============================================================================
 
-FLIP_ENGINES = 8
-FLIP_ENGINE = 0
+# A load aims at the set of macros m with m mod LOAD_STRIDE = set, seven or
+# six macros, and set LOAD_SET unless the scenario picks another.
+LOAD_STRIDE = 8
+LOAD_SET = 0
 
 # Aligned word k of the receive store is stream word k - 1 at the testbench's
 # bit offset, because the aligner takes each word from the window of the
@@ -1436,7 +1438,7 @@ ROUNDS = IN_CW // 32
 
 
 def engine_macros(engine):
-    return list(range(engine, RX_MACROS, FLIP_ENGINES))
+    return list(range(engine, RX_MACROS, LOAD_STRIDE))
 
 
 def macro_class(macro, block):
@@ -1678,7 +1680,7 @@ def scenario_flip_engine_flood(rng, pattern):
     # slot 1 in iterations 1 and 2, 16 later), and every outer half puts
     # 13 on each macro of pick slot 0.
     for block in blocks():
-        drawn(block, lambda: engine_block(rng, block, FLIP_ENGINE)).write(pattern)
+        drawn(block, lambda: engine_block(rng, block, LOAD_SET)).write(pattern)
 
 
 READ_FIRST_SINKS = list(range(4, 12))
@@ -1690,7 +1692,7 @@ READ_FIRST_ROW0 = 5
 def word0_engine(block):
     """Engine of the macro that holds piece 0 of the block's first word,
     which is class 0."""
-    return (5 * (BLOCK_WORDS * block + ALIGN_LAG)) % RX_MACROS % FLIP_ENGINES
+    return (5 * (BLOCK_WORDS * block + ALIGN_LAG)) % RX_MACROS % LOAD_STRIDE
 
 
 class ReadFirstLoad(EngineLoad):
@@ -1769,10 +1771,10 @@ def scenario_flip_inner_store_short(rng, pattern):
     # The shortest stream found for the inner store: block 2 with the load
     # of flip_engine_flood, and block 3 with one inner half of 20 flips on
     # every macro of the same engine.
-    drawn(2, lambda: engine_block(rng, 2, FLIP_ENGINE)).write(pattern)
+    drawn(2, lambda: engine_block(rng, 2, LOAD_SET)).write(pattern)
 
     def one_half():
-        load = EngineLoad(rng, 3, FLIP_ENGINE)
+        load = EngineLoad(rng, 3, LOAD_SET)
         load.one_inner_half()
         return load
 
@@ -1804,7 +1806,7 @@ def scenario_flip_engine_relock(rng, pattern):
             nonconverging_core(rng, load)
             pattern.flip_payload(block, load.all_bits())
             continue
-        drawn(block, lambda: engine_block(rng, block, FLIP_ENGINE)).write(pattern)
+        drawn(block, lambda: engine_block(rng, block, LOAD_SET)).write(pattern)
     for frame in range(14, 17):
         flip_mfas(pattern, frame, frame + 1)
 
@@ -1878,7 +1880,7 @@ class ClusterLoad(EngineLoad):
 def cluster_block(rng, block, chien):
     """A block of ClusterLoad with the Chien loads of EngineLoad ("flood"),
     of ClusterLoad ("cluster") or none."""
-    load = ClusterLoad(rng, block, FLIP_ENGINE,
+    load = ClusterLoad(rng, block, LOAD_SET,
                        CLUSTER_PINS_PER_GROUP if chien == "cluster" else ENGINE_PINS_PER_GROUP)
     load.inner_loads()
     if chien == "cluster":
@@ -1949,7 +1951,7 @@ class ShareLoad:
             pins += [32 * group + int(k) for k in picks]
         self.load.pin(sorted(pins))
         self.allowed = np.array([(c + 5 * (BLOCK_WORDS * block + ALIGN_LAG)) % RX_MACROS
-                                 % FLIP_ENGINES != engine for c in range(RX_MACROS)])
+                                 % LOAD_STRIDE != engine for c in range(RX_MACROS)])
         self.parity = []
         self.half_use = np.zeros(RX_MACROS, dtype=np.int64)
         self.group_use = np.zeros(8, dtype=np.int64)
@@ -2009,7 +2011,7 @@ class ShareLoad:
 
 
 def share_block(rng, block, closed=SHARE_CLOSED, chien=SHARE_CHIEN):
-    load = ShareLoad(rng, block, FLIP_ENGINE, closed, chien)
+    load = ShareLoad(rng, block, LOAD_SET, closed, chien)
     load.outer_loads()
     return load
 
