@@ -28,7 +28,7 @@ limited-correction early iterations and early termination of "More on Folded
 BCH FEC" (slides "Decoding Overview" and "(t-1) Limited Correction
 Iterations"). The FEC is proprietary and makes no claim to G.975.1.
 
-The unit list of the requirements is kept with three departures, each set by
+The unit list of the requirements is kept with two departures, each set by
 the schedule of section 8:
 
 - zf_inner has four engines, not three. With three, the inner read of a half
@@ -37,13 +37,15 @@ the schedule of section 8:
 - zf_outer searches 512 positions a cycle, as eight engines of 64 would, with
   four Chien engines of 128 positions that run in rounds of four jobs. The
   rounds let the roots of one round be listed while the next round searches.
-- The corrections of one codeword that meet in a cycle are written to its
-  bank through the codeword's group port one after the other, one codeword
-  write a cycle (section 8.6), rather than summed into one write.
+
+As the requirements ask, corrections of one codeword that meet in a cycle are
+merged. Two crossings of one codeword and lane that leave a group port in the
+same cycle go to the bank as one write that carries the sum of their
+increments (section 8.6).
 
 Everything runs on one clock, ``i_clk``, at 425 MHz, with one synchronous
 active-low reset, ``i_rst_n``. Ports and registers are given in the interface
-specification (doc/interface.rst). This document gives every rule that the
+specification. This document gives every rule that the
 reference model and the RTL share.
 
 2. Frame
@@ -395,8 +397,8 @@ point the model gives the same residual errors for caps of 512, 192 and 160,
 with no decode deferred by the cap (``build/model/zf_ber --p 3.83e-3 --blocks
 4000 --budgeted-only --group-in 16 --group-out 12`` with ``--cap-in``).
 
-The cap bounds the flips of an inner half to 160. Flip storage is sized by
-the queues of section 9.1, not by the cap.
+The cap bounds the flips of an inner half to 160, and the inner flip store
+holds two inner halves at the cap (section 9.2).
 
 A decode is accepted only when every one of these budgets holds after its own
 corrections and those of the accepted decodes before it in decode order. A
@@ -719,8 +721,9 @@ model figures are given in the next table (``build/model/zf_ber --p 3.83e-3
 
 The second sub-port doubles the power units of the ports, 16 for GF(2^12)
 and 16 for GF(2^10). With the second head copy, the joins and the second
-port registers it takes zf_xupd from 160,912 to 201,134 cells
-(``make build/synth/zf_xupd/synth.log``).
+port registers it added about 40,000 cells to zf_xupd in the build that
+introduced it (``make build/synth/zf_xupd/synth.log``). The cells of the
+present build are given by module in the zf_xupd unit documentation.
 
 9. Corrections and flips
 ========================
@@ -729,8 +732,8 @@ port registers it takes zf_xupd from 160,912 to 201,134 cells
 -------------
 
 Every accepted position flips one bit of the receive store. zf_xupd turns it,
-at acceptance, into a flip that names a macro, a macro row, a macro bit and a
-payload mark (section 11). The crossings of a result leave at acceptance for
+at acceptance, into a flip that names a macro, a macro row, a macro bit, a
+payload mark (section 11) and the tag of its block (section 9.4). The crossings of a result leave at acceptance for
 the group ports (section 8.6). Its flips enter the flip store of the front
 end that decided it, 320 positions for inner results and 272 for outer
 results, which offers them on ``FLIP_PORTS`` ports. zf_bufctl takes a port's
@@ -821,7 +824,7 @@ Chien decodes, held back behind the closed-form decodes, put 11 flips on one
 macro within eight cycles, and the banks that hold them wait while the next
 Chien round arrives. A store of 128 positions, as first built, would overflow
 under it. An overflow of a store fails the assertion ``a_no_overwrite`` of
-zf_xupd.
+zf_xupd and raises the internal error event STORE_FULL (section 9.4).
 
 The outer front goes first on every port, but an outer head that waits for
 its queue lets the inner head of its bank go. An outer half has at most 272
@@ -897,6 +900,65 @@ section 9.2 lands every flip of an outer half by B+162, 44 cycles before the
 read.
 In the RTL the deadline rests on the assertion ``a_no_pending_at_read`` of
 zf_bufctl in the top-level scenarios, and no proof covers it.
+In silicon, a miss raises the internal error event FLIP_LATE (section 9.4).
+
+9.4 Internal error detection
+----------------------------
+
+The count rules of section 7.3 and the sizes of sections 8.6 and 9 are meant
+to keep every group FIFO, flip store and flip engine queue from overflowing,
+and to land every flip before its block is read. Because the store bound and
+the deadline rest on the cycle models and on simulation rather than on a
+proof, the design also checks these bounds in operation. Four events are
+detected, each a single-cycle pulse of the unit that sees it. They are listed
+in the next table, with the simulation assertion that checks the same
+condition.
+
+.. table:: Internal error events
+
+   ===  ==========  =========  ==============================================  ==========================
+   Bit  Event       Unit       Condition                                       Assertion
+   ===  ==========  =========  ==============================================  ==========================
+   0    STORE_FULL  zf_xupd    A flip is written into a flip store bank that   ``a_no_overwrite``
+                               is full (section 9.2)
+   1    GROUP_FULL  zf_xupd    A crossing is pushed into a group FIFO that is  ``a_fifo_bound``
+                               full (section 8.6)
+   2    QUEUE_FULL  zf_bufctl  A flip is pushed into a flip engine queue that  ``a_used_range`` of
+                               is full (section 9.1)                           zf_flip_engine
+   3    FLIP_LATE   zf_bufctl  A flip of a block is still pending when the     ``a_no_pending_at_read``
+                               block's first word is read for output
+                               (section 9.3)
+   ===  ==========  =========  ==============================================  ==========================
+
+FLIP_LATE needs the block of every flip. A block takes a tag of two bits
+when its first half starts: its lane and the parity of its count in that
+lane. The block in a lane's halves and the lane's previous block, whose words
+may still wait for output, therefore never share a tag. Every flip carries
+the tag of its block. In every cycle zf_xupd gives zf_bufctl the number of
+flips accepted for each tag, and at the start of a block's first half its
+tag and the store address of its first word. zf_bufctl keeps one pending count per
+tag, which rises by the flips accepted and falls by the flips landed, a
+merged write counting two. When the word at the block's first address is read
+for output, a count that is not zero raises FLIP_LATE. A flip is counted
+from its acceptance, so the check covers a flip that waits in a flip store
+as well as one in an engine queue.
+
+After an event the data of the block concerned may be wrong. A lost flip
+leaves its bit uncorrected, a lost crossing leaves a syndrome wrong for the
+rest of the block's decode, and a flip that lands after its word was read
+can change a word of a later block at the same store address. Nothing else
+follows from an event. Decoding goes on, no unit holds, stalls or drops a
+word because of it, and the row delay is kept.
+
+Each event sets its bit of the register INT_ERROR, as numbered in the table.
+The bits are sticky until software clears them by writing one, and they are
+zero after reset. Any
+event also sets the interrupt cause INTERNAL_ERROR. The register and the
+cause are given in the interface specification (section 3).
+
+No hold guard exists in the built design. The decode hold input of zf_outer
+is tied low at the top level, so no hold can be raised and none is given a
+cause. Only the simulation assertion that the hold is never raised is kept.
 
 10. Transmit path
 =================
@@ -1160,12 +1222,14 @@ the power units of zf_xupd (about 55,000). Flip storage is about 9,000 cells
 in the 52 engine queues of zf_bufctl, whose estimate of 50,200 then misses its
 share of 20,000 through the engines, the stream path and the write path of
 each macro, which every single-port macro without a write mask needs. The zf_xupd rows
-estimate the flip path of section 9 without flip stores. The RTL still keeps
-flip stores of 320 inner and 272 outer positions (section 9.2) and takes the
-count rules on four decodes a cycle as two pairs, and it synthesizes to
-205,167 cells. Its breakdown by structure is given in the zf_xupd unit
-documentation. The synthesized figures of each unit and of the full-size design
-are given in the README with the make target that measured them.
+estimate the flip path of section 9 without flip stores and group FIFOs of
+four entries. The RTL keeps flip stores of 320 inner and 272 outer positions
+(section 9.2), group FIFOs as deep as their budgets (section 8.6), and takes
+the count rules on four decodes a cycle as two pairs, and it synthesizes to
+216,877 cells (``make synth``). Its breakdown by structure is given in the
+zf_xupd unit documentation. The synthesized figures of each unit and of the
+full-size design are given in the README with the make target that measured
+them.
 
 The full-size design is synthesized with every unit kept in place, so that
 its count splits into the units and the top level. The share of the top
@@ -1193,15 +1257,18 @@ alone and in place (``make synth``, macros excluded).
    ===============  ==========  ==========  ==========
 
 The table was measured before zf_bufctl took one flip engine per macro and
-the outer flip store grew to 272 positions. None of the difference is
-structure that the unit runs leave out. zf_top
-itself holds 14 cells (the uncorrectable event and the gate of the Chien
-deferral count) and no register, and no pipeline register sits between the
-units. The wrappers are instantiated inside the units and are counted there in
+the outer flip store grew to 272 positions. On the present RTL the units
+alone sum to 847,724 cells and the full-size design to 879,143, so the top
+level and its wrappers take 31,419, and zf_outer takes 257,931 cells in
+place. The present run gives no other unit's count in place. None of the
+difference is structure that the unit runs leave out. zf_top itself holds 14
+cells in the run of the table and 16 in the present one (the uncorrectable
+event and the gate of the Chien deferral count) and no register, and no
+pipeline register sits between the units. The wrappers are instantiated inside the units and are counted there in
 both runs, so the 1,884 clock gates of ``zf_clock_gate`` and the 67 macros
 behind ``zf_ram_sp`` are the same in both. Buffers for fan-out are left to the
 layout in both runs. The difference is the same logic mapped to other cells,
-and most of it lies in zf_outer (24,502 of 31,643 in the present run). In
+and most of it lies in zf_outer (24,502 of 31,643 in the run of the table). In
 place, its XOR trees take 22,073 fewer full-adder cells and 40,187 more
 two-input XOR and XNOR cells than alone. Runs of zf_outer made by hand
 outside make showed that its mapping does not follow the port delays of the
@@ -1218,5 +1285,5 @@ sources before the present rework gave 782,266 cells, 12,159 more than with the 
 39,581 above the sum of the units. The extra cells were mainly inverters
 (16,772 above the units, against 3,178 in place). The flat run was therefore
 replaced by the run in place, which is also the hierarchy that the layout
-settings keep. The difference of 31,643 cells against the share of 4,000 is
-a miss.
+settings keep. The difference of 31,419 cells in the present run against
+the share of 4,000 is a miss.
