@@ -60,11 +60,14 @@ module tb_zf_top;
   localparam logic [11:0] ADDR_IRQ_STATUS = 12'h010;
   localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h014;
   localparam logic [11:0] ADDR_SNAPSHOT = 12'h018;
+  localparam logic [11:0] ADDR_INT_ERROR = 12'h01C;
   localparam logic [11:0] ADDR_COUNTER = 12'h100;
 
   localparam logic [31:0] ID_VALUE = 32'h5A46_0100;
   localparam logic [31:0] CTRL_RESET = 32'h0000_007D;
   localparam logic [31:0] LOF_TIME_RESET = 32'h0000_0A09;
+  localparam int IRQ_CAUSES = 7;
+  localparam int INT_ERROR_BITS = 4;
 
   // ==========================================================================
   // DUT
@@ -147,7 +150,7 @@ module tb_zf_top;
   longint reset_client;  // client word that starts a reset
   bit reset_in_apb;  // that reset meets an APB write
   longint stray_sof;  // client word with a misplaced start of frame
-  logic [5:0] irq_expected;  // interrupt causes that a run must set
+  logic [IRQ_CAUSES-1:0] irq_expected;  // interrupt causes that a run must set
   int lof_time;
   int decode_en;
   bit plain_line;  // scrambler, descrambler and FEC area off
@@ -257,12 +260,22 @@ module tb_zf_top;
   endgroup
 
   // Interrupt causes set over one run
-  covergroup cg_irq with function sample (logic [5:0] causes);
+  covergroup cg_irq with function sample (logic [IRQ_CAUSES-1:0] causes);
     oof: coverpoint causes[0] {bins seen = {1};}
     lof: coverpoint causes[1] {bins seen = {1};}
     relock: coverpoint causes[2] {bins seen = {1};}
     tx_sof_error: coverpoint causes[3] {bins seen = {1};}
     uncorrectable: coverpoint causes[4] {bins seen = {1};}
+    internal_error: coverpoint causes[6] {bins seen = {1};}
+  endgroup
+
+  // Internal errors at the end of a run. Legal traffic sets none, so these
+  // bins stay empty unless a run has already failed on them.
+  covergroup cg_int_error with function sample (logic [INT_ERROR_BITS-1:0] errors);
+    store_full: coverpoint errors[0] {bins seen = {1};}
+    group_full: coverpoint errors[1] {bins seen = {1};}
+    queue_full: coverpoint errors[2] {bins seen = {1};}
+    flip_late: coverpoint errors[3] {bins seen = {1};}
   endgroup
 
   // Completed APB transfers
@@ -277,6 +290,7 @@ module tb_zf_top;
       bins irq_status = {ADDR_IRQ_STATUS};
       bins irq_enable = {ADDR_IRQ_ENABLE};
       bins snapshot = {ADDR_SNAPSHOT};
+      bins int_error = {ADDR_INT_ERROR};
       bins counter = {[ADDR_COUNTER : ADDR_COUNTER + 12'h3C]};
       bins unmapped = default;
     }
@@ -315,6 +329,7 @@ module tb_zf_top;
   cg_block   block_cov = new();
   cg_outcome outcome_cov = new();
   cg_irq     irq_cov = new();
+  cg_int_error int_error_cov = new();
   cg_apb     apb_cov = new();
   cg_reset   reset_cov = new();
   cg_traffic traffic_cov = new();
@@ -850,6 +865,7 @@ module tb_zf_top;
       wait_cycles(STATUS_GAP);
       apb_read(ADDR_STATUS, value);
       apb_read(ADDR_IRQ_STATUS, value);
+      apb_read(ADDR_INT_ERROR, value);
     end
   endtask
 
@@ -891,6 +907,8 @@ module tb_zf_top;
     rx_on <= 1'b0;
     wait_cycles(QUIET_CYCLES);
 
+    check_int_error();
+
     // Status
     void'(zfm_rx_status(in_frame, oof, lof, mfas_lock));
     apb_read(ADDR_STATUS, value);
@@ -928,8 +946,8 @@ module tb_zf_top;
     // Interrupt line against its registers, then every cause cleared by
     // writing one to it. The line is quiet, so no cause can come back.
     apb_read(ADDR_IRQ_STATUS, value);
-    irq_cov.sample(value[5:0]);
-    if ((value[5:0] & irq_expected) !== irq_expected) begin
+    irq_cov.sample(value[IRQ_CAUSES-1:0]);
+    if ((value[IRQ_CAUSES-1:0] & irq_expected) !== irq_expected) begin
       fail($sformatf("IRQ_STATUS 0x%02x lacks the causes 0x%02x", value, irq_expected));
     end
     begin
@@ -940,6 +958,32 @@ module tb_zf_top;
     end
     apb_write(ADDR_IRQ_STATUS, value);
     apb_expect(ADDR_IRQ_STATUS, 32'h0);
+  endtask
+
+  // Internal errors of the design. Legal traffic sets none, so a set bit is
+  // a design fault. Its message names the register, which no other check
+  // prints, so that no known failure can stand for it.
+  task automatic check_int_error();
+    logic [31:0] errors;
+    logic [31:0] causes;
+    apb_read(ADDR_INT_ERROR, errors);
+    apb_read(ADDR_IRQ_STATUS, causes);
+    int_error_cov.sample(errors[INT_ERROR_BITS-1:0]);
+    if (errors !== 32'h0) begin
+      fail($sformatf(
+           "internal error: INT_ERROR 0x%08x (store full %b, group full %b, queue full %b, flip late %b)",
+           errors,
+           errors[0],
+           errors[1],
+           errors[2],
+           errors[3]
+           ));
+      apb_write(ADDR_INT_ERROR, errors);
+      apb_expect(ADDR_INT_ERROR, 32'h0);
+    end
+    if (causes[6] !== |errors[INT_ERROR_BITS-1:0]) begin
+      fail($sformatf("internal error: IRQ_STATUS 0x%02x, INT_ERROR 0x%02x", causes, errors));
+    end
   endtask
 
   // Input-output distance against the flips of every block without a
@@ -1606,6 +1650,7 @@ module tb_zf_top;
     apb_expect(ADDR_LOF_TIME, LOF_TIME_RESET);
     apb_expect(ADDR_IRQ_ENABLE, 32'h0);
     apb_expect(ADDR_IRQ_STATUS, 32'h0);
+    apb_expect(ADDR_INT_ERROR, 32'h0);
 
     apb_write(ADDR_CTRL, 32'h0000_0070);
     apb_expect(ADDR_CTRL, 32'h0000_0072);
@@ -1618,8 +1663,10 @@ module tb_zf_top;
     apb_expect(ADDR_LOF_TIME, 32'h0000_2345);
     apb_write(ADDR_LOF_TIME, LOF_TIME_RESET);
     apb_write(ADDR_IRQ_ENABLE, 32'hFFFF_FFFF);
-    apb_expect(ADDR_IRQ_ENABLE, 32'h0000_003F);
+    apb_expect(ADDR_IRQ_ENABLE, 32'h0000_007F);
     apb_write(ADDR_IRQ_ENABLE, 32'h0);
+    apb_write(ADDR_INT_ERROR, 32'hFFFF_FFFF);
+    apb_expect(ADDR_INT_ERROR, 32'h0);
 
     apb_expect_error(1'b1, ADDR_ID);
     apb_expect_error(1'b1, ADDR_STATUS);
@@ -1673,6 +1720,7 @@ module tb_zf_top;
     if (reset_in_apb) apb_write_into_reset(ADDR_CTRL, CTRL_RESET & ~32'h1, 5);
     else do_reset(5, 1'b1);
     apb_expect(ADDR_CTRL, CTRL_RESET);
+    apb_expect(ADDR_INT_ERROR, 32'h0);
     configure();
   endtask
 
@@ -1845,7 +1893,7 @@ module tb_zf_top;
         blocks       = 6;
         reset_client = 3 * TX_WORDS + 500;
         stray_sof    = TX_WORDS + 184;
-        irq_expected = 6'b00_1000;
+        irq_expected = 7'b000_1000;
       end
       "apb_first_cycle": begin
         blocks = 3;
