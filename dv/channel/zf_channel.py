@@ -33,6 +33,7 @@ RX_MACROS = 52
 PIECE_W = 64
 FLIP_BUDGET_IN = 20
 FLIP_BUDGET_OUT = 13
+FLIP_ROUND_IN = 8
 FLIP_ROUND_OUT = 8
 GROUP_BUDGET_OUT = 12
 
@@ -887,29 +888,37 @@ def scenario_group_fifo_bursts(rng, pattern):
         pattern.flip_payload(block, load.all_bits())
 
 
+# Class flips of each codeword of inner half 3 of flip_engine_tail. The
+# round budget holds round 7 (codewords 224 to 255) to FLIP_ROUND_IN flips of
+# the class, so the last result (252 to 255) carries 8 and rounds 5 and 6
+# the other 12 of the class budget.
+ENGINE_TAIL_CLASS = {**{c: 2 for c in range(252, 256)}, **{c: 0 for c in range(244, 252)},
+                     **{c: 2 for c in range(220, 224)}, **{c: 1 for c in range(188, 192)}}
+
+
 def scenario_flip_engine_tail(rng, pattern):
     # Inner half 3 ends with 20 flips, the class budget, on the class of one
-    # flip engine: 16 in its last result (codewords 252 to 255, four errors
-    # each) and four in the results before. All errors sit on one outer
-    # codeword per group, which holds at least nine and at most 16 of them,
-    # and codewords 0 to 7 top those up.
-    tail = list(range(244, 256))
-    early = list(range(8))
+    # macro: 8 in its last result (codewords 252 to 255, four errors each),
+    # the round budget, 8 in round 6 and 4 in round 5. All errors sit on one
+    # outer codeword per group, which holds at least nine and at most 16 of
+    # them.
+    tail = sorted(ENGINE_TAIL_CLASS)
     for block in blocks():
         load = BlockLoad(rng)
 
-        # Sinks and class with the most bits of the last result on them
+        # Sinks and class with room for the class flips of every codeword
         best = None
         for _ in range(50):
             sinks = [g + 8 * int(rng.integers(0, OUT_CW // 8)) for g in range(8)]
             on_sinks = load.on_sinks(sinks) & SAFE
             for target in range(RX_MACROS):
                 where = on_sinks & (MAP["class"] == target)
-                room = [min(4, int(np.count_nonzero(where[INNER_BITS[c]]))) for c in tail]
-                score = (sum(room[-4:]), sum(room))
+                room = [min(ENGINE_TAIL_CLASS[c], int(np.count_nonzero(where[INNER_BITS[c]])))
+                        for c in tail]
+                score = sum(room)
                 if best is None or score > best[0]:
                     best = (score, target, sinks)
-            if best[0][0] == 16:
+            if best[0] == FLIP_BUDGET_IN:
                 break
         target, sinks = best[1], best[2]
         on_sinks = load.on_sinks(sinks) & SAFE
@@ -930,13 +939,10 @@ def scenario_flip_engine_tail(rng, pattern):
                 count[int(MAP["outer"][choice])] += 1
 
         for inner in reversed(tail):
-            room = int(np.count_nonzero((on_sinks & in_class)[INNER_BITS[inner]]))
-            share = min(4, room, FLIP_BUDGET_IN - placed)
+            share = ENGINE_TAIL_CLASS[inner]
             put(inner, on_sinks & in_class, share)
             placed += share
             put(inner, on_sinks & ~in_class, 4 - share)
-        for inner in early:
-            put(inner, on_sinks & ~in_class, 4)
         if placed != FLIP_BUDGET_IN or min(count.values()) < 9 or max(count.values()) > 16:
             sys.exit(f"flip_engine_tail: {placed} class flips, sink loads {sorted(count.values())}")
         pattern.flip_payload(block, load.all_bits())
@@ -1657,6 +1663,46 @@ class EngineLoad:
             pattern.flip_word_bit(base + word, bit)
 
 
+# Paced inner loads. A class takes at most FLIP_ROUND_IN = 8 flips of a round
+# in one half, two decodes of three or four errors, so the loads of one
+# class and round leave two a half. PACED_EARLY three-error decodes in a
+# round last for iterations 1 and 2 and PACED_LATE four-error decodes for
+# iterations 3 to 6, so the last inner half keeps the load of the others.
+PACED_EARLY = 4
+PACED_LATE = 8
+
+
+def paced_items(classes, early_rounds, late_rounds):
+    """Loads of each round for the classes in order, with early_rounds and
+    late_rounds rounds per class. Each class takes its rounds where the
+    fewest loads are so far, early and late rounds apart."""
+    items = {r: [] for r in range(ROUNDS)}
+    for index, target in enumerate(classes):
+        taken = []
+        for rounds, count, errors in ((early_rounds[index], PACED_EARLY, 3),
+                                      (late_rounds[index], PACED_LATE, 4)):
+            order = sorted((r for r in range(ROUNDS) if r not in taken),
+                           key=lambda r: (len(items[r]), (r - 3 * index) % ROUNDS))
+            for rnd in sorted(order[:rounds]):
+                items[rnd] += [(target, errors)] * count
+                taken.append(rnd)
+    return items
+
+
+class PacedLoad(EngineLoad):
+    """EngineLoad with paced inner loads: three early rounds and two late
+    rounds a class, which put 18 flips a class on the first two inner
+    halves and 16 on each later one."""
+
+    early_rounds = 3
+    late_rounds = 2
+
+    def inner_items(self):
+        classes = self.slot0 + self.slot1
+        return paced_items(classes, [self.early_rounds] * len(classes),
+                           [self.late_rounds] * len(classes))
+
+
 def drawn(block, draw):
     """The first load that draw places within ENGINE_DRAWS tries."""
     for _ in range(ENGINE_DRAWS):
@@ -1669,6 +1715,13 @@ def drawn(block, draw):
 
 def engine_block(rng, block, engine):
     load = EngineLoad(rng, block, engine)
+    load.inner_loads()
+    load.chien_loads()
+    return load
+
+
+def paced_block(rng, block, engine):
+    load = PacedLoad(rng, block, engine)
     load.inner_loads()
     load.chien_loads()
     return load
@@ -1761,7 +1814,7 @@ def scenario_flip_tail_read_first(rng, pattern):
     # the even block before runs its inner half 5 in the other lane.
     for block in blocks():
         if block % 2 == 0:
-            load = drawn(block, lambda: engine_block(rng, block, word0_engine(block + 1)))
+            load = drawn(block, lambda: paced_block(rng, block, word0_engine(block + 1)))
         else:
             load = drawn(block, lambda: read_first_block(rng, block))
         load.write(pattern)
@@ -1830,8 +1883,17 @@ class ClusterLoad(EngineLoad):
     loads on consecutive codewords. Odd rounds turn the order back, so the
     last macro of a round is also the first of the next."""
 
-    def __init__(self, rng, block, engine, group_pins=ENGINE_PINS_PER_GROUP):
+    def __init__(self, rng, block, engine, group_pins=ENGINE_PINS_PER_GROUP, paced=None):
         super().__init__(rng, block, engine, group_pins=group_pins)
+        self.paced = paced
+
+    def inner_items(self):
+        """The loads of EngineLoad, or paced loads with the early and late
+        rounds of each class that paced gives."""
+        if self.paced is None:
+            return super().inner_items()
+        early, late = self.paced
+        return paced_items(self.slot0 + self.slot1, early, late)
 
     def order(self, rnd):
         classes = self.slot0 + self.slot1
@@ -1848,14 +1910,22 @@ class ClusterLoad(EngineLoad):
             order = self.order(rnd)
             wanted = sorted(items[rnd], key=lambda item: order.index(item[0]))
             last = -1
+            taken = set()
             for target, count in wanted:
                 fits = [c for c in free if c > last and self.room(c, target) >= count]
+
+                # Paced loads must all be placed, since the last inner half
+                # lives on them. One that finds no codeword further on takes
+                # the first free one of its round.
+                if not fits and self.paced is not None:
+                    fits = [c for c in free if c not in taken and self.room(c, target) >= count]
                 if not fits:
                     self.left_out += 1
                     continue
                 if not self.inner_item(fits[0], target, count):
                     raise NoRoom(f"cluster load: codeword {fits[0]} lacks bits of class {target}")
-                last = fits[0]
+                taken.add(fits[0])
+                last = max(last, fits[0])
 
     def chien_loads(self):
         """Chien loads of eight or five errors on one macro each, on pinned
@@ -1877,11 +1947,12 @@ class ClusterLoad(EngineLoad):
                              "on an inner group")
 
 
-def cluster_block(rng, block, chien):
+def cluster_block(rng, block, chien, paced=None):
     """A block of ClusterLoad with the Chien loads of EngineLoad ("flood"),
-    of ClusterLoad ("cluster") or none."""
+    of ClusterLoad ("cluster") or none, and paced inner loads if given."""
     load = ClusterLoad(rng, block, LOAD_SET,
-                       CLUSTER_PINS_PER_GROUP if chien == "cluster" else ENGINE_PINS_PER_GROUP)
+                       CLUSTER_PINS_PER_GROUP if chien == "cluster" else ENGINE_PINS_PER_GROUP,
+                       paced)
     load.inner_loads()
     if chien == "cluster":
         load.chien_loads()
@@ -1891,18 +1962,25 @@ def cluster_block(rng, block, chien):
     return load
 
 
+# Early and late rounds of each class, pick slot 0 first. With six pinned
+# codewords a group, 208 codewords take the 168 loads of the second set.
+CLUSTER_PACED = ([3] * 7, [2] * 7)
+CLUSTER_BOTH_PACED = ([3, 3, 3, 3, 2, 2, 2], [2, 2, 2, 2, 2, 1, 1])
+
+
 def scenario_flip_cluster_inner(rng, pattern):
-    # The loads of flip_engine_flood with every inner round taking the
-    # engine's macros one after the other.
+    # The Chien loads of flip_engine_flood and paced inner loads, with every
+    # inner round taking the engine's macros one after the other.
     for block in blocks():
-        drawn(block, lambda: cluster_block(rng, block, "flood")).write(pattern)
+        drawn(block, lambda: cluster_block(rng, block, "flood", CLUSTER_PACED)).write(pattern)
 
 
 def scenario_flip_cluster_both(rng, pattern):
     # flip_cluster_inner, with every Chien decode of an outer half on one
     # macro, in the order of CLUSTER_CHIEN.
     for block in blocks():
-        drawn(block, lambda: cluster_block(rng, block, "cluster")).write(pattern)
+        drawn(block, lambda: cluster_block(rng, block, "cluster",
+                                           CLUSTER_BOTH_PACED)).write(pattern)
 
 
 # ============================================================================
@@ -1915,6 +1993,7 @@ SHARE_CLOSED = range(16, 56)
 SHARE_FIRST_ROUND = range(0, 4)
 SHARE_SHORT_CHIEN = range(0, 8)
 SHARE_LIGHT_CLOSED = range(16, 40)
+SHARE_FULL_CLASSES = 16
 
 
 def outer_parity_bits(outer):
@@ -2010,9 +2089,14 @@ class ShareLoad:
             pattern.flip_word_bit(base + word, bit)
 
 
-def share_block(rng, block, closed=SHARE_CLOSED, chien=SHARE_CHIEN):
+def share_block(rng, block, closed=SHARE_CLOSED, chien=SHARE_CHIEN, least_full=0):
+    """A ShareLoad block, drawn again while fewer than least_full classes
+    reach the class budget."""
     load = ShareLoad(rng, block, LOAD_SET, closed, chien)
     load.outer_loads()
+    full = int(np.count_nonzero(load.half_use == FLIP_BUDGET_OUT))
+    if full < least_full:
+        raise NoRoom(f"share load: {full} classes at the class budget, not {least_full}")
     return load
 
 
@@ -2047,7 +2131,7 @@ def scenario_flip_port_share(rng, pattern):
         if block % 2 == 0:
             load = drawn(block, lambda: cluster_block(rng, block, "none"))
         else:
-            load = drawn(block, lambda: share_block(rng, block))
+            load = drawn(block, lambda: share_block(rng, block, least_full=SHARE_FULL_CLASSES))
         load.write(pattern)
 
 

@@ -1432,6 +1432,31 @@ module tb_zf_top;
     end
   endfunction
 
+  // Inner half 3 of a flip_engine_tail block puts the class budget on one
+  // class. The round budget holds its last result to FLIP_ROUND_IN flips of
+  // that class, not the 16 that the scenario was first written for.
+  localparam int TAIL_HALF = 4;
+
+  function automatic void check_tail_class(longint stream_block);
+    int index;
+    int most;
+    index = record_of(stream_block);
+    if (index < 0) return;
+    most = 0;
+    for (int class_index = 0; class_index < RX_MACROS; class_index++) begin
+      most = zfm_rx_half_class_flips(index, TAIL_HALF, class_index) > most ?
+        zfm_rx_half_class_flips(index, TAIL_HALF, class_index) : most;
+    end
+    if (most != FLIP_BUDGET_IN) begin
+      fail($sformatf(
+           "block %0d inner half 3 puts at most %0d flips on a class, not %0d",
+           stream_block,
+           most,
+           FLIP_BUDGET_IN
+           ));
+    end
+  endfunction
+
   // The directed scenarios check that the model's schedule reached the case
   // they were written for, so that a change of a count rule cannot turn one
   // into a test of nothing.
@@ -1488,6 +1513,7 @@ module tb_zf_top;
       "flip_engine_tail": begin
         for (longint block = FIRST_ERROR_BLOCK; block < FIRST_ERROR_BLOCK + blocks; block++) begin
           expect_block(block, STOP_CLEAN, 5, ENGINE_TAIL_FLIPS);
+          check_tail_class(block);
         end
       end
       "early_stop_relock": begin
