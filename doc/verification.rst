@@ -17,8 +17,11 @@ slips, loss of signal and an error pattern added. A client source sends row
 words, and an APB master reads and writes the registers. The reference model
 (``dv/model``) is called through DPI-C. Every client output word, every line
 transmit word, both fixed latencies, the status and every counter are
-compared with the model. At the end of every run each interrupt cause that
-is set must clear when one is written to it. The output payload of every
+compared with the model. At the end of every run INT_ERROR is read first.
+Legal traffic sets none of its causes, so a set cause fails the run, with a
+message that starts with "internal error", as does an INTERNAL_ERROR
+interrupt cause that disagrees with it. Then each interrupt cause that is
+set must clear when one is written to it. The output payload of every
 decoded block is also
 compared with the input, and the distance must equal the model's flips for
 every block without a repeated flip. A block that arrived without a channel
@@ -33,6 +36,14 @@ Every scenario runs in both simulators from a random state of every flop and
 RAM model, with assertions on. The event-driven simulator draws the state
 from the scenario's seed, Verilator from its own seed and
 ``--x-initial unique``.
+
+A test that is known to fail is listed in ``dv/tests/known_failures.txt``
+with the check that it fails, as a pattern of that check's message, and a
+reason. The summary of ``make test`` counts it as XFAIL only when its log
+holds a failure of that check and no other failure line (a model mismatch,
+an assertion, the watchdog or any other error) and ends at the testbench's
+own stop. A listed test that fails in any other way, or whose run was cut
+short, is a FAIL. No entry names the internal error message.
 
 2. Scenarios
 ============
@@ -132,7 +143,8 @@ the case they build. Outer group ``g`` is the outer codewords with index
                              the group, for ``g`` = 0 to 6, and codewords 252 to 255 in the
                              same way on group 7. That is 16 per group and 128 in all
    flip_engine_tail          Inner half 3 ends with 20 flips on one class, its budget. The
-                             last result (codewords 252 to 255) carries 16 of them
+                             last result (codewords 252 to 255) carries 8 of them, the
+                             round budget, and rounds 6 and 5 carry 8 and 4
    early_stop_relock         Block 6 enters its lane at admission and stops clean at its
                              outer half 3, which accepts 16 Chien decodes, in the slot in
                              which block 7 is admitted. The last Chien round puts 12
@@ -302,6 +314,35 @@ loads. In ``flip_tail_read_first`` the odd blocks have sinks at outer
 codewords 4 to 11, so that their Chien jobs run in the order of the loads,
 and the testbench writes the iteration count in the middle of every block.
 
+The even blocks of ``flip_tail_read_first`` and the blocks of
+``flip_cluster_inner`` and ``flip_cluster_both`` carry paced inner loads
+instead. A half flips at most 8 bits of a class in one round, which is two
+decodes of three or four errors, so the loads of one class in one round
+leave two a half. A class has four three-error decodes in each of three
+rounds and eight four-error decodes in each of two others. Iterations 1 and
+2 then take 18 flips of the class each, and iterations 3 to 6 take 16 each.
+In ``flip_cluster_both`` the classes of pick slot 1 have two early rounds,
+and two of them one late round. The last inner half thus keeps the load of
+the others. With the loads of ``flip_engine_flood`` the earlier halves took
+up to 20 flips a class and left the last inner half 53 to 84 flips on the
+engine in these three scenarios. The loaded set of blocks 4, 8 and 12 of
+``flip_tail_read_first`` has six macros, and the clustered placement left 8
+to 28 loads of a block without a codeword (``flip_cluster_both`` has 208
+free codewords for 220 loads). The paced loads need 196 codewords a block,
+and 168 in ``flip_cluster_both``, where up to three loads of a block find no
+codeword with room for them.
+
+``flip_engine_tail`` was written for 16 flips of one class in its last
+result, which the round budget makes unreachable. Codewords 252 to 255 lie
+in inner round 7 (224 to 255), and a round flips at most
+``FLIP_ROUND_IN`` = 8 bits of a class, so the last result carries at most 8
+flips of its class. The class budget of 20 then takes at least three rounds,
+and the highest tail that the rules allow is 8 flips in the last result
+after 8 in round 6 (two each in codewords 220 to 223) and 4 in round 5 (one
+each in 188 to 191). The pattern is drawn at that load, with four errors in
+each of the 20 codewords as before. Beside the block record, the testbench
+requires 20 flips, the class budget, on one class in inner half 3.
+
 The scenarios from ``flip_cluster_inner`` on aim at the order in which the
 flip stores release their flips, rather than at their size alone. The stores
 keep eight banks in decode order, each bank offers its oldest flip on one
@@ -311,18 +352,21 @@ can name the same macro, and only one flip a cycle can leave, at the landing
 rate of that macro. The clustered inner loads do this in every inner half of
 both lanes and of consecutive blocks, and ``flip_cluster_both`` does the
 same with the Chien rounds of the outer halves. The inner loads are placed
-greedily, each on the next codeword with room for it, and between 8 and 28
-loads of a block find none and are left out, which the channel script
-reports. ``flip_cluster_both`` has six pinned inner codewords a group, so that
-an outer codeword holds eight pinned bits of one class.
+greedily, each on the next codeword with room for it. A load that finds none
+is left out, which the channel script reports, except that a paced load
+takes the first free codeword of its round with room for it.
+``flip_cluster_both`` has six pinned inner codewords a group, so that an
+outer codeword holds eight pinned bits of one class.
 
 The outer front goes first on a port. In ``flip_port_share`` the last outer
 half of an odd block keeps the ports busy with flips for other engines while
 the inner half of the even block in the other lane waits behind them, and
 the odd block's first words are read soon after that half. Its flips take the
 class with the most flips that still has room, so they are held by few
-macros. The closed-form decodes use outer parity bits only, which cross no
-codeword, so the group budgets are left to the Chien decodes.
+macros. An odd block of ``flip_port_share`` and ``flip_port_share_gaps`` is
+drawn again until at least 16 classes reach the class budget, which its
+check requires. The closed-form decodes use outer parity bits only, which
+cross no codeword, so the group budgets are left to the Chien decodes.
 ``flip_share_light`` keeps the outer half within the 128 positions of the
 outer flip store, so that a failure there comes from the sharing of the
 ports and not from the size of the store.
@@ -359,7 +403,7 @@ blocks.
    wait_group0_read        12      16          16, 12          3, 4
    wait_last_iterations    12      16          16, 12          3, 4
    group_fifo_bursts       12      16          16, 0           7, 0
-   flip_engine_tail        5       8           10, 0           20, 0
+   flip_engine_tail        5       8           11, 0           20, 0
    miscorrect_restore      4       0           13, 12          5, 3
    flip_round_macro        12      16          12, 12          16, 9
    group_burst_runs        2       16          12, 12          6, 6
@@ -489,7 +533,8 @@ so the line carries the client rows unscrambled with a zero FEC area.
 Each reset case runs traffic, asserts reset at the point that the next table
 gives, and releases it so that the DUT takes a line word, a client word with
 its start of frame and the setup phase of an APB read in its first cycle out
-of reset. The read must return the reset value of CTRL, and the traffic after
+of reset. The read must return the reset value of CTRL, a read of INT_ERROR
+after it must return zero, and the traffic after
 the reset is compared with a restarted model.
 
 .. table:: Reset cases
@@ -530,15 +575,22 @@ next table.
    cg_outcome    Chien budget exhausted, flip budget exhausted, relock cut, a block
                  passed undecoded, uncorrectable codewords, corrections after
                  iteration 2
-   cg_irq        OOF, LOF, relock, transmit start-of-frame error, uncorrectable
-   cg_apb        Register (every register and an unmapped address) crossed with
-                 read or write, error response, a transfer that ends in reset, a
-                 setup phase in the first cycle after reset
+   cg_irq        OOF, LOF, relock, transmit start-of-frame error, uncorrectable,
+                 internal error
+   cg_int_error  STORE_FULL, GROUP_FULL, QUEUE_FULL and FLIP_LATE set at the end of
+                 a run
+   cg_apb        Register (every register, INT_ERROR included, and an unmapped
+                 address) crossed with read or write, error response, a transfer
+                 that ends in reset, a setup phase in the first cycle after reset
    cg_reset      Line word, client word and APB transfer at the edge where reset is
                  asserted and at the first edge after it
    cg_traffic    Bit offset (0, 1 to 159, 160 to 318, 319), OTU4-rate gaps, loopback,
                  bit slips, loss of signal
    ============  =====================================================================
+
+The bins of ``cg_int_error`` and the internal error bin of ``cg_irq`` are hit
+only by a design fault, which fails the run, so they stay empty after a run
+of passing tests.
 
 5. Coverage
 ===========
@@ -606,7 +658,10 @@ rows are the times of their make targets, channel script included, and a
 run marked fails stops at its first mismatches. The times marked
 fails were taken on the RTL before the lane rework, where those runs stopped
 at their first mismatch. They pass with the rework, and their full times
-were not measured.
+were not measured. The rows of ``flip_tail_read_first``, the cluster and the
+port sharing scenarios were taken before their patterns were redrawn, when
+they failed their load checks. Their runs with the present patterns were not
+timed.
 
 .. table:: Run times
 
@@ -669,8 +724,10 @@ where one of the following is unknown:
 
 The checks stay on through later resets. The checker also fails the run when
 it has seen no output word, no line word or no register read. With
-``+status_reads`` the testbench reads STATUS and IRQ_STATUS while the line
-runs, a pair of reads after every 37 idle cycles.
+``+status_reads`` the testbench reads STATUS, IRQ_STATUS and INT_ERROR while
+the line runs, three reads after every 37 idle cycles. The runs of the next
+table read STATUS and IRQ_STATUS only. The run with INT_ERROR has not been
+made.
 
 Both runs are listed in the next table. Each rebuilds the netlist when a
 source of zf_top, the constraints or the synthesis script changes, and writes
@@ -703,6 +760,7 @@ and under 2 GB.
 
 The variables ``GATE_TEST`` and ``XSTART_TEST`` choose other scenarios. Every
 other top-level scenario was also run once on the same netlist with ``make
-gate GATE_TEST=<scenario>``. All passed but ``flip_engine_tail``, which fails
-only its case check, as it does on the RTL, with every output word and counter
-matching the model.
+gate GATE_TEST=<scenario>``. All passed but ``flip_engine_tail``, which
+failed only its case check, with every output word and counter matching the
+model. That run used the pattern of ``flip_engine_tail`` before its redraw,
+on which the RTL failed the same check.
