@@ -117,3 +117,76 @@ if {[llength $keep] > 0} {
   puts "==== modules $top"
   report_cell_usage
 }
+
+# ============================================================================
+# Unit borders
+# ============================================================================
+
+# The constraints give each side of a unit port a quarter of the period. In
+# the full-size design every net of zf_top that is not a port joins two kept
+# places. The launch side runs from the clock edge to the output pin that
+# drives such a net, and the receive side from an input pin on it to the
+# capturing register, with its setup time. Both are timed as maximum delays
+# of a quarter period, without the clock uncertainty, which the whole path
+# carries once. This comes last, because the delays cut the paths for every
+# later report.
+if {[llength $keep] > 0} {
+  set budget [expr {0.25 * [get_property [get_clocks core_clk] period]}]
+  set launch_pins  [dict create]
+  set receive_pins [dict create]
+  foreach net [get_nets *] {
+    set name [get_full_name $net]
+    if {[string first / $name] >= 0 || [llength [get_ports -quiet $name]] > 0} {
+      continue
+    }
+    set source ""
+    set from   ""
+    set sinks  [dict create]
+    foreach pin [get_pins -of_objects $net] {
+      set path  [split [get_full_name $pin] /]
+      set place [expr {[llength $path] > 2 ? [lindex $path 0] : "top"}]
+      if {[get_property $pin direction] eq "output"} {
+        set source $pin
+        set from   $place
+      } else {
+        dict lappend sinks $place $pin
+      }
+    }
+    if {$source eq ""} { continue }
+
+    # The few cells of zf_top itself count as a place of their own
+    dict for {place pins} $sinks {
+      if {$place eq $from} { continue }
+      if {$from ne "top"} { dict lappend launch_pins "$from $place" $source }
+      if {$place ne "top"} { dict lappend receive_pins "$from $place" {*}$pins }
+    }
+  }
+  set all_launch  [list]
+  set all_receive [list]
+  dict for {pair pins} $launch_pins  { lappend all_launch  {*}$pins }
+  dict for {pair pins} $receive_pins { lappend all_receive {*}$pins }
+  unset_clock_uncertainty -setup [get_clocks core_clk]
+
+  puts "==== borders $top"
+  puts "budget [format %.1f $budget] ps a side, [llength $all_launch] output and [llength $all_receive] input pins"
+  set_max_delay $budget -to $all_launch
+  puts "---- launch side, worst endpoint of each pair of places"
+  dict for {pair pins} $launch_pins {
+    puts "pair [join $pair { -> }], [llength $pins] pins"
+    report_checks -to $pins -format end -digits 1
+  }
+  puts "---- launch side over the budget"
+  report_checks -to $all_launch -slack_max 0 -path_count 50 -format end -digits 1
+  report_checks -to $all_launch -digits 1
+  unset_path_exceptions -to $all_launch
+
+  set_max_delay $budget -from $all_receive
+  puts "---- receive side, worst endpoint of each pair of places"
+  dict for {pair pins} $receive_pins {
+    puts "pair [join $pair { -> }], [llength $pins] pins"
+    report_checks -from $pins -format end -digits 1
+  }
+  puts "---- receive side over the budget"
+  report_checks -from $all_receive -slack_max 0 -path_count 50 -format end -digits 1
+  report_checks -from $all_receive -digits 1
+}
