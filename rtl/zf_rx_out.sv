@@ -58,21 +58,38 @@ module zf_rx_out
   // Tag changes on the aligned stream
   // ==========================================================================
 
+  // The aligned word is registered at the border before the compare, so the
+  // queue write enables start from a register. The push comes a cycle later,
+  // thousands of cycles before the output side reads it.
+  logic                  in_valid_r;
+  rx_tag_t               in_tag_r;
   logic    [INDEX_W-1:0] in_index_r;
   rx_tag_t               in_last_tag_r;
   logic                  in_first_r;
   logic                  push;
 
-  assign push = i_in_valid && (in_first_r || i_in_tag != tag_successor(in_last_tag_r));
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else begin
+      in_valid_r <= i_in_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    in_tag_r <= i_in_tag;
+  end
+
+  assign push = in_valid_r && (in_first_r || in_tag_r != tag_successor(in_last_tag_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_index_r    <= '0;
       in_last_tag_r <= '0;
       in_first_r    <= 1'b1;
-    end else if (i_in_valid) begin
+    end else if (in_valid_r) begin
       in_index_r    <= in_index_r + INDEX_W'(1);
-      in_last_tag_r <= i_in_tag;
+      in_last_tag_r <= in_tag_r;
       in_first_r    <= 1'b0;
     end
   end
@@ -93,7 +110,7 @@ module zf_rx_out
   assign head = queue_r[queue_rd_r];
 
   always_ff @(posedge i_clk) begin
-    if (push) queue_r[queue_wr_r] <= '{index: in_index_r, tag: i_in_tag};
+    if (push) queue_r[queue_wr_r] <= '{index: in_index_r, tag: in_tag_r};
   end
 
   always_ff @(posedge i_clk) begin
@@ -184,35 +201,46 @@ module zf_rx_out
   // ==========================================================================
 
   cnt_evt_t                            evt_r;
+  cnt_evt_t                            evt_late_r;
+  logic                                take_r;
   logic     [CNT_NUM-1:0][  INC_W-1:0] increment;
   logic     [CNT_NUM-1:0][COUNT_W-1:0] live_r;
   logic     [CNT_NUM-1:0][COUNT_W-1:0] live_nxt;
   logic     [CNT_NUM-1:0][COUNT_W-1:0] snap_r;
   logic     [CNT_NUM-1:0]              reached;
 
+  // The snapshot request is registered at the border, because it loads every
+  // live and snapshot register. The events take one more register, so each
+  // still falls in the same interval, and the live values are passed to the
+  // outputs in the cycle of the registered request, so a read in the next
+  // APB transfer sees the snapshot as before.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      evt_r <= '0;
+      evt_r      <= '0;
+      evt_late_r <= '0;
+      take_r     <= 1'b0;
     end else begin
-      evt_r <= i_evt;
+      evt_r      <= i_evt;
+      evt_late_r <= evt_r;
+      take_r     <= i_snapshot;
     end
   end
 
   always_comb begin
     increment                   = '0;
-    increment[CNT_CORR_ONES]    = INC_W'(evt_r.corr_ones);
-    increment[CNT_CORR_ZEROS]   = INC_W'(evt_r.corr_zeros);
-    increment[CNT_UNCORR_INNER] = INC_W'(evt_r.uncorr_inner);
-    increment[CNT_UNCORR_OUTER] = INC_W'(evt_r.uncorr_outer);
+    increment[CNT_CORR_ONES]    = INC_W'(evt_late_r.corr_ones);
+    increment[CNT_CORR_ZEROS]   = INC_W'(evt_late_r.corr_zeros);
+    increment[CNT_UNCORR_INNER] = INC_W'(evt_late_r.uncorr_inner);
+    increment[CNT_UNCORR_OUTER] = INC_W'(evt_late_r.uncorr_outer);
     for (int i = 0; i < MAX_ITER; i++) begin
-      increment[CNT_CORR_ITER1+i] = INC_W'(evt_r.corr_iter[i]);
+      increment[CNT_CORR_ITER1+i] = INC_W'(evt_late_r.corr_iter[i]);
     end
-    increment[CNT_CHIEN_DEFER]   = INC_W'(evt_r.chien_defer);
-    increment[CNT_FLIP_DEFER]    = INC_W'(evt_r.flip_defer);
-    increment[CNT_BLK_DECODED]   = INC_W'(evt_r.blk_decoded);
-    increment[CNT_BLK_UNDECODED] = INC_W'(evt_r.blk_undecoded);
-    increment[CNT_BLK_CUT]       = INC_W'(evt_r.blk_cut);
-    increment[CNT_BLK_CLEAN]     = INC_W'(evt_r.blk_clean);
+    increment[CNT_CHIEN_DEFER]   = INC_W'(evt_late_r.chien_defer);
+    increment[CNT_FLIP_DEFER]    = INC_W'(evt_late_r.flip_defer);
+    increment[CNT_BLK_DECODED]   = INC_W'(evt_late_r.blk_decoded);
+    increment[CNT_BLK_UNDECODED] = INC_W'(evt_late_r.blk_undecoded);
+    increment[CNT_BLK_CUT]       = INC_W'(evt_late_r.blk_cut);
+    increment[CNT_BLK_CLEAN]     = INC_W'(evt_late_r.blk_clean);
   end
 
   // The cycle's increment starts the new interval on a snapshot
@@ -220,14 +248,27 @@ module zf_rx_out
     for (int i = 0; i < CNT_NUM; i++) begin
       logic [COUNT_W:0] sum;
       sum = {1'b0, live_r[i]} + (COUNT_W + 1)'(increment[i]);
-      if (i_snapshot) begin
+      if (take_r) begin
         live_nxt[i] = COUNT_W'(increment[i]);
       end else if (sum[COUNT_W]) begin
         live_nxt[i] = '1;
       end else begin
         live_nxt[i] = sum[COUNT_W-1:0];
       end
-      reached[i] = (live_nxt[i] == '1) && (live_r[i] != '1);
+    end
+  end
+
+  // Saturation compare
+  //
+  // A counter below its maximum reaches it when the gap to the maximum is at
+  // most the increment. The gap fits the increment width only when the upper
+  // bits are all one, so the compare needs no sum. A snapshot load is below
+  // the maximum, because the counter is wider than the increment.
+  always_comb begin
+    for (int i = 0; i < CNT_NUM; i++) begin
+      logic [INC_W-1:0] gap;
+      gap        = ~live_r[i][INC_W-1:0];
+      reached[i] = !take_r && (&live_r[i][COUNT_W-1:INC_W]) && (gap != '0) && (gap <= increment[i]);
     end
   end
 
@@ -239,11 +280,11 @@ module zf_rx_out
     end else begin
       live_r      <= live_nxt;
       o_saturated <= |reached;
-      if (i_snapshot) snap_r <= live_r;
+      if (take_r) snap_r <= live_r;
     end
   end
 
-  assign o_counters = snap_r;
+  assign o_counters = take_r ? live_r : snap_r;
 
   // ==========================================================================
   // Assertions
@@ -275,6 +316,13 @@ module zf_rx_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_valid |-> $past(
     i_rd_valid, RX_OUT_LATENCY
   ));
+
+  // Saturation compare against the sum that the counter takes
+  for (genvar i = 0; i < CNT_NUM; i++) begin : g_reached
+    a_reached_sum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reached[i] == (live_nxt[i] == '1 && live_r[i] != '1));
+  end
 
   if (COUNT_W <= INC_W) begin : g_width_check
     $error("COUNT_W must exceed the increment width");

@@ -20,6 +20,11 @@ and runs its own tag counter, which it loads from the record when the output
 word index reaches it. Output word ``k`` is aligned word ``k``, so both sides
 count words from reset, modulo 4,096.
 
+The inputs that load wide logic are registered at the unit border: the
+aligned word's valid and tag, the counter events and the snapshot request.
+The client word path is not, because its two registers set
+``RX_OUT_LATENCY``.
+
 2. Ports
 ========
 
@@ -59,7 +64,9 @@ block row after word 101, the same in-frame flag and a clear relock flag. A
 word whose tag differs from the successor of the previous word's tag, and the
 first word after reset, pushes its word index and tag into the change queue.
 The output side takes the queue head when its word index equals the head index,
-and the successor of its last tag otherwise.
+and the successor of its last tag otherwise. The compare runs one cycle after
+the aligned word, on its registered copy, so an entry is pushed one cycle
+later. It is read 2,652 words later.
 
 3.2 Queue bound
 ---------------
@@ -87,21 +94,32 @@ frame or not. ``o_rx_in_frame`` is the in-frame flag of the regenerated tag.
 5. Counters
 ===========
 
-``i_evt`` is registered first, then each of the sixteen
-live counters adds its increment with saturation in one cycle. On a snapshot
-the live values are copied to the snapshot registers and the live counters are
-loaded with the increment of the snapshot cycle, which therefore counts in the
-new interval. The timing is given in the next table.
+``i_evt`` is registered twice and ``i_snapshot`` once, then each of the
+sixteen live counters adds its increment with saturation in one cycle. On a
+snapshot the live values are copied to the snapshot registers and the live
+counters are loaded with the increment of the snapshot cycle, which therefore
+counts in the new interval. In the cycle of the registered snapshot request
+``o_counters`` shows the live values that the snapshot registers take at its
+end, so the counters are visible one cycle after ``i_snapshot``, as a read in
+the next APB transfer needs. The timing is given in the next table.
 
 .. table:: Counter timing
 
-   ==============================================  ======================
-   Event in cycle ``t``                            Visible at the outputs
-   ==============================================  ======================
-   ``i_evt`` increment counted in a live counter   Next snapshot
-   ``i_snapshot``                                  ``o_counters`` in ``t + 1``
-   Live counter reaches ``2^COUNT_W - 1``          ``o_saturated`` in ``t + 2``
-   ==============================================  ======================
+   =====================================================================  ===========================
+   Event in cycle ``t``                                                   Visible at the outputs
+   =====================================================================  ===========================
+   ``i_evt`` increment counted in a live counter                          Next snapshot
+   ``i_snapshot``                                                         ``o_counters`` in ``t + 1``
+   ``i_evt`` increment that brings a live counter to ``2^COUNT_W - 1``    ``o_saturated`` in ``t + 3``
+   =====================================================================  ===========================
+
+The saturation pulse leaves one cycle later than it did while ``i_evt`` was
+registered once. The interrupt cause SATURATED is therefore set one cycle
+later, which the interface allows, since it gives no latency for that cause.
+The pulse comes from a register, and its compare uses no sum: a counter below
+its maximum reaches it when its upper bits above the increment width are all
+one and the inverse of its lower bits is nonzero and at most the increment.
+An assertion checks this compare against the saturated sum.
 
 ``o_saturated`` pulses once each time a live counter reaches its maximum,
 including again after a snapshot has cleared it. The counter indices and
@@ -136,16 +154,19 @@ the wrap of the word index at 4,096.
 ============
 
 The unit was synthesized alone at the slow corner with the project
-constraints. The result is given in the next table, with zf_regs, which
-shares its allowance.
+constraints (``make build/synth/zf_rx_out/synth.log``). It shares its
+allowance with zf_regs. The result is given in the next table.
 
 .. table:: Synthesis of zf_rx_out
 
-   ===================  ===========
-   Result               Value
-   ===================  ===========
-   zf_rx_out cells      6,647
-   zf_regs cells        548
-   Share of both        15,000
-   Worst slack          +465 ps
-   ===================  ===========
+   ==================================  ===========
+   Result                              Value
+   ==================================  ===========
+   Cells                               6,436
+   Registers                           2,083
+   Slack by ideal clock and fan-out    +818 ps
+   Slack by the layout estimate        +622 ps
+   ==================================  ===========
+
+The border registers add 93 bits, and the saturation compare without a sum
+saves more cells than they cost.

@@ -286,8 +286,9 @@ module tb_zf_rx_out;
     return reached;
   endfunction
 
-  // Events are registered once before they count, while a snapshot acts at the
-  // edge that samples it, so the model takes the previous cycle's events.
+  // Events take one register more than a snapshot request before they count,
+  // so the model pairs a snapshot with the previous cycle's events. The
+  // saturation pulse leaves two edges after the model step that finds it.
   longint snap_history  [      2] [CNT_NUM];
   longint narrow_history[      2] [CNT_NUM];
   longint inc_prev      [CNT_NUM];
@@ -309,8 +310,8 @@ module tb_zf_rx_out;
       narrow_sat_expected = '0;
     end else begin
       longint inc[CNT_NUM];
-      if (saturated !== sat_expected[0]) fail("saturation pulse of the full-width counters");
-      if (narrow_saturated !== narrow_sat_expected[0])
+      if (saturated !== sat_expected[1]) fail("saturation pulse of the full-width counters");
+      if (narrow_saturated !== narrow_sat_expected[1])
         fail("saturation pulse of the narrow counters");
       if (narrow_saturated) sat_pulses++;
       for (int i = 0; i < CNT_NUM; i++) begin
