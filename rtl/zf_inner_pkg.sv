@@ -30,7 +30,13 @@ package zf_inner_pkg;
     gf10_t c2;
     gf10_t c1;
     gf10_t c0;
-    gf10_t image_of_one;  // c4 + c2 + c1, the solver's first column
+  } equation_t;
+
+  // The same equation as the solver is given: column j of the matrix is the
+  // image of a^j, and the right-hand side is c0
+  typedef struct packed {
+    gf10_t [IN_M-1:0] column;
+    gf10_t            c0;
   } affine_t;
 
   // Side information that runs beside the solver

@@ -6,6 +6,7 @@
 module zf_inner_prep
   import zf_pkg::*;
   import zf_gf10_pkg::*;
+  import zf_gf10_tab_pkg::*;
   import zf_inner_pkg::*;
 (
   input  logic             i_clk,
@@ -26,6 +27,7 @@ module zf_inner_prep
   // chosen by the case. The comments give the product of each case.
 
   localparam int PRODUCTS = 5;
+  localparam int KINDS = int'(KIND_MOBIUS) + 1;
 
   gf10_t                lambda_square0;
   gf10_t                lambda_square1;
@@ -102,6 +104,7 @@ module zf_inner_prep
   gf10_t                s1_lambda3_r;
   gf10_t [PRODUCTS-1:0] s1_product_r;
   side_t                s1_side_r;
+  logic  [   KINDS-1:0] s1_kind_r;
 
   always_ff @(posedge i_clk) begin
     s1_lambda0_r        <= i_locator[0];
@@ -114,6 +117,7 @@ module zf_inner_prep
     s1_side_r.length_ok <= length_ok;
     s1_side_r.length    <= i_length;
     s1_side_r.kind      <= kind;
+    s1_kind_r           <= KINDS'(1) << kind;
     s1_side_r.root_term <= '0;
     s1_side_r.scale     <= '0;
   end
@@ -122,84 +126,81 @@ module zf_inner_prep
   // Stage 2: second products and the equation
   // ==========================================================================
 
-  gf10_t   rho;
-  gf10_t   square0;
-  gf10_t   square1;
-  gf10_t   second_left;
-  gf10_t   second_right;
-  gf10_t   second;
-  gf10_t   mixed;
-  gf10_t   rho_term;
-  affine_t affine;
+  gf10_t     rho;
+  gf10_t     square0;
+  gf10_t     square1;
+  gf10_t     second_left;
+  gf10_t     second_right;
+  gf10_t     second;
+  gf10_t     mixed;
+  gf10_t     rho_term;
+  equation_t equation;
+  affine_t   affine;
 
   always_comb begin
     square0 = gf10_square(s1_lambda0_r);
     square1 = gf10_square(s1_lambda1_r);
     rho     = gf10_root(s1_product_r[0]);
 
-    // L0 (L1 L2 + L0 L3), L0^2 L0 L4, or L0 L1^2 L3^2
-    case (s1_side_r.kind)
-      KIND_THREE: begin
-        second_left  = s1_lambda0_r;
-        second_right = s1_product_r[1] ^ s1_product_r[2];
-      end
-      KIND_FOUR: begin
-        second_left  = square0;
-        second_right = s1_product_r[2];
-      end
-      default: begin
-        second_left  = s1_product_r[2];
-        second_right = gf10_square(s1_lambda3_r);
-      end
-    endcase
+    // L0 (L1 L2 + L0 L3), L0^2 L0 L4, or L0 L1^2 L3^2. The case comes
+    // one-hot from its own register, because its decode loads every select
+    // ahead of the products.
+    if (s1_kind_r[KIND_THREE]) begin
+      second_left  = s1_lambda0_r;
+      second_right = s1_product_r[1] ^ s1_product_r[2];
+    end else if (s1_kind_r[KIND_FOUR]) begin
+      second_left  = square0;
+      second_right = s1_product_r[2];
+    end else begin
+      second_left  = s1_product_r[2];
+      second_right = gf10_square(s1_lambda3_r);
+    end
     second   = gf10_product(second_left, second_right);
     mixed    = gf10_product(s1_product_r[1], s1_product_r[3]);
 
     // L1^2 L2 + L1^2 rho, as one product
     rho_term = gf10_product(square1, s1_lambda2_r ^ rho);
 
-    case (s1_side_r.kind)
-      KIND_ONE: begin
-        affine.c4 = '0;
-        affine.c2 = '0;
-        affine.c1 = gf10_t'(1);
-        affine.c0 = s1_lambda1_r;
-      end
-      KIND_TWO: begin
-        affine.c4 = '0;
-        affine.c2 = gf10_t'(1);
-        affine.c1 = s1_lambda1_r;
-        affine.c0 = s1_product_r[0];
-      end
-      KIND_THREE: begin
-        affine.c4 = gf10_t'(1);
-        affine.c2 = square1 ^ s1_product_r[0];
-        affine.c1 = second;
-        affine.c0 = '0;
-      end
-      KIND_FOUR: begin
-        affine.c4 = gf10_t'(1);
-        affine.c2 = s1_product_r[0];
-        affine.c1 = s1_product_r[1];
-        affine.c0 = second;
-      end
-      KIND_MOBIUS: begin
-        affine.c4 = second ^ mixed ^ s1_product_r[4];
-        affine.c2 = rho_term;
-        affine.c1 = square1;
-        affine.c0 = s1_lambda0_r;
-      end
-      default: begin
-        affine.c4 = '0;
-        affine.c2 = '0;
-        affine.c1 = gf10_t'(1);
-        affine.c0 = '0;
-      end
-    endcase
+    equation.c4 = '0;
+    equation.c2 = '0;
+    equation.c1 = gf10_t'(1);
+    equation.c0 = '0;
+    if (s1_kind_r[KIND_ONE]) begin
+      equation.c0 = s1_lambda1_r;
+    end
+    if (s1_kind_r[KIND_TWO]) begin
+      equation.c2 = gf10_t'(1);
+      equation.c1 = s1_lambda1_r;
+      equation.c0 = s1_product_r[0];
+    end
+    if (s1_kind_r[KIND_THREE]) begin
+      equation.c4 = gf10_t'(1);
+      equation.c2 = square1 ^ s1_product_r[0];
+      equation.c1 = second;
+    end
+    if (s1_kind_r[KIND_FOUR]) begin
+      equation.c4 = gf10_t'(1);
+      equation.c2 = s1_product_r[0];
+      equation.c1 = s1_product_r[1];
+      equation.c0 = second;
+    end
+    if (s1_kind_r[KIND_MOBIUS]) begin
+      equation.c4 = second ^ mixed ^ s1_product_r[4];
+      equation.c2 = rho_term;
+      equation.c1 = square1;
+      equation.c0 = s1_lambda0_r;
+    end
 
-    // The first column is formed here, where there is time to spare, so
-    // the solver can pick its first pivot straight from a register.
-    affine.image_of_one = affine.c4 ^ affine.c2 ^ affine.c1;
+    // Matrix of the solver
+    //
+    // The columns are formed here, behind the products, so that the first
+    // solver stage starts its eliminations and its look-ahead pivot pick
+    // straight from registers.
+    for (int j = 0; j < IN_M; j++) begin
+      affine.column[j] = gf10_mul(equation.c4, GF10_POWER[4*j]) ^
+        gf10_mul(equation.c2, GF10_POWER[2*j]) ^ gf10_mul(equation.c1, GF10_POWER[j]);
+    end
+    affine.c0 = equation.c0;
   end
 
   affine_t s2_affine_r;
@@ -208,8 +209,8 @@ module zf_inner_prep
   always_ff @(posedge i_clk) begin
     s2_affine_r         <= affine;
     s2_side_r           <= s1_side_r;
-    s2_side_r.root_term <= (s1_side_r.kind == KIND_MOBIUS) ? rho : s1_lambda1_r;
-    s2_side_r.scale     <= (s1_side_r.kind == KIND_MOBIUS) ? s1_lambda1_r : s1_lambda0_r;
+    s2_side_r.root_term <= s1_kind_r[KIND_MOBIUS] ? rho : s1_lambda1_r;
+    s2_side_r.scale     <= s1_kind_r[KIND_MOBIUS] ? s1_lambda1_r : s1_lambda0_r;
   end
 
   assign o_affine = s2_affine_r;
@@ -220,18 +221,22 @@ module zf_inner_prep
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // One-hot case against the encoded one
+  a_kind_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_check_en) s1_kind_r == KINDS'(1) << s1_side_r.kind);
+
   // The constant term is the product of the scale factors, never zero
   a_constant_term :
   assert property (@(posedge i_clk) disable iff (!i_check_en) i_cw_valid |-> i_locator[0] != '0);
 
   a_cubic_homogeneous :
   assert property (@(posedge i_clk) disable iff (!i_check_en)
-      s2_side_r.cw_valid && s2_side_r.kind == KIND_THREE |-> s2_affine_r.c0 == '0 && s2_affine_r.c4 == gf10_t'(1));
+      s1_side_r.cw_valid && s1_side_r.kind == KIND_THREE |-> equation.c0 == '0 && equation.c4 == gf10_t'(1));
 
   // A Moebius equation has a linear term and no zero solution
   a_mobius_terms :
   assert property (@(posedge i_clk) disable iff (!i_check_en)
-      s2_side_r.cw_valid && s2_side_r.kind == KIND_MOBIUS |-> s2_affine_r.c1 != '0 && s2_affine_r.c0 != '0);
+      s1_side_r.cw_valid && s1_side_r.kind == KIND_MOBIUS |-> equation.c1 != '0 && equation.c0 != '0);
 `endif
 
 endmodule

@@ -5,7 +5,6 @@
 
 module zf_inner_solve
   import zf_pkg::*;
-  import zf_gf10_tab_pkg::*;
   import zf_inner_pkg::*;
 (
   input  logic      i_clk,
@@ -30,8 +29,8 @@ module zf_inner_solve
   localparam int STAGES = 4;
   localparam int RHS = N;
 
-  // Columns handled by each stage. The first stage also builds the matrix,
-  // so it takes two columns. Where PICKED is set for a stage, the stage
+  // Columns handled by each stage. The matrix comes from a register of the
+  // equation stage, so the first stage can take two columns. Where PICKED is set for a stage, the stage
   // before it picks the pivot row of its first column and hands it on as a
   // one-hot mark, so that the stage starts with the row additions of that
   // column alone.
@@ -92,16 +91,12 @@ module zf_inner_solve
   // ==========================================================================
 
   state_t start;
-  gf10_t  image;
 
   always_comb begin
     start = '0;
     for (int j = 0; j < N; j++) begin
-      image = gf10_mul(i_affine.c4, GF10_POWER[4*j]) ^ gf10_mul(i_affine.c2, GF10_POWER[2*j]) ^
-        gf10_mul(i_affine.c1, GF10_POWER[j]);
-      if (j == 0) image = i_affine.image_of_one;
       for (int r = 0; r < N; r++) begin
-        start.row[r][j] = image[r];
+        start.row[r][j] = i_affine.column[j][r];
       end
     end
     for (int r = 0; r < N; r++) begin
