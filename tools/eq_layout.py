@@ -7,18 +7,14 @@
 import argparse
 import os
 import shutil
-import subprocess
 import sys
+
+from eq_common import prove, read_findings, run
 
 # Findings of the reference that would let the proof miss a difference. An x
 # of the reference is allowed, because golden_x: free makes the netlist agree
 # with every value that the x can take.
 BAD_FINDINGS = ("z", "undriven", "latch", "full_case", "parallel_case", "stop")
-
-
-def run(command, folder, log):
-    with open(log, "w") as handle:
-        return subprocess.run(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT).returncode
 
 
 def main():
@@ -61,8 +57,7 @@ def main():
     if status != 0:
         print(f"eq_layout: reference failed, see {work}/ref.log")
         return 1
-    with open(os.path.join(work, "ref", "ref.findings")) as handle:
-        findings = [line.split()[0] for line in handle if line.strip()]
+    findings = read_findings(os.path.join(work, "ref", "ref.findings"))
     if "x" in findings:
         print(f"eq_layout: the reference holds x, each taken as free, see {work}/ref/ref.findings")
     bad = sorted(set(kind for kind in findings if kind in BAD_FINDINGS))
@@ -95,10 +90,7 @@ def main():
         handle.write(f"threads: {args.threads}\n")
         handle.write("report_json: report.json\n")
 
-    status = run(["eqcheck", "--config", "job.yaml"], work, os.path.join(work, "eq.log"))
-    with open(os.path.join(work, "eq.log")) as handle:
-        verdicts = [line.strip() for line in handle if "Verdict:" in line]
-    print(verdicts[-1] if verdicts else "no verdict")
+    status = prove(work)
     if status == 0:
         print(f"EQUIVALENT {args.top}")
     else:

@@ -7,8 +7,9 @@
 import argparse
 import os
 import shutil
-import subprocess
 import sys
+
+from eq_common import prove, read_findings, run
 
 # ============================================================================
 # Settings
@@ -61,11 +62,6 @@ def plant(path, old, new):
     return matches[0] + 1
 
 
-def run(command, folder, log):
-    with open(log, "w") as handle:
-        return subprocess.run(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT).returncode
-
-
 # ============================================================================
 # Proof
 # ============================================================================
@@ -108,8 +104,7 @@ def main():
                  os.path.join(work, "golden"), os.path.join(work, "ref.log"))
     if status != 0:
         raise SystemExit(f"eq_mutant: reference failed, see {work}/ref.log")
-    with open(os.path.join(work, "ref", "ref.findings")) as handle:
-        findings = [line.split()[0] for line in handle if line.strip()]
+    findings = read_findings(os.path.join(work, "ref", "ref.findings"))
     bad = sorted(set(kind for kind in findings if kind in BAD_FINDINGS))
     if bad:
         raise SystemExit(f"eq_mutant: reference findings {bad}, see {work}/ref/ref.findings")
@@ -138,10 +133,7 @@ def main():
         handle.write(f"budget_wall_s: {args.wall}\n")
         handle.write("report_json: report.json\n")
 
-    status = run(["eqcheck", "--config", "job.yaml"], work, os.path.join(work, "eq.log"))
-    with open(os.path.join(work, "eq.log")) as handle:
-        verdicts = [line.strip() for line in handle if "Verdict:" in line]
-    print(verdicts[-1] if verdicts else "no verdict")
+    status = prove(work)
     if status == 0:
         print(f"EQUIVALENT {args.id}")
     return status

@@ -100,7 +100,7 @@ pnr_eq_run = $(PYTHON) tools/eq_layout.py --top $(1) --list $(2) --netlist $(3) 
 
 # Files that a layout netlist and its proof depend on, beside the sources
 PNR_TOOL_SCRIPTS := tools/tools.mk
-PNR_EQ_SCRIPTS   := tools/tools.mk tools/eq_layout.py
+PNR_EQ_SCRIPTS   := tools/tools.mk tools/eq_layout.py tools/eq_common.py
 
 # $(call eq_mutant_run,ID,TABLE,OUTDIR): proves that the mutant row ID of
 # TABLE equals its RTL, the mutant synthesized against the unmutated RTL.
@@ -108,5 +108,6 @@ eq_mutant_run = $(PYTHON) tools/eq_mutant.py --id $(1) --table $(2) --out $(3) \
                 --sdc syn/zf.sdc --threads $(or $(SYNTH_THREADS),2)
 
 # Proof of a mutant row that no test can kill: make build/proof/mutant.m47.res
-$(BUILD)/proof/mutant.%.res: dv/mutants/mutants.tsv tools/eq_mutant.py $(wildcard rtl/*.sv) syn/zf.sdc
+$(BUILD)/proof/mutant.%.res: dv/mutants/mutants.tsv tools/eq_mutant.py tools/eq_common.py $(wildcard rtl/*.sv) \
+  syn/zf.sdc
 	$(call record,$@,EQUIVALENT,$(call eq_mutant_run,$*,dv/mutants/mutants.tsv,$(BUILD)/proof/mutant.$*))
