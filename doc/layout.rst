@@ -131,17 +131,20 @@ own wall time. Every unit has all nets routed and no DRC violation. The RTL
 and constraints of the units laid out at bc33574 and b705e22 are unchanged
 at b2110fb, where zf_bufctl, zf_xupd and zf_rx_out were laid out again
 after the flip path rework (one flip engine per macro, outer flip store of
-272 positions, correction events of 7 bits).
+272 positions, correction events of 7 bits). zf_rx_out and zf_inner were laid
+out again at 1c7412f, after the border registers of zf_rx_out and the new
+matrix register of zf_inner (section 7). Their proofs ran on a loaded
+machine, zf_rx_out with one thread.
 
 .. table:: Layout results
 
    ===========  =======  =======  ==========  ========  =======  ========  =======  =========
    Unit         Commit   Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  Proof (s)
    ===========  =======  =======  ==========  ========  =======  ========  =======  =========
-   zf_rx_out    b2110fb  9,674    1,231       +615      +46      +1320     +21      1
+   zf_rx_out    1c7412f  9,920    1,287       +941      +43      +1402     +20      12
    zf_regs      bc33574  1,223    131         +700      +39      +921      +21      1
    zf_rx_align  bc33574  19,617   2,842       +1150     +40      +1503     +18      9
-   zf_inner     b705e22  51,805   6,670       +707      +41      +1412     +19      8
+   zf_inner     1c7412f  51,767   6,751       +707      +31      +1404     +18      54
    zf_tx        bc33574  66,485   11,497      +1061     +19      +1421     +8       15
    zf_rx_map    bc33574  106,569  15,944      +484      +21      +1127     +18      27
    zf_bufctl    b2110fb  58,194   7,965       +512      +14      +856      +15      11
@@ -170,3 +173,89 @@ zf_rx_map alone is set by its ports, so its core is mostly empty and its
 ports lie far from its logic. The buffers on those long wires are counted in
 its cells too. Laid out within the design, its syndrome outputs would run to
 zf_sched instead of to the die edge.
+
+7. Unit borders
+===============
+
+7.1 Rule
+--------
+
+The constraints give each side of a unit port a quarter of the period,
+588 ps (section 3). A path from one unit into another must leave its
+launching unit within 588 ps of the clock edge, counted to the output pin
+that drives the net between the units. From that net it must reach its
+capturing register, with the register's setup time, within another 588 ps.
+The clock uncertainty is counted once for the whole path and on neither side.
+A path that takes more on one side is fixed in the RTL of the unit on that
+side by a register at the border, and never by a constraint or an exception.
+
+The full-size run of ``make synth`` times both sides of every net between two
+kept units against the quarter period once the design is built, and its log
+lists the worst endpoint of each pair of units and every endpoint over the
+budget (tools/README.rst). The full-size synthesis sees no border inside the
+design, so it may spend time on either side, and a side can exceed the budget
+while the whole path meets the clock. Its figures with an ideal clock move by
+up to about 300 ps between builds of nearly the same RTL.
+
+7.2 Result
+----------
+
+The figures below come from one full-size run on the RTL of commit 1c7412f.
+The design missed the clock by 29 ps with an ideal clock, inside zf_outer,
+and the latest paths inside zf_inner and zf_rx_out had +42 ps and +134 ps.
+Every border side over the budget is given in the next table, worst first
+within each side, with the slack of that side against 588 ps.
+
+.. table:: Border sides over the budget
+
+   ===========  ===========  =======  ==========  ===============================  ===========
+   From         To           Side     Slack (ps)  Worst endpoint or start          Unit to fix
+   ===========  ===========  =======  ==========  ===============================  ===========
+   zf_bufctl    zf_xupd      launch   -671        from ``take_item_r``             zf_bufctl
+   zf_xupd      zf_sched     launch   -292        from ``join_r`` of a group       zf_xupd
+   zf_sched     zf_outer     launch   -287        from ``phase_r`` of a lane       zf_sched
+   zf_sched     zf_inner     launch   -169        from ``phase_r`` of a lane       zf_sched
+   zf_inner     zf_xupd      receive  -929        ``p_r`` of an inner map          zf_xupd
+   zf_xupd      zf_sched     receive  -866        ``syn_inv_r`` of an outer bank   zf_sched
+   zf_rx_map    zf_sched     receive  -819        ``enter_base_r`` of the control  zf_sched
+   zf_sched     zf_xupd      receive  -710        ``start_round_room_r``           zf_xupd
+   zf_sched     zf_outer     receive  -635        ``dec_r``                        zf_outer
+   zf_sched     zf_inner     receive  -419        ``s1_cube_r`` (``S1^3``)         zf_inner
+   zf_outer     zf_xupd      receive  -258        ``class_start_r`` of a map       zf_xupd
+   zf_rx_align  zf_rx_map    receive  -245        ``column``                       zf_rx_map
+   zf_xupd      zf_bufctl    receive  -163        ``take_r``                       zf_bufctl
+   zf_regs      zf_rx_align  receive  -67         ``lof_r``                        zf_rx_align
+   zf_rx_align  zf_bufctl    receive  -36         ``busy_later``                   zf_bufctl
+   ===========  ===========  =======  ==========  ===============================  ===========
+
+The snapshot request of zf_regs also leaves that unit 251 ps late, but its
+path starts at the APB address port, whose input delay takes the first
+quarter, so it belongs to the port constraints of the full design rather
+than to a unit border. The log also lists the reset buffers of zf_top and
+the gates of two event fields as a place of their own. Synthesis cuts the
+reset by a false path, so those rows are left out of the rule.
+
+zf_rx_out registers the aligned word's valid and tag, the counter events and
+the snapshot request at its border, and every side of its ports is within the
+budget. Its sides are given in the next table.
+
+.. table:: Border sides of zf_rx_out and zf_inner
+
+   ===========  ===========  =======  ==========  =================================
+   From         To           Side     Slack (ps)  Worst endpoint or start
+   ===========  ===========  =======  ==========  =================================
+   zf_bufctl    zf_rx_out    receive  +74         ``out_index_r``
+   zf_rx_align  zf_rx_out    receive  +505        ``in_valid_r``
+   zf_xupd      zf_rx_out    receive  +525        ``evt_r``
+   zf_sched     zf_rx_out    receive  +521        ``evt_r``
+   zf_regs      zf_rx_out    receive  +525        ``take_r``
+   zf_rx_out    zf_regs      launch   +123        from ``take_r``
+   zf_inner     zf_xupd      launch   +56         from ``cw_valid_r``
+   zf_sched     zf_inner     receive  -419        ``s1_cube_r`` (``S1^3``)
+   ===========  ===========  =======  ==========  =================================
+
+The syndromes of zf_sched enter zf_inner without a register, and stage 1
+forms ``S1^3`` from the ports. A register at that border, on either side,
+adds a cycle between the scheduler's read of a group and the decode result,
+which ``INNER_LATENCY`` and the scheduler's window bound hold, so it was not
+added. The other sides over the budget belong to units outside this change.

@@ -118,10 +118,10 @@ parasitics extracted from the wires.
 
 | Unit | Cells | Macros | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted | Result |
 |---|---|---|---|---|---|---|---|---|---|---|
-| zf_rx_out | 9,674 | 0 | 1,231 | +615 | +46 | +1320 | +21 | 0 | 0 | met |
+| zf_rx_out | 9,920 | 0 | 1,287 | +941 | +43 | +1402 | +20 | 0 | 0 | met |
 | zf_regs | 1,223 | 0 | 131 | +700 | +39 | +921 | +21 | 0 | 0 | met |
 | zf_rx_align | 19,617 | 0 | 2,842 | +1150 | +40 | +1503 | +18 | 0 | 0 | met |
-| zf_inner | 51,805 | 0 | 6,670 | +707 | +41 | +1412 | +19 | 0 | 0 | met |
+| zf_inner | 51,767 | 0 | 6,751 | +707 | +31 | +1404 | +18 | 0 | 0 | met |
 | zf_tx | 66,485 | 15 | 11,497 | +1061 | +19 | +1421 | +8 | 0 | 0 | met |
 | zf_rx_map | 106,569 | 0 | 15,944 | +484 | +21 | +1127 | +18 | 0 | 0 | met |
 | zf_bufctl | 58,194 | 52 | 7,965 | +512 | +14 | +856 | +15 | 0 | 0 | met |
@@ -226,10 +226,12 @@ simulation. The flip path proofs show that a flip store never overwrites
 under a stated bank head service (inner unbounded at reduced size, outer
 from reset to 150 cycles) and bound the queue wait and port wait of the
 per-macro flip engines unbounded. The outer store's slot step is undecided
-and listed as a known failure (doc/formal.rst). The mutant table holds 41
-rows, all of joined units. In the last `make ci` 40 were killed, and m47 is
-proved equivalent by the equivalence checker (`make
-build/proof/mutant.m47.res`).
+and listed as a known failure (doc/formal.rst). The mutant table holds 40
+rows, all of joined units. In the last `make ci`, with 41 rows, 40 were
+killed, and m47 is proved equivalent by the equivalence checker (`make
+build/proof/mutant.m47.res`). Row m39 left the table when its line, the
+saturation compare of zf_rx_out, was rewritten, and the seven rows of
+zf_rx_out and zf_inner were killed again on the new RTL.
 
 The full-size netlist of `make synth` runs scenario `awgn` from x in every
 flop and macro word, bit exact against the model (`make gate`, outside CI,
