@@ -316,37 +316,75 @@ Each seed of an error-rate run decodes 16,345 blocks (4.0 x 10^9 payload
 bits), so the mean count over the seeds run is the rate per 4 x 10^9 bits.
 The reference is the decoder without budgets: six iterations, the limit of
 three inner errors in iterations 1 and 2, no Chien, flip, cap or group budget
-and no candidate rule. The next table gives it for five seeds at 3.83e-3,
-beside the budgeted schedule with group budgets of 64 and the other budgets
-of the design (Chien budget 16, flip budgets 20 and 13, inner cap 160), from
-``make ber MODEL_P_HIGH= MODEL_SEED=N MODEL_THREADS=3 MODEL_GROUP_IN=64
-MODEL_GROUP_OUT=64 MODEL_BER_ARGS="--no-loads --analyse"``.
+and no candidate rule. Every run decodes each block twice, with the budgets of
+its schedule and without budgets, so the reference is measured in each run.
+
+The figures of this section were taken with the model of commit ``0c068ed``,
+after admission was decided from slots. The error-rate run decodes each
+block's error pattern alone and never passes through admission or the lanes,
+and every residual count equals the one measured before that change. The schedules and
+their commands are listed in the next table. Each command is run with
+``MODEL_SEED=N`` and ``MODEL_THREADS=3``.
+
+.. table:: Schedules of the residual-error runs
+
+   ========  ================================  ==================================================================
+   Column    Schedule                          Command
+   ========  ================================  ==================================================================
+   A         Design budgets: Chien 16, flip    ``make ber``
+             20 and 13, rounds 8 and 8, inner
+             cap 160, group budgets 16 and 12
+   B         A with group budgets of 64        ``make ber MODEL_P_HIGH= MODEL_GROUP_IN=64 MODEL_GROUP_OUT=64
+                                               MODEL_BER_ARGS="--no-loads --analyse"``
+   C         B with skip-unchanged and the     ``make ber MODEL_P_HIGH= MODEL_GROUP_IN=64 MODEL_GROUP_OUT=64
+             outer limit 2:8                   MODEL_SKIP_UNCHANGED=1 MODEL_OUTER_LIMIT=2:8
+                                               MODEL_BER_ARGS=--no-loads``
+   D         B without the inner cap, with     ``make ber MODEL_P_HIGH= MODEL_GROUP_IN=64 MODEL_GROUP_OUT=64
+             skip-unchanged and 32 split       MODEL_SKIP_UNCHANGED=1 MODEL_SPLIT_TESTS=32
+             tests                             MODEL_BER_ARGS="--no-loads --cap-in 0"``
+   ========  ================================  ==================================================================
+
+The next table gives the residual payload bit errors at 3.83e-3 per seed and,
+in parentheses, the blocks left with errors. The count without budgets is the
+same in every schedule for a given seed.
 
 .. table:: Residual payload bit errors at 3.83e-3 by seed
 
-   ==========  =========================  ==========================
-   Seed        Without budgets (blocks)   Budgets 64/64 (blocks)
-   ==========  =========================  ==========================
-   1           8 (1)                      1,151,874 (6,882)
-   2           19 (1)                     1,138,510 (6,805)
-   3           75 (1)                     1,131,273 (6,884)
-   4           462 (1)                    1,155,567 (6,890)
-   5           350 (2)                    1,138,223 (6,915)
-   Mean        183 (1.2)                  1,143,089 (6,875)
-   ==========  =========================  ==========================
+   ======  ==================  ======================  ======================  ==================  ==============
+   Seed    Without budgets     A                       B                       C                   D
+   ======  ==================  ======================  ======================  ==================  ==============
+   1       8 (1)               2,975,321 (16,279)      1,151,874 (6,882)       397,166 (3,512)     142 (9)
+   2       19 (1)              2,965,104 (16,267)      1,138,510 (6,805)       386,785 (3,488)     159 (6)
+   3       75 (1)              2,983,614 (16,283)      1,131,273 (6,884)       392,150 (3,495)     499 (15)
+   4       462 (1)                                     1,155,567 (6,890)       402,521 (3,549)     964 (14)
+   5       350 (2)                                     1,138,223 (6,915)       390,439 (3,484)     821 (12)
+   Mean    183 (1.2)           2,974,680 (16,276)      1,143,089 (6,875)       393,812 (3,506)     517 (11.2)
+   ======  ==================  ======================  ======================  ==================  ==============
 
-The decoder without budgets leaves 914 errors in six blocks of 81,725, a
-rate of 183 per 4 x 10^9 bits with seeds from 8 to 462, so it misses the
-target of fewer than 10 by itself. Section 7.7 gives what holds those six
-blocks. With budgets of 64 the inner cap of 160 defers about 60 inner
-decodes a block (988,310 a seed), because the cap was sized for group
-budgets of 16 and 12, which allow at most 128 crossing corrections in an
-inner half. Without the cap, seed 1 leaves 840,206, the figure that section
-7.2 gives for the cap of 512. With group budgets of 16 and 12 the budgeted
-count is 2,974,680 per seed over seeds 1 to 3 (section 7.5). At
-4.96e-3 neither schedule converges (seed 1 with group budgets of 16 and 12
-leaves 14,545,678 errors budgeted and 13,850,989 without budgets, not run
-again), and an outer codeword holds about 19 errors on average.
+Every schedule misses the target of fewer than 10, and so does the decoder
+without budgets, which leaves 914 errors in six blocks of 81,725, from 8 to
+462 a seed. Over seeds 1 to 3, the seeds of column A, it leaves 34. Section
+7.7 gives what holds those six blocks. With the design budgets nearly every
+block runs all twelve halves and keeps errors, because the group budgets
+defer about 130 decodes a block (2,135,019 a seed). With budgets of 64 the
+inner cap of 160 defers about 60 inner decodes a block (988,310 a seed),
+because the cap was sized for group budgets of 16 and 12, which allow at most
+128 crossing corrections in an inner half. Without the cap, seed 1 left
+840,206 in the runs of section 7.2 (cap of 512), which were not run again.
+
+Column A also reports 4.96e-3, where neither schedule converges and an outer
+codeword holds about 19 errors on average. The next table gives that point.
+
+.. table:: Residual payload bit errors at 4.96e-3, design budgets
+
+   ======  ==================  ==================
+   Seed    Budgeted            Without budgets
+   ======  ==================  ==================
+   1       14,545,678          13,850,989
+   2       14,523,152          13,817,378
+   3       14,557,776          13,873,805
+   Mean    14,542,202          13,847,391
+   ======  ==================  ==================
 
 7.2 Chien budget
 ----------------
@@ -530,8 +568,14 @@ MODEL_THREADS=3 MODEL_GROUP_IN=G MODEL_GROUP_OUT=G MODEL_BER_ARGS="--no-loads
 --budgeted-only"`` with the rule's make variables, seeds 1 upwards. The next
 table gives the mean count per seed, which is the rate per 4 x 10^9 payload
 bits, with its range where more than one seed was run. Blocks hit and
-deferrals are means per seed as well. The first two rows come from the runs
-of section 7.1.
+deferrals are means per seed as well. The reference and the rows of
+schedules A to D of section 7.1 come from the runs of that section, and gave
+the same counts as before admission was decided from slots, except 10 flip
+deferrals a seed for skip with 32 split tests without a cap, against 9. The
+difference is class deferrals of the round budgets: with
+``--flip-round-in 0 --flip-round-out 0`` added, seed 1 of that row leaves the
+same 142 errors with 16 flip deferrals, against 17. The other rows were not
+run again.
 
 .. table:: Chien candidate rules at 3.83e-3, 16,345 blocks a seed
 
@@ -551,7 +595,7 @@ of section 7.1.
    64/64, no cap   (none)                  5      836,255 (828,614 to 845,449)          4,875    2,916,927   0
    64/64, no cap   Skip, outer limit 2:8   5      215,870 (209,380 to 224,644)          1,944    969,746     0
    64/64, no cap   Split tests 32          5      1,746 (891 to 2,883)                  30       1,032,505   4
-   64/64, no cap   Skip, split tests 32    5      517 (142 to 964)                      11       861,145     9
+   64/64, no cap   Skip, split tests 32    5      517 (142 to 964)                      11       861,145     10
    16/12           (none)                  3      2,974,680 (2,965,104 to 2,983,614)    16,276   3,682,439   2,135,019
    16/12           Skip, outer limit 2:8   3      2,137,817 (2,127,759 to 2,142,879)    16,099   1,805,973   2,412,923
    16/12           Split tests 32          1      1,104,664                             15,424   1,317,511   2,974,056
@@ -660,8 +704,9 @@ five seeds of section 7.1 were decoded again with ``--analyse``, which
 counts the accepted decodes that flipped a bit that was not in error
 (miscorrections), the error bits left after each half, and, at the end,
 the codewords of each code that hold more errors than the code corrects.
-The next table gives the result. A bit on an intersection is one whose inner
-and outer codeword both hold more than ``t`` errors.
+The next table gives the result, which the runs of column B in section 7.1
+printed again unchanged. A bit on an intersection is one whose inner and
+outer codeword both hold more than ``t`` errors.
 
 .. table:: Blocks left with errors without budgets at 3.83e-3
 
@@ -717,3 +762,48 @@ causes hold them:
 No budget or candidate rule is involved, since none applies in this decode.
 A rule that spends fewer Chien jobs can at best bring the budgeted count to
 this reference.
+
+7.8 Working range
+-----------------
+
+The highest raw bit error rate below the operating point at which the design
+budgets leave fewer than 10 residual payload bit errors per 4 x 10^9 payload
+bits was found in three steps:
+
+- ``make ber-sweep MODEL_SWEEP=5.6:7.0:0.1 MODEL_SWEEP_BLOCKS=2000
+  MODEL_THREADS=3 MODEL_BER_ARGS=--no-loads``, over blocks 0 to 1,999 of
+  seed 1. The budgeted schedule left 80,741 errors at 3.52e-3, 6,543 at
+  3.21e-3, 191 at 2.91e-3 and none from 2.64e-3 down to 7.73e-4.
+- ``make ber MODEL_P=P MODEL_BLOCKS=4000 MODEL_P_HIGH= MODEL_THREADS=3
+  MODEL_BER_ARGS="--no-loads --budgeted-only"`` in steps of 0.05 x 10^-3
+  from 2.90e-3 to 2.40e-3, and at 2.30e-3 and 2.20e-3, over blocks 0 to
+  3,999 of seed 1. It left 336, 185, 107, 82, 12 and 8 errors from 2.90e-3
+  to 2.65e-3, and none from 2.60e-3 down.
+- ``make ber MODEL_P=P MODEL_P_HIGH= MODEL_SEED=N MODEL_THREADS=3
+  MODEL_BER_ARGS=--no-loads`` over whole seeds of 16,345 blocks, at
+  2.65e-3, 2.60e-3, 2.55e-3 and 2.50e-3.
+
+The next table gives the whole seeds.
+
+.. table:: Residual payload bit errors below the operating point, design budgets
+
+   ========  ==========  ======  ======  ======  ======  ======  ======  ===========
+   Raw p     Eb/N0 per   Seed 1  Seed 2  Seed 3  Seed 4  Seed 5  Mean    Without
+             line bit                                                    budgets
+   ========  ==========  ======  ======  ======  ======  ======  ======  ===========
+   2.65e-3   5.90 dB     38      24      37                      33.0    0
+   2.60e-3   5.92 dB     0       19      12      11      11      10.6    0
+   2.55e-3   5.93 dB     0       0       16      6       0       4.4     0
+   2.50e-3   5.95 dB     7       1       0       12      0       4.0     0
+   ========  ==========  ======  ======  ======  ======  ======  ======  ===========
+
+With the design budgets the budgeted schedule leaves fewer than 10 residual
+payload bit errors per 4 x 10^9 payload bits up to a raw bit error rate of
+2.55 x 10^-3 (Eb/N0 5.93 dB per line bit), 4.4 on average over five seeds of
+``make ber MODEL_P=2.55e-3 MODEL_P_HIGH= MODEL_SEED=N MODEL_THREADS=3
+MODEL_BER_ARGS=--no-loads``, against 10.6 at the next step of 2.60 x 10^-3.
+
+A block that keeps errors keeps several bits (12 in the one such block of
+seed 4 at 2.50e-3), so a single seed can reach 10 below that point. The
+target is judged on the mean over seeds, and its operating point stays at
+3.83 x 10^-3 (functional specification, section 7.6).
