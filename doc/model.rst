@@ -791,7 +791,7 @@ The next table gives the whole seeds.
    Raw p     Eb/N0 per   Seed 1  Seed 2  Seed 3  Seed 4  Seed 5  Mean    Without
              line bit                                                    budgets
    ========  ==========  ======  ======  ======  ======  ======  ======  ===========
-   2.65e-3   5.90 dB     38      24      37                      33.0    0
+   2.65e-3   5.90 dB     38      24      37      46      76      44.2    0
    2.60e-3   5.92 dB     0       19      12      11      11      10.6    0
    2.55e-3   5.93 dB     0       0       16      6       0       4.4     0
    2.50e-3   5.95 dB     7       1       0       12      0       4.0     0
