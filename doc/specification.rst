@@ -931,9 +931,10 @@ condition.
    ===  ==========  =========  ==============================================  ==========================
 
 FLIP_LATE needs the block of every flip. A block takes a tag of two bits
-when its first half starts: its lane and the parity of its count in that
-lane. The block in a lane's halves and the lane's previous block, whose words
-may still wait for output, therefore never share a tag. Every flip carries
+when its first half starts, counted over both lanes in the order of the
+first halves. First halves are at least one block apart and a block is read
+2,652 words after its first word arrives, so the four blocks that can still
+wait for output never share a tag. Every flip carries
 the tag of its block. In every cycle zf_xupd gives zf_bufctl the number of
 flips accepted for each tag, and at the start of a block's first half its
 tag and the store address of its first word. zf_bufctl keeps one pending count per

@@ -222,12 +222,12 @@ package zf_pkg;
     out_syn_t inc;
   } out_inc_t;
 
-  // Block tags. A block takes the next tag of its lane when its first half
-  // starts, so the blocks in flight and in the store never share one.
+  // Block tags. A block takes the next tag in admission order when its first
+  // half starts, so the blocks in flight and in the store never share one.
   localparam int BLK_TAGS      = 4;
   localparam int FLIP_ACCEPT_W = 5;                       // flips accepted per tag and cycle
 
-  typedef logic [1:0] blk_tag_t;                          // {lane, block parity in the lane}
+  typedef logic [1:0] blk_tag_t;                          // decoded blocks in order, modulo 4
 
   // Single-bit correction of the receive store
   typedef struct packed {

@@ -124,46 +124,48 @@ module zf_xupd
   // Block tags
   // ==========================================================================
 
-  // A block takes the next tag of its lane at its first half, the inner half
-  // of iteration 1. The scheduler steps the iteration and the base with the
-  // half start, so both are read a cycle later. Two lanes never start a block
-  // in one cycle, because admissions are at least a slot apart.
+  // A block takes the next tag in admission order at its first half, the
+  // inner half of iteration 1, and keeps it in its lane register. A lane can
+  // take several blocks in a row while the other lane is busy, so the tags
+  // are counted over both lanes. The scheduler steps the iteration and the
+  // base with the half start, so both are read a cycle later. Two lanes
+  // never start a block in one cycle, because admissions are a block apart.
 
   logic     [1:0] first_half_r;
-  logic     [1:0] tag_parity_r;
   logic     [1:0] arm;
-  blk_tag_t [1:0] lane_tag;
+  blk_tag_t       next_tag_r;
+  blk_tag_t [1:0] lane_tag_r;
   logic           tag_arm_r;
   blk_tag_t       tag_arm_tag_r;
   rx_addr_t       tag_arm_base_r;
+  lane_t          tag_arm_lane_r;
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      arm[lane]      = first_half_r[lane] && (i_lane_iter[lane] == iter_t'(1));
-      lane_tag[lane] = {lane_t'(lane), tag_parity_r[lane]};
+      arm[lane] = first_half_r[lane] && (i_lane_iter[lane] == iter_t'(1));
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       first_half_r <= '0;
-      tag_parity_r <= '1;
+      next_tag_r   <= '0;
+      lane_tag_r   <= '0;
       tag_arm_r    <= 1'b0;
     end else begin
       first_half_r <= i_half_start & i_half_inner;
-      tag_parity_r <= tag_parity_r ^ arm;
       tag_arm_r    <= arm != '0;
+      if (arm != '0) next_tag_r <= next_tag_r + blk_tag_t'(1);
+      for (int lane = 0; lane < 2; lane++) begin
+        if (arm[lane]) lane_tag_r[lane] <= next_tag_r;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (arm[1]) begin
-      tag_arm_tag_r  <= {lane_t'(1), !tag_parity_r[1]};
-      tag_arm_base_r <= i_lane_base[1];
-    end else begin
-      tag_arm_tag_r  <= {lane_t'(0), !tag_parity_r[0]};
-      tag_arm_base_r <= i_lane_base[0];
-    end
+    tag_arm_tag_r  <= next_tag_r;
+    tag_arm_lane_r <= lane_t'(arm[1]);
+    tag_arm_base_r <= arm[1] ? i_lane_base[1] : i_lane_base[0];
   end
 
   assign o_tag_arm      = tag_arm_r;
@@ -245,7 +247,7 @@ module zf_xupd
     .i_base_macro (base_macro_r),
     .i_base_row   (base_row_r),
     .i_half_start (i_half_start & i_half_inner),
-    .i_lane_tag   (lane_tag),
+    .i_lane_tag   (lane_tag_r),
     .o_cross_valid(in_cross_valid),
     .o_cross_item (in_cross_item),
     .o_cross_head (in_cross_head),
@@ -303,7 +305,7 @@ module zf_xupd
     .i_base_macro (base_macro_r),
     .i_base_row   (base_row_r),
     .i_half_start (i_half_start & ~i_half_inner),
-    .i_lane_tag   (lane_tag),
+    .i_lane_tag   (lane_tag_r),
     .o_cross_valid(out_cross_valid),
     .o_cross_item (out_cross_item),
     .o_cross_head (out_cross_head),
@@ -647,7 +649,7 @@ module zf_xupd
 
   a_tag_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tag_arm |-> (o_tag_arm_tag == lane_tag[o_tag_arm_tag[1]]))
+    o_tag_arm |-> (o_tag_arm_tag == lane_tag_r[tag_arm_lane_r]))
   else $error("zf_xupd: armed tag is not the tag of its lane");
 
   // Acceptance counts follow the store writes of both fronts

@@ -113,7 +113,7 @@ an input register, because both decoders drive them from registers.
    o_flip_accept      out    4x5      Flips written into the flip stores in the
                                       previous cycle, per block tag
    o_tag_arm          out    1        A block took tag ``o_tag_arm_tag``
-   o_tag_arm_tag      out    2        Tag taken, ``{lane, parity}``
+   o_tag_arm_tag      out    2        Tag taken, blocks in order modulo 4
    o_tag_arm_base     out    12       Store address of that block's first word
    o_err_store_full   out    1        A write into a full bank of either flip store
    o_err_group_full   out    1        A push into a full group FIFO
@@ -396,10 +396,10 @@ built.
 3.7 Block tags and acceptance counts
 ------------------------------------
 
-A block takes the next tag of its lane when its first half starts, the inner
-half of iteration 1. The tag is ``{lane, parity}``, the first block of a lane
-after reset takes parity 0, and every later block of the lane the other
-parity. The scheduler steps a lane's iteration and base with its half start,
+A block takes the next tag when its first half starts, the inner half of
+iteration 1. Tags are counted over both lanes in the order of the first
+halves, from 0 after reset, and a lane keeps its block's tag in a register.
+The scheduler steps a lane's iteration and base with its half start,
 so zf_xupd registers ``i_half_start & i_half_inner`` and reads
 ``i_lane_iter`` and ``i_lane_base`` in the next cycle. ``o_tag_arm`` is raised
 in the cycle after that, with the tag and the lane base. Results take the
@@ -407,10 +407,13 @@ tag of their lane as they enter a front end, together with the half epoch.
 The first result of a block arrives more than ``INNER_LATENCY`` cycles after
 its half start, long after its tag is in place.
 
-Two tags per lane are enough. A block is read for output 2,652 words after
-its first word is written, and blocks are admitted at least 816 words apart,
-alternately on the two lanes. ``a_tag_free`` checks that a tag is taken only
-when no flip of the lane's block before last is held in a store or on a port.
+Four tags are enough. A block is read for output 2,652 words after its first
+word is written, its first half starts at least 816 words after that, and
+first halves are at least 816 words apart, so a block is read before the
+fourth block after it takes a tag. A lane can take several blocks in a row
+while the other lane runs a long decode, so a tag of one bit per lane would
+not be enough. ``a_tag_free`` checks that a tag is taken only when no flip
+of its previous block is held in a store or on a port.
 
 The front end sets the tag of a result's flips at the store write, from one
 register per result. ``o_flip_accept[t]`` gives the flips of tag ``t``

@@ -16,47 +16,47 @@ module tb_zf_xupd;
   // Clock and design
   // ==========================================================================
 
-  logic                                                           clk;
-  logic                                                           rst_n;
-  logic                                                           in_valid;
-  logic      [INNER_ENGINES-1:0]                                  in_cw_valid;
-  in_tag_t                                                        in_tag;
-  in_dec_t   [INNER_ENGINES-1:0]                                  in_dec;
-  logic                                                           out_dec_valid;
-  out_dec_t                                                       out_dec;
-  logic                                                           out_done;
-  lane_t                                                          out_done_lane;
-  rx_addr_t  [              1:0]                                  lane_base;
-  iter_t     [              1:0]                                  lane_iter;
-  logic      [              1:0]                                  half_start;
-  logic      [              1:0]                                  half_inner;
-  logic      [INNER_ENGINES-1:0]                                  in_clear_valid;
-  lane_t                                                          in_clear_lane;
-  in_cw_t    [INNER_ENGINES-1:0]                                  in_clear_cw;
-  logic                                                           out_clear_valid;
-  lane_t                                                          out_clear_lane;
-  out_cw_t                                                        out_clear_cw;
-  logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc_valid;
-  lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc_lane;
-  logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][OUT_INDEX_W-1:0] out_inc_index;
-  out_syn_t  [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  out_inc;
-  logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc_valid;
-  lane_t     [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc_lane;
-  logic      [   UPD_GROUPS-1:0][GROUP_RATE-1:0][ IN_INDEX_W-1:0] in_inc_index;
-  in_syn_t   [   UPD_GROUPS-1:0][GROUP_RATE-1:0]                  in_inc;
-  logic      [              1:0]                                  busy;
-  logic      [   FLIP_PORTS-1:0]                                  flip_valid;
-  flip_req_t [   FLIP_PORTS-1:0]                                  flip;
-  logic      [   FLIP_PORTS-1:0]                                  flip_ready;
-  int                                                             ready_pct;
-  logic      [     MAX_ITER-1:0][           5:0]                  corr_iter;
-  logic      [              5:0]                                  flip_defer;
-  logic      [     BLK_TAGS-1:0][FLIP_ACCEPT_W-1:0]               flip_accept;
-  logic                                                           tag_arm;
-  blk_tag_t                                                       tag_arm_tag;
-  rx_addr_t                                                       tag_arm_base;
-  logic                                                           err_store_full;
-  logic                                                           err_group_full;
+  logic                                                              clk;
+  logic                                                              rst_n;
+  logic                                                              in_valid;
+  logic      [INNER_ENGINES-1:0]                                     in_cw_valid;
+  in_tag_t                                                           in_tag;
+  in_dec_t   [INNER_ENGINES-1:0]                                     in_dec;
+  logic                                                              out_dec_valid;
+  out_dec_t                                                          out_dec;
+  logic                                                              out_done;
+  lane_t                                                             out_done_lane;
+  rx_addr_t  [              1:0]                                     lane_base;
+  iter_t     [              1:0]                                     lane_iter;
+  logic      [              1:0]                                     half_start;
+  logic      [              1:0]                                     half_inner;
+  logic      [INNER_ENGINES-1:0]                                     in_clear_valid;
+  lane_t                                                             in_clear_lane;
+  in_cw_t    [INNER_ENGINES-1:0]                                     in_clear_cw;
+  logic                                                              out_clear_valid;
+  lane_t                                                             out_clear_lane;
+  out_cw_t                                                           out_clear_cw;
+  logic      [   UPD_GROUPS-1:0][   GROUP_RATE-1:0]                  out_inc_valid;
+  lane_t     [   UPD_GROUPS-1:0][   GROUP_RATE-1:0]                  out_inc_lane;
+  logic      [   UPD_GROUPS-1:0][   GROUP_RATE-1:0][OUT_INDEX_W-1:0] out_inc_index;
+  out_syn_t  [   UPD_GROUPS-1:0][   GROUP_RATE-1:0]                  out_inc;
+  logic      [   UPD_GROUPS-1:0][   GROUP_RATE-1:0]                  in_inc_valid;
+  lane_t     [   UPD_GROUPS-1:0][   GROUP_RATE-1:0]                  in_inc_lane;
+  logic      [   UPD_GROUPS-1:0][   GROUP_RATE-1:0][ IN_INDEX_W-1:0] in_inc_index;
+  in_syn_t   [   UPD_GROUPS-1:0][   GROUP_RATE-1:0]                  in_inc;
+  logic      [              1:0]                                     busy;
+  logic      [   FLIP_PORTS-1:0]                                     flip_valid;
+  flip_req_t [   FLIP_PORTS-1:0]                                     flip;
+  logic      [   FLIP_PORTS-1:0]                                     flip_ready;
+  int                                                                ready_pct;
+  logic      [     MAX_ITER-1:0][              5:0]                  corr_iter;
+  logic      [              5:0]                                     flip_defer;
+  logic      [     BLK_TAGS-1:0][FLIP_ACCEPT_W-1:0]                  flip_accept;
+  logic                                                              tag_arm;
+  blk_tag_t                                                          tag_arm_tag;
+  rx_addr_t                                                          tag_arm_base;
+  logic                                                              err_store_full;
+  logic                                                              err_group_full;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -144,10 +144,12 @@ module tb_zf_xupd;
   int            bank_writes     [       2];
   int            last_bank_inc   [       2];
 
-  // Block tags, acceptance counts and internal errors. The first block of a
-  // lane after reset takes tag {lane, 0}, and each later one the other parity.
-  int            tag_parity      [       2];
-  bit     [13:0] exp_arms        [$];
+  // Block tags, acceptance counts and internal errors. Blocks take the tags
+  // 0, 1, 2, 3, 0 and so on in the order of their first halves, whatever
+  // their lanes.
+  int            next_tag;
+  int            block_tag       [       2];
+  bit     [13:0] exp_arms        [       $];
   int            arms_seen;
   longint        exp_accept      [BLK_TAGS];
   longint        dut_accept      [BLK_TAGS];
@@ -163,7 +165,7 @@ module tb_zf_xupd;
   endfunction
 
   function automatic blk_tag_t lane_tag(int lane);
-    return {lane_t'(lane), tag_parity[lane][0]};
+    return blk_tag_t'(block_tag[lane]);
   endfunction
 
   // Store position of a block bit: word a = base + word_in_block (mod
@@ -507,8 +509,9 @@ module tb_zf_xupd;
     half_inner[1] <= !lane0_inner;
     if ((lane0_inner ? iter0 : iter1) == 1) begin
       int lane;
-      lane = lane0_inner ? 0 : 1;
-      tag_parity[lane] ^= 1;
+      lane            = lane0_inner ? 0 : 1;
+      block_tag[lane] = next_tag;
+      next_tag        = (next_tag + 1) % BLK_TAGS;
       exp_arms.push_back({lane_tag(lane), lane_base[lane]});
     end
     for (int lane = 0; lane < 2; lane++) begin
@@ -836,29 +839,30 @@ module tb_zf_xupd;
   // Block tags and internal errors
   // ==========================================================================
 
-  // Two blocks on each lane. Every first half takes the next tag of its lane
-  // and announces it with the lane base, and every flip carries the tag of
-  // its block.
+  // Four blocks, the last two on lane 0 in a row, as when lane 1 is busy.
+  // Every first half takes the next tag and announces it with the lane base,
+  // and every flip carries the tag of its block.
   task automatic block_tags();
     int                cycles;
     int                arms_before;
     bit [BLK_TAGS-1:0] tags_seen;
+    int                lanes       [4] = '{0, 1, 0, 0};
     arms_before = arms_seen;
     tags_seen   = '0;
-    for (int block = 0; block < 2; block++) begin
-      for (int lane = 0; lane < 2; lane++) begin
-        @(negedge clk);
-        lane_base[lane] <= rx_addr_t'($urandom_range(RX_DELAY - 1));
-        repeat (4) @(negedge clk);
-        start_halves(lane == 0, (lane == 0) ? 1 : 2, (lane == 1) ? 1 : 2);
-        fork
-          inner_half(lane, 1, 24, 20, 0, 0);
-          outer_half(1 - lane, 12, 20, 0);
-        join
-        wait_idle(cycles);
-        foreach (exp_flips[key]) tags_seen[key[22:21]] = 1'b1;
-        compare($sformatf("block %0d of lane %0d", block, lane));
-      end
+    foreach (lanes[block]) begin
+      int lane;
+      lane = lanes[block];
+      @(negedge clk);
+      lane_base[lane] <= rx_addr_t'($urandom_range(RX_DELAY - 1));
+      repeat (4) @(negedge clk);
+      start_halves(lane == 0, (lane == 0) ? 1 : 2, (lane == 1) ? 1 : 2);
+      fork
+        inner_half(lane, 1, 24, 20, 0, 0);
+        outer_half(1 - lane, 12, 20, 0);
+      join
+      wait_idle(cycles);
+      foreach (exp_flips[key]) tags_seen[key[22:21]] = 1'b1;
+      compare($sformatf("block %0d of lane %0d", block, lane));
     end
     $display("block tags: %0d arms, tags %b carried by flips", arms_seen - arms_before, tags_seen);
     if (arms_seen - arms_before != 4) begin
@@ -940,24 +944,24 @@ module tb_zf_xupd;
   task automatic group_bound_check(bit enable, int group);
     if (enable) begin
       case (group)
-        0: $asserton(0, tb_zf_xupd.u_dut.g_group[0].u_out_group.a_fifo_bound);
-        1: $asserton(0, tb_zf_xupd.u_dut.g_group[1].u_out_group.a_fifo_bound);
-        2: $asserton(0, tb_zf_xupd.u_dut.g_group[2].u_out_group.a_fifo_bound);
-        3: $asserton(0, tb_zf_xupd.u_dut.g_group[3].u_out_group.a_fifo_bound);
-        4: $asserton(0, tb_zf_xupd.u_dut.g_group[4].u_out_group.a_fifo_bound);
-        5: $asserton(0, tb_zf_xupd.u_dut.g_group[5].u_out_group.a_fifo_bound);
-        6: $asserton(0, tb_zf_xupd.u_dut.g_group[6].u_out_group.a_fifo_bound);
+        0:       $asserton(0, tb_zf_xupd.u_dut.g_group[0].u_out_group.a_fifo_bound);
+        1:       $asserton(0, tb_zf_xupd.u_dut.g_group[1].u_out_group.a_fifo_bound);
+        2:       $asserton(0, tb_zf_xupd.u_dut.g_group[2].u_out_group.a_fifo_bound);
+        3:       $asserton(0, tb_zf_xupd.u_dut.g_group[3].u_out_group.a_fifo_bound);
+        4:       $asserton(0, tb_zf_xupd.u_dut.g_group[4].u_out_group.a_fifo_bound);
+        5:       $asserton(0, tb_zf_xupd.u_dut.g_group[5].u_out_group.a_fifo_bound);
+        6:       $asserton(0, tb_zf_xupd.u_dut.g_group[6].u_out_group.a_fifo_bound);
         default: $asserton(0, tb_zf_xupd.u_dut.g_group[7].u_out_group.a_fifo_bound);
       endcase
     end else begin
       case (group)
-        0: $assertoff(0, tb_zf_xupd.u_dut.g_group[0].u_out_group.a_fifo_bound);
-        1: $assertoff(0, tb_zf_xupd.u_dut.g_group[1].u_out_group.a_fifo_bound);
-        2: $assertoff(0, tb_zf_xupd.u_dut.g_group[2].u_out_group.a_fifo_bound);
-        3: $assertoff(0, tb_zf_xupd.u_dut.g_group[3].u_out_group.a_fifo_bound);
-        4: $assertoff(0, tb_zf_xupd.u_dut.g_group[4].u_out_group.a_fifo_bound);
-        5: $assertoff(0, tb_zf_xupd.u_dut.g_group[5].u_out_group.a_fifo_bound);
-        6: $assertoff(0, tb_zf_xupd.u_dut.g_group[6].u_out_group.a_fifo_bound);
+        0:       $assertoff(0, tb_zf_xupd.u_dut.g_group[0].u_out_group.a_fifo_bound);
+        1:       $assertoff(0, tb_zf_xupd.u_dut.g_group[1].u_out_group.a_fifo_bound);
+        2:       $assertoff(0, tb_zf_xupd.u_dut.g_group[2].u_out_group.a_fifo_bound);
+        3:       $assertoff(0, tb_zf_xupd.u_dut.g_group[3].u_out_group.a_fifo_bound);
+        4:       $assertoff(0, tb_zf_xupd.u_dut.g_group[4].u_out_group.a_fifo_bound);
+        5:       $assertoff(0, tb_zf_xupd.u_dut.g_group[5].u_out_group.a_fifo_bound);
+        6:       $assertoff(0, tb_zf_xupd.u_dut.g_group[6].u_out_group.a_fifo_bound);
         default: $assertoff(0, tb_zf_xupd.u_dut.g_group[7].u_out_group.a_fifo_bound);
       endcase
     end
@@ -975,8 +979,8 @@ module tb_zf_xupd;
     int                          target;
     int                          cycles;
     int row, p, cross_cw, cross_deg;
-    int degrees[INNER_ENGINES][OUT_T];
-    int count[INNER_ENGINES];
+    int degrees[INNER_ENGINES] [OUT_T];
+    int count  [INNER_ENGINES];
     @(negedge clk);
     lane_iter  <= {iter_t'(3), iter_t'(3)};
     half_start <= 2'b11;
@@ -1031,7 +1035,7 @@ module tb_zf_xupd;
       in_dec      <= dec_vec;
       @(negedge clk);
     end
-    inc_keep    = -1;
+    inc_keep = -1;
     in_valid    <= 1'b0;
     in_cw_valid <= '0;
     wait_idle(cycles);
@@ -1078,7 +1082,8 @@ module tb_zf_xupd;
     both_sub_ports  = '{0, 0};
     bank_writes     = '{0, 0};
     last_bank_inc   = '{0, 0};
-    tag_parity      = '{1, 1};
+    next_tag        = 0;
+    block_tag       = '{0, 0};
     arms_seen       = 0;
     flips_lossy     = 1'b0;
     inc_keep        = -1;
@@ -1209,7 +1214,8 @@ module tb_zf_xupd;
     @(posedge clk);
     rst_n <= 1'b1;
     clear_reference();
-    tag_parity = '{1, 1};
+    next_tag  = 0;
+    block_tag = '{0, 0};
     exp_arms.delete();
     for (int lane = 0; lane < 2; lane++) begin
       foreach (budget_count[lane][c]) budget_count[lane][c] = 0;
