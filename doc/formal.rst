@@ -432,7 +432,7 @@ decode order, and each bank offers its oldest flip. zf_xupd moves a bank
 head into the register of its flip port, and zf_bufctl takes the flip from
 the port into the queue of the read-modify-write engine that owns its macro.
 Two faults are possible on this path: a store write reaches a flip that is
-still owed, which fails ``a_no_overwrite`` of zf_xupd_front, and a word is
+still owed, which fails ``a_no_overwrite`` of zf_xupd_store, and a word is
 read while a flip for it is still owed, which fails ``a_no_pending_at_read``
 of zf_bufctl. The argument that neither happens has the links of the next
 table. ``TAKE`` is the number of cycles within which a bank head must be
@@ -484,13 +484,13 @@ flip's acceptance to its take is what link 2 leaves unbounded.
 
 The harness ``zf_xupd_store_fv_top`` contains one zf_xupd_front, with its
 position map, count rules and flip store, and the property module
-``zf_xupd_store_props``, which repeats the count of ``a_no_overwrite`` as
-``p_no_overwrite`` for every bank. Positions are free, so the classes,
-groups and crossings of a result follow the map from any positions. The
-copy has one macro class and one update group, and a class index past the
-first counts in no class, so no class, round or group budget limits the
-stream that the harness can choose. The harness assumes the rules of the
-next table.
+``zf_xupd_store_props``, bound into the store, which repeats the count of
+``a_no_overwrite`` as ``p_no_overwrite`` for every bank. Positions are free,
+so the classes, groups and crossings of a result follow the map from any
+positions. The copy has one macro class and one update group, and a class
+index past the first counts in no class, so no class, round or group budget
+limits the stream that the harness can choose. The harness assumes the rules
+of the next table.
 
 .. table:: Environment of the flip store proofs
 

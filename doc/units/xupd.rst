@@ -31,6 +31,13 @@ position also enters the flip store of its front end, which feeds
 ``FLIP_PORTS`` = 8 flip ports with a ready each. Flips never hold the
 increments, and ``o_busy`` covers clears and increments only.
 
+Every flip carries the tag of its block from its acceptance through the
+store to its port, and the flips accepted into the stores are counted per
+tag for zf_bufctl, which holds a block's first read until its flips have
+landed (section 3.7). A write into a full bank of a flip store and a push
+into a full group FIFO are detected in logic and reported as internal error
+events (section 3.8).
+
 The flip stores remain. Buffers behind them that held every flip from its
 acceptance to its write would need far more entries than the stores hold in
 all, so they are not built. Section 3.6 gives the figures.
@@ -42,11 +49,13 @@ The unit is split into the modules of the next table.
    ======================  ==========================================================
    Module                  Content
    ======================  ==========================================================
-   zf_xupd                 Lane placement, group ports, flip choice, flip port
-                           and spare registers, counters, busy
-   zf_xupd_front           Map pipeline, class, round, group and cap rooms and the
-                           in-order check, clears, crossing powers, head flags,
-                           flip store and head macro registers
+   zf_xupd                 Lane placement, block tags, group ports, flip choice,
+                           flip port and spare registers, counters, acceptance
+                           counts, error events, busy
+   zf_xupd_front           Map pipeline, clears, crossing powers, head flags and
+                           the result stages around the count rules and the store
+   zf_xupd_rules           Class, round, group and cap rooms and the in-order check
+   zf_xupd_store           Flip store, head macro registers and full bank handling
    zf_xupd_group           FIFO, head copies, power units, joins and port registers
                            of one group
    zf_xupd_map             Position to row bit, class, piece row and crossing
@@ -96,10 +105,18 @@ an input register, because both decoders drive them from registers.
    o_in_inc           out    8x2x40   Four odd syndrome terms
    o_busy             out    2        A clear or increment of the lane is still owed
    o_flip_valid       out    8        Flip valid, distinct macros
-   o_flip             out    8x21     Macro, macro row, macro bit and payload flag
+   o_flip             out    8x23     Block tag, macro, macro row, macro bit and
+                                      payload flag
    i_flip_ready       in     8        The store takes the flip of the port
    o_corr_iter        out    6x6      Accepted positions per iteration
    o_flip_defer       out    6        Decodes deferred by a budget or the cap
+   o_flip_accept      out    4x5      Flips written into the flip stores in the
+                                      previous cycle, per block tag
+   o_tag_arm          out    1        A block took tag ``o_tag_arm_tag``
+   o_tag_arm_tag      out    2        Tag taken, ``{lane, parity}``
+   o_tag_arm_base     out    12       Store address of that block's first word
+   o_err_store_full   out    1        A write into a full bank of either flip store
+   o_err_group_full   out    1        A push into a full group FIFO
    =================  =====  =======  ================================================
 
 A flip is taken in a cycle in which ``o_flip_valid`` and ``i_flip_ready`` of
@@ -111,7 +128,9 @@ the port registers through one XOR, which adds the second power of a joined
 pair to the first (section 3.4), and the other increment outputs come from
 registers. Port ``g`` carries only codewords of group ``g``, on ``GROUP_RATE`` = 2
 sub-ports. Sub-port 1 is valid only with sub-port 0, and the two never name
-one codeword of one lane in the same cycle.
+one codeword of one lane in the same cycle. ``o_flip_accept``, ``o_tag_arm``
+with its tag and base, and both error events come from registers, and each
+event is high for one cycle.
 
 3. Operation
 ============
@@ -370,9 +389,59 @@ in the next table for the eight engines.
    Total                                                         284,000
    ==========================================  ================  ===========
 
-The flip stores of section 3.5 hold 592 positions of 21 bits for all engines
+The flip stores of section 3.5 hold 592 positions of 23 bits for all engines
 together and take about 30,000 cells (section 6), so the buffers are not
 built.
+
+3.7 Block tags and acceptance counts
+------------------------------------
+
+A block takes the next tag of its lane when its first half starts, the inner
+half of iteration 1. The tag is ``{lane, parity}``, the first block of a lane
+after reset takes parity 0, and every later block of the lane the other
+parity. The scheduler steps a lane's iteration and base with its half start,
+so zf_xupd registers ``i_half_start & i_half_inner`` and reads
+``i_lane_iter`` and ``i_lane_base`` in the next cycle. ``o_tag_arm`` is raised
+in the cycle after that, with the tag and the lane base. Results take the
+tag of their lane as they enter a front end, together with the half epoch.
+The first result of a block arrives more than ``INNER_LATENCY`` cycles after
+its half start, long after its tag is in place.
+
+Two tags per lane are enough. A block is read for output 2,652 words after
+its first word is written, and blocks are admitted at least 816 words apart,
+alternately on the two lanes. ``a_tag_free`` checks that a tag is taken only
+when no flip of the lane's block before last is held in a store or on a port.
+
+The front end sets the tag of a result's flips at the store write, from one
+register per result. ``o_flip_accept[t]`` gives the flips of tag ``t``
+written into both stores in a cycle, at most 16 inner and 8 outer, one cycle
+after the write. A flip leaves its store one cycle after its write at the
+earliest and reaches its port a cycle later, so its count is always ahead of
+it. Flips lost to a full bank (section 3.8) are counted and never land.
+
+3.8 Internal errors
+-------------------
+
+The count rules keep every bank of the flip stores and every group FIFO
+within its size, and the simulation checks ``a_no_overwrite`` and
+``a_fifo_bound`` flag any breach. The hardware detects both as well, and
+each event is raised for one cycle, two cycles after the write or push.
+
+A bank of a flip store is full when it holds its rows (40 inner, 34 outer)
+after the take of the cycle. A write into a full bank overwrites its oldest
+flip, and the bank's head steps past every flip so lost, so that the bank
+keeps its newest flips and its pointers stay consistent. A step of two rows
+holds the bank's head back for one cycle while its macro register reloads.
+``o_err_store_full`` is raised for a cycle with such a write in either store.
+
+A group FIFO is full when the crossings of a cycle exceed its room after the
+pops of the cycle. The crossings that fit are written in rank order and the
+others are dropped, so the syndrome increments of their codewords are lost.
+``o_err_group_full`` is raised for a cycle with such a push in any of the 16
+group ports.
+
+After either event the data of the blocks concerned may be wrong. Decoding
+goes on, and no port stalls.
 
 4. Drain
 ========
@@ -388,7 +457,7 @@ The flip stores have no proved bound. The specification no longer sets a
 lateness rule for the flip ports, and zf_bufctl takes a port's flip whenever
 the queue of its macro has room. The largest fills of a cycle model of the
 flip path are given in the specification (section 9.2). An overflow of either
-store fails ``a_no_overwrite``.
+store fails ``a_no_overwrite`` and raises ``o_err_store_full``.
 
 The results of the two unit testbenches are listed in the next table, from
 ``make build/test/results/unit.zf_xupd.sim.res`` and
@@ -409,10 +478,11 @@ The results of the two unit testbenches are listed in the next table, from
    group, all on one codeword, last increment after
    the first decode
    The same, spread over the group's codewords           11 cycles (12 writes)
-   Cycles with both sub-ports of a group written, unit   352 outer bank,
-   testbench                                             156 inner bank
-   Inner flip store peak, unit testbench                 142
-   Outer flip store peak, unit testbench                 45
+   Cycles with both sub-ports of a group written, unit   638 outer bank,
+   testbench                                             326 inner bank
+   Inner flip store peak, unit testbench, ahead of the   142
+   full store cases
+   Outer flip store peak, the same                       45
    Longest half start to both lanes idle, flips          161 cycles
    included, model-driven testbench
    ====================================================  ========================
@@ -427,18 +497,18 @@ The concurrent assertions are listed in the next table.
    =======================  ==============  ============================================
    Assertion                Module          Check
    =======================  ==============  ============================================
-   a_budget_held            zf_xupd_front   No class, round or group room above its
+   a_budget_held            zf_xupd_rules   No class, round or group room above its
                                             budget
-   a_cap_held               zf_xupd_front   No inner room above ``INNER_CAP``
-   a_accept_in_order        zf_xupd_front   Only presented decodes are accepted
+   a_cap_held               zf_xupd_rules   No inner room above ``INNER_CAP``
+   a_accept_in_order        zf_xupd_rules   Only presented decodes are accepted
    a_item_range             zf_xupd_front   Class below 52, piece row below 79,
                                             crossing degree within the payload range
-   a_no_overwrite           zf_xupd_front   No flip store write reaches a flip still
+   a_no_overwrite           zf_xupd_store   No flip store write reaches a flip still
                                             owed
    a_count_by_decode        zf_xupd_front   Accepted positions counted by decode
                                             equal the accepted item bits
-   a_taken_head             zf_xupd_front   Flips are taken from valid heads only
-   a_head_macro             zf_xupd_front   The macro register of a valid head
+   a_taken_head             zf_xupd_store   Flips are taken from valid heads only
+   a_head_macro             zf_xupd_store   The macro register of a valid head
                                             equals the macro of the head entry
    a_cross_head             zf_xupd_front   Each head flag marks an accepted
                                             crossing with exactly that many
@@ -470,6 +540,27 @@ The concurrent assertions are listed in the next table.
    a_spare_behind           zf_xupd         A spare flip waits only behind a flip
                                             on its port
    a_flip_held              zf_xupd         A flip stays on its port until taken
+   a_head_row               zf_xupd_store   The head row of a bank agrees with its
+                                            pointer
+   a_full_event             zf_xupd_store   A full bank is detected exactly when
+                                            ``a_no_overwrite`` fails
+   a_full_pulse             zf_xupd_store   The store event follows its write by a
+                                            cycle
+   a_bank_held              zf_xupd_store   No bank holds more than its rows
+   a_full_kept              zf_xupd_group   A full FIFO keeps exactly the crossings
+                                            that fit
+   a_full_pulse             zf_xupd_group   The group event follows its push by a
+                                            cycle
+   a_level_held             zf_xupd_group   The FIFO level stays within its depth
+   a_one_arm                zf_xupd         The two lanes never take a tag in one
+                                            cycle
+   a_tag_free               zf_xupd         A tag is taken only with no flip of it
+                                            held in a store or on a port
+   a_tag_lane               zf_xupd         The tag taken is the lane's new tag
+   a_accept_total           zf_xupd         The acceptance counts add up to the
+                                            flips written in both stores
+   a_error_pulse            zf_xupd         Each error event follows its source by
+                                            a cycle
    =======================  ==============  ============================================
 
 6. Area and timing
@@ -708,6 +799,40 @@ into the flip registers and head pointers is not among the 20 worst
 endpoints. The ready inputs no longer reach the flip choice, so that path
 ends at the port and spare registers of its own port.
 
+6.4 Block tags and error detection
+----------------------------------
+
+The block tags, the acceptance counts and the error detection of sections
+3.7 and 3.8 are listed in the next table with their estimate by structure,
+counted as in section 6.2. The result is the difference between flat builds
+(``make build/synth/zf_xupd/synth.log``) before and after them.
+
+.. table:: Structures for block tags and error detection
+
+   ============================================  ===========  ==================
+   Structure                                     Estimate     Result
+   ============================================  ===========  ==================
+   Two tag bits for each of the 592 store        +4,400       Registers +1,285
+   positions, with their write and head read
+   Tags in the result stages, port and spare     +200
+   registers, arm and acceptance counts
+   Full bank detection and head step past lost   +700
+   flips, both stores
+   Room compares and full tail of the 16 group   +1,900
+   FIFOs
+   Total                                         +7,200       -227 cells,
+                                                              +122 um2 of area
+   ============================================  ===========  ==================
+
+The flat build gives 217,221 cells, 30,837 registers and a worst slack of
++54 ps with an ideal clock, against 217,448 cells, 29,552 registers and
++23 ps before. Synthesis trades spare time for area, so the cell count moves
+by more than the added logic from build to build, and the area is the
+better measure. An earlier version stepped the head macro register past lost
+flips in the same cycle. It read a third row of every inner bank for the
+macro and put the count of a cycle's writes on the macro path, which then
+missed the clock by 12 ps, so the head is now held back for a cycle instead.
+
 7. Verification
 ===============
 
@@ -742,13 +867,36 @@ table.
                                        spread
    Three halves of 1 to 4 inner        Cap crossed inside a result
    parity positions per decode
+   Two blocks on each lane, inner      Each first half arms the next tag of its
+   half of iteration 1 first           lane with the lane base, every flip
+                                       carries the tag of its block
+   Three inner halves, every decode    Full events, in the inner store only in
+   of four positions, then five outer  the third half, the flips that reach the
+   halves, every flip port held        ports are a part of those expected,
+                                       every other output exact, a normal round
+                                       exact afterwards
+   One inner result of 16 crossings    One group full event, the two crossings
+   on one outer group on each lane,    that fit are kept, every other output
+   both lanes in inner halves, in      exact, a normal round exact afterwards
+   consecutive cycles
    Reset in mid-traffic, then a group  Nothing of the cut halves survives, the
    in the first cycle out of reset     next half is exact
    Every cycle                         Distinct macros on the flip ports, and
                                        sub-ports of a group that fill from the
                                        first and name distinct codewords of a
                                        lane
+   Every case                          Flips compared with their tags,
+                                       acceptance counts per tag, no error
+                                       event outside the error cases
    ==================================  ============================================
+
+Both error conditions are reached from the ports of the unit, so no
+internal signal is forced. The store case holds ``i_flip_ready`` low, and
+the group case runs inner halves on both lanes at once, each within its own
+budgets. ``a_no_overwrite`` and ``a_fifo_bound`` flag exactly these writes,
+so the testbench switches them off for the two cases. The event-driven
+simulator switches off only those two, and Verilator switches off every
+assertion for the time.
 
 The model-driven testbench ``dv/unit/zf_xupd_model`` drives 66 slots of
 random and directed halves, checks every effect against the reference model
