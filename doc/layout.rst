@@ -131,7 +131,9 @@ own wall time. Every unit has all nets routed and no DRC violation. The RTL
 and constraints of the units laid out at bc33574 and b705e22 are unchanged
 at b2110fb, where zf_bufctl, zf_xupd and zf_rx_out were laid out again
 after the flip path rework (one flip engine per macro, outer flip store of
-272 positions, correction events of 7 bits).
+272 positions, correction events of 7 bits). zf_xupd was laid out again at
+b8a65bb, with block tags on its flips and the detection of full flip store
+banks and group FIFOs. Its proof ran on a loaded machine.
 
 .. table:: Layout results
 
@@ -147,7 +149,7 @@ after the flip path rework (one flip engine per macro, outer flip store of
    zf_bufctl    b2110fb  58,194   7,965       +512      +14      +856      +15      11
    zf_sched     bc33574  252,473  35,051      +227      +45      +867      +15      97
    zf_outer     bc33574  285,046  39,462      +317      +16      +1110     +8       438
-   zf_xupd      b2110fb  239,077  31,758      +548      +22      +1191     +18      108
+   zf_xupd      b8a65bb  240,068  32,151      +589      +17      +1185     +15      575
    ===========  =======  =======  ==========  ========  =======  ========  =======  =========
 
 6. Limits
