@@ -135,7 +135,9 @@ after the flip path rework (one flip engine per macro, outer flip store of
 at aad7478, with the block tags in its queues and the pending counts per
 block. zf_rx_out and zf_inner were laid out again at 1c7412f, after the
 border registers of zf_rx_out and the new matrix register of zf_inner
-(section 7). Their proofs ran on a loaded machine, zf_rx_out with one thread.
+(section 7). Their proofs ran on a loaded machine, zf_rx_out with one thread. zf_xupd was laid out
+again after the block tags and the detection of full flip store banks and
+group FIFOs (see the table for its commit).
 
 .. table:: Layout results
 
@@ -151,7 +153,7 @@ border registers of zf_rx_out and the new matrix register of zf_inner
    zf_bufctl    aad7478  64,065   8,630       +544      +17      +849      +13      37
    zf_sched     bc33574  252,473  35,051      +227      +45      +867      +15      97
    zf_outer     bc33574  285,046  39,462      +317      +16      +1110     +8       438
-   zf_xupd      b2110fb  239,077  31,758      +548      +22      +1191     +18      108
+   zf_xupd      b8a65bb  240,068  32,151      +589      +17      +1185     +15      575
    ===========  =======  =======  ==========  ========  =======  ========  =======  =========
 
 6. Limits

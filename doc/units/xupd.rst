@@ -815,7 +815,7 @@ counted as in section 6.2. The result is the difference between flat builds
    ============================================  ===========  ==================
    Structure                                     Estimate     Result
    ============================================  ===========  ==================
-   Two tag bits for each of the 592 store        +4,400       Registers +1,277
+   Two tag bits for each of the 592 store        +4,400       Registers +1,285
    positions, with their write and head read
    Tags in the result stages, port and spare     +200
    registers, arm and acceptance counts
@@ -824,10 +824,13 @@ counted as in section 6.2. The result is the difference between flat builds
    Room compares and full tail of the 16 group   +1,900
    FIFOs
    Total                                         +7,200       -227 cells,
-                                                              +89 um2 of area
-   ============================================  ===========  ==================
 
 The flat build gives 217,221 cells, 30,829 registers and a worst slack of
+=======
+                                                              +122 um2 of area
+   ============================================  ===========  ==================
+
+The flat build gives 217,221 cells, 30,837 registers and a worst slack of
 +54 ps with an ideal clock, against 217,448 cells, 29,552 registers and
 +23 ps before. Synthesis trades spare time for area, so the cell count moves
 by more than the added logic from build to build, and the area is the
