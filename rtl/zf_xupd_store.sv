@@ -208,15 +208,25 @@ module zf_xupd_store
   // follows the take alone, so after a step past lost flips the head is
   // held back for a cycle while the register reloads. This keeps the write
   // count off the macro path, which is the longest of the store.
+  // Writes per bank. The slots of a cycle run on from the write pointer, so
+  // bank b takes every BANKS-th of the i_total slots from its distance to
+  // the pointer. Counting them this way keeps the slot compares off the
+  // head pointers.
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      logic [BANK_W-1:0] distance;
+      logic [ CAP_W-1:0] beyond;
+      distance = BANK_W'(bank) - write_r[BANK_W-1:0];
+      beyond = i_total - CAP_W'(distance) - CAP_W'(1);
+      writes[bank] = (i_total > CAP_W'(distance)) ? WRITES_W'(beyond >> BANK_W) + WRITES_W'(1) : '0;
+    end
+  end
+
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
       logic [PTR_W:0] rounded;
-      rounded      = (PTR_W + 1)'(ahead[bank]) + (PTR_W + 1)'(BANKS - 1);
-      free[bank]   = bank_valid[bank] ? FREE_W'(ROWS) - FREE_W'(rounded >> BANK_W) : FREE_W'(ROWS);
-      writes[bank] = '0;
-      for (int offset = 0; offset < SPAN; offset++) begin
-        writes[bank] = writes[bank] + WRITES_W'(fill_valid[offset][bank]);
-      end
+      rounded = (PTR_W + 1)'(ahead[bank]) + (PTR_W + 1)'(BANKS - 1);
+      free[bank] = bank_valid[bank] ? FREE_W'(ROWS) - FREE_W'(rounded >> BANK_W) : FREE_W'(ROWS);
       step_kept[bank] = (FREE_W'(writes[bank]) > free[bank]) ?
           STEP_W'(FREE_W'(writes[bank]) - free[bank]) : '0;
       step_taken[bank] = (FREE_W'(writes[bank]) > free[bank] + FREE_W'(1)) ?
@@ -326,6 +336,11 @@ module zf_xupd_store
   ))
   else $error("zf_xupd_store: full event disagrees with the overwrite check");
 
+  // The counted writes are the slots that the write stage fills
+  a_writes_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) writes_filled(fill_valid) == writes)
+  else $error("zf_xupd_store: writes per bank differ from the slots filled");
+
   a_full_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_full == $past(bank_over != '0))
   else $error("zf_xupd_store: full event not one cycle after its write");
@@ -370,6 +385,18 @@ module zf_xupd_store
       (o_head_macro[bank] == o_head_item[bank].macro))
     else $error("zf_xupd_store: macro register of flip head %0d is stale", bank);
   end
+
+  function automatic logic [BANKS-1:0][WRITES_W-1:0] writes_filled(
+    logic [SPAN-1:0][BANKS-1:0] valid);
+    logic [BANKS-1:0][WRITES_W-1:0] count;
+    count = '0;
+    for (int offset = 0; offset < SPAN; offset++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        count[bank] = count[bank] + WRITES_W'(valid[offset][bank]);
+      end
+    end
+    return count;
+  endfunction
 `endif
 
 endmodule
