@@ -106,15 +106,28 @@ endef
 FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
 FORMAL_STAMP := $(FORMAL_DIR)/sources.stamp
 
+# File lists of the copies, as list name, copy folder and RTL variable. An
+# sby file reads a list as NAME.f beside the copy folder it names, so that
+# a file added to the RTL variable reaches every proof that reads the list.
+FORMAL_LISTS := xupd:strip:FORMAL_XUPD_RTL \
+                xupd_small:strip_xupd_small:FORMAL_XUPD_RTL \
+                store_inner:strip_xupd_store_inner:FORMAL_STORE_RTL \
+                store_outer:strip_xupd_store_outer:FORMAL_STORE_RTL
+
+formal_list_rtl = $($(word 3,$(subst :, ,$(filter $(1):%,$(FORMAL_LISTS)))))
+
 # $(call formal_inputs,PROOF): the files that one proof reads, which are its
 # sby file, the harness files that the file names and the RTL behind the
-# stripped copies it names. The copies are all written at once, so a proof
-# depends on the RTL behind its own copies, not on the stamp.
+# stripped copies and lists it names. The copies are all written at once,
+# so a proof depends on the RTL behind its own copies, not on the stamp.
 formal_sby    = $(word 2,$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
 formal_files  = $(if $(1),$(shell sed -n '/^\[files\]/,/^\[/p' $(1)))
+formal_copies = $(filter $(FORMAL_DIR)/%,$(call formal_files,$(call formal_sby,$(1))))
 formal_inputs = $(call formal_sby,$(1)) formal/formal.mk formal/strip_sva.py \
                 $(filter formal/%,$(call formal_files,$(call formal_sby,$(1)))) \
-                $(addprefix rtl/,$(notdir $(filter $(FORMAL_DIR)/%,$(call formal_files,$(call formal_sby,$(1))))))
+                $(addprefix rtl/,$(notdir $(filter %.sv,$(call formal_copies,$(1))))) \
+                $(foreach list,$(basename $(notdir $(filter %.f,$(call formal_copies,$(1))))), \
+                  $(call formal_list_rtl,$(list)))
 
 .PHONY: formal formal-sources $(addprefix formal-,$(FORMAL_NAMES))
 formal: $(FORMAL_STAMP)
@@ -148,3 +161,6 @@ formal-sources:
 	  $(FORMAL_STORE_RTL) > /dev/null
 	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip_xupd_store_outer $(FORMAL_STORE_OUTER_SET) \
 	  $(FORMAL_STORE_RTL) > /dev/null
+	@mkdir -p $(FORMAL_DIR)/lists
+	@$(foreach list,$(FORMAL_LISTS),printf '%s\n' $(addprefix $(word 2,$(subst :, ,$(list)))/,\
+	  $(notdir $($(word 3,$(subst :, ,$(list)))))) > $(FORMAL_DIR)/lists/$(firstword $(subst :, ,$(list))).f;)

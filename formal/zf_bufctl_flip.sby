@@ -14,6 +14,7 @@ queue
 port_wait
 
 [options]
+vcd off
 mode prove
 depth 20
 

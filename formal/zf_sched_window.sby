@@ -10,6 +10,7 @@ late
 bound
 
 [options]
+vcd off
 window: mode prove
 full: mode bmc
 full: depth 140

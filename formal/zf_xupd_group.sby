@@ -6,30 +6,23 @@
 # Both read the small copy, whose group budgets are 4 (outer bank) and 3
 # (inner bank, a ring that is not a power of two). Task outer proves an
 # outer-bank port (16 crossings a cycle), task inner an inner-bank port (8
-# crossings a cycle), each unbounded. The bmc tasks check the same to a
-# depth of 24 cycles, which covers filling a FIFO, draining it and the quiet
-# time after it several times.
+# crossings a cycle), each unbounded. The power units stay in the proof.
 
 [tasks]
-outer outer_bank prove
-inner inner_bank prove
-outer_bmc outer_bank bmc
-inner_bmc inner_bank bmc
+outer outer_bank
+inner inner_bank
 
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 24
+vcd off
+mode prove
 
 [engines]
-prove: abc pdr
-bmc: abc bmc3
+abc pdr
 
 [script]
 outer_bank: read_slang -DZF_FORMAL -DSYNTHESIS -f sources.f --top zf_xupd_group_fv_top -G OUTER_BANK=1
 inner_bank: read_slang -DZF_FORMAL -DSYNTHESIS -f sources.f --top zf_xupd_group_fv_top -G OUTER_BANK=0
 hierarchy -top zf_xupd_group_fv_top
-cutpoint t:zf_xupd_power*
 setundef -undriven -anyseq
 prep -top zf_xupd_group_fv_top
 flatten

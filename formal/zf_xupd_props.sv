@@ -178,8 +178,7 @@ module zf_xupd_props
   // Crossings handed to the group ports never outnumber the crossing
   // positions of the decodes. The group port proofs show that each of them
   // leaves at most once, so this carries the increment bound past the depth
-  // of the whole-unit check. A proof that cuts the position maps leaves the
-  // crossing of a position free and skips it.
+  // of the whole-unit check. A proof that defines ZF_MAPS_CUT skips it.
 `ifndef ZF_MAPS_CUT
   `ZF_PROPERTY(p_crossings_sent, 1'b1, sent <= crossings)
 `endif
@@ -190,9 +189,8 @@ module zf_xupd_props
                clears[0] + clears[1] + deferred == decodes[0] + decodes[1])
   `ZF_PROPERTY(p_flips_settled, settled, flips == accepted)
 
-  // A proof that cuts the group ports leaves their increments free, so it
-  // skips the increment checks. Their free busy can only add settled
-  // cycles, so the checks above stay in. A group port may join two
+  // A proof that defines ZF_GROUPS_CUT skips the increment checks, which
+  // the group port proofs carry past its depth. A group port may join two
   // crossings of one codeword into one write, so the increments number at
   // most the crossings and, once the unit has emptied, at most the flips.
 `ifndef ZF_GROUPS_CUT

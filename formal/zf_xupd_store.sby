@@ -18,6 +18,7 @@ outer out_front
 outer_step out_front
 
 [options]
+vcd off
 inner: mode prove
 inner: depth 8
 inner_fill: mode cover
@@ -34,9 +35,9 @@ outer: abc bmc3
 outer_step: abc bmc3
 
 [script]
-in_front: read_slang -DZF_FORMAL -DSYNTHESIS -f sources.f --top zf_xupd_store_fv_top -G OUTER=0 -G SLOT=34 -G FIRST=4 -G LAST=21 -G GAP=2 -G TAKE=6 -G FILL=7
-outer: read_slang -DZF_FORMAL -DSYNTHESIS -f sources.f --top zf_xupd_store_fv_top -G OUTER=1 -G SLOT=136 -G FIRST=20 -G LAST=130 -G GAP=4 -G TAKE=4 -G HALF_DECODES=16 -G CHIEN=4 -G CHIEN_FIRST=34 -G ROUND=31
-outer_step: read_slang -DZF_FORMAL -DSYNTHESIS -f sources.f --top zf_xupd_store_fv_top -G OUTER=1 -G SLOT=136 -G FIRST=20 -G LAST=130 -G GAP=4 -G TAKE=4 -G HALF_DECODES=16 -G CHIEN=4 -G CHIEN_FIRST=34 -G ROUND=31 -G CARRY=8
+in_front: read_slang -DZF_FORMAL -DSYNTHESIS -f rtl.f -f sources.f --top zf_xupd_store_fv_top -G OUTER=0 -G SLOT=34 -G FIRST=4 -G LAST=21 -G GAP=2 -G TAKE=6 -G FILL=7
+outer: read_slang -DZF_FORMAL -DSYNTHESIS -f rtl.f -f sources.f --top zf_xupd_store_fv_top -G OUTER=1 -G SLOT=136 -G FIRST=20 -G LAST=130 -G GAP=4 -G TAKE=4 -G HALF_DECODES=16 -G CHIEN=4 -G CHIEN_FIRST=34 -G ROUND=31
+outer_step: read_slang -DZF_FORMAL -DSYNTHESIS -f rtl.f -f sources.f --top zf_xupd_store_fv_top -G OUTER=1 -G SLOT=136 -G FIRST=20 -G LAST=130 -G GAP=4 -G TAKE=4 -G HALF_DECODES=16 -G CHIEN=4 -G CHIEN_FIRST=34 -G ROUND=31 -G CARRY=8
 hierarchy -top zf_xupd_store_fv_top
 setundef -undriven -anyseq
 prep -top zf_xupd_store_fv_top
@@ -44,35 +45,15 @@ flatten
 opt -fast
 
 [file sources.f]
-in_front: store_inner/zf_pkg.sv
-in_front: store_inner/zf_xupd_pkg.sv
-in_front: store_inner/zf_gf_pow_pkg.sv
-in_front: store_inner/zf_xupd_map.sv
-in_front: store_inner/zf_xupd_alpha.sv
-in_front: store_inner/zf_xupd_front.sv
-out_front: store_outer/zf_pkg.sv
-out_front: store_outer/zf_xupd_pkg.sv
-out_front: store_outer/zf_gf_pow_pkg.sv
-out_front: store_outer/zf_xupd_map.sv
-out_front: store_outer/zf_xupd_alpha.sv
-out_front: store_outer/zf_xupd_front.sv
 zf_xupd_store_props.sv
 zf_xupd_store_bind.sv
 zf_xupd_store_fv_top.sv
 
 [files]
-in_front: store_inner/zf_pkg.sv build/formal/strip_xupd_store_inner/zf_pkg.sv
-in_front: store_inner/zf_xupd_pkg.sv build/formal/strip_xupd_store_inner/zf_xupd_pkg.sv
-in_front: store_inner/zf_gf_pow_pkg.sv build/formal/strip_xupd_store_inner/zf_gf_pow_pkg.sv
-in_front: store_inner/zf_xupd_map.sv build/formal/strip_xupd_store_inner/zf_xupd_map.sv
-in_front: store_inner/zf_xupd_alpha.sv build/formal/strip_xupd_store_inner/zf_xupd_alpha.sv
-in_front: store_inner/zf_xupd_front.sv build/formal/strip_xupd_store_inner/zf_xupd_front.sv
-out_front: store_outer/zf_pkg.sv build/formal/strip_xupd_store_outer/zf_pkg.sv
-out_front: store_outer/zf_xupd_pkg.sv build/formal/strip_xupd_store_outer/zf_xupd_pkg.sv
-out_front: store_outer/zf_gf_pow_pkg.sv build/formal/strip_xupd_store_outer/zf_gf_pow_pkg.sv
-out_front: store_outer/zf_xupd_map.sv build/formal/strip_xupd_store_outer/zf_xupd_map.sv
-out_front: store_outer/zf_xupd_alpha.sv build/formal/strip_xupd_store_outer/zf_xupd_alpha.sv
-out_front: store_outer/zf_xupd_front.sv build/formal/strip_xupd_store_outer/zf_xupd_front.sv
+in_front: rtl.f build/formal/lists/store_inner.f
+in_front: strip_xupd_store_inner build/formal/strip_xupd_store_inner
+out_front: rtl.f build/formal/lists/store_outer.f
+out_front: strip_xupd_store_outer build/formal/strip_xupd_store_outer
 formal/zf_fv_macros.svh
 formal/zf_xupd_store_props.sv
 formal/zf_xupd_store_bind.sv
