@@ -80,6 +80,7 @@ FORMAL_PROOFS := \
   xupd_store_inner_fill:formal/zf_xupd_store.sby:inner_fill \
   xupd_store_outer:formal/zf_xupd_store.sby:outer \
   xupd_store_outer_step:formal/zf_xupd_store.sby:outer_step \
+  xupd_flip_take:formal/zf_xupd_flip.sby:take \
   bufctl_queue:formal/zf_bufctl_flip.sby:queue \
   bufctl_port_wait:formal/zf_bufctl_flip.sby:port_wait \
   sched_window:formal/zf_sched_window.sby:window \
