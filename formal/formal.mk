@@ -41,11 +41,15 @@ FORMAL_XUPD_SMALL_SET := --set IN_QUEUE_ROWS=4 --set OUT_QUEUE_ROWS=2 --set GROU
 # Flip stores with two banks, so that a bank sees what a bank of the full
 # store sees: the inner one at a quarter of the time scale (inner cap of 10,
 # so 10 rows, and two decodes a result), the outer one at the full time
-# scale with its 16 rows. One macro class and one update group keep the
-# rooms of the count rules small.
+# scale. The outer banks hold 16 rows, not the 34 of a full bank, because
+# the slot step with 34 rows was not decided. A bank's owed count does not
+# depend on its rows while it stays within them, so a bank of the copy that
+# never owes more than 16 shows the same of a full bank. One macro class and
+# one update group keep the rooms of the count rules small.
 FORMAL_STORE_INNER_SET := --set FLIP_PORTS=2 --set INNER_CAP=10 --set INNER_ENGINES=2 \
                           --set RX_MACROS=1 --set UPD_GROUPS=1
-FORMAL_STORE_OUTER_SET := --set FLIP_PORTS=2 --set RX_MACROS=1 --set UPD_GROUPS=1
+FORMAL_STORE_OUTER_SET := --set FLIP_PORTS=2 --set RX_MACROS=1 --set UPD_GROUPS=1 \
+                          --set OUT_QUEUE_ROWS=16
 FORMAL_STORE_RTL       := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_gf_pow_pkg.sv rtl/zf_xupd_map.sv \
                           rtl/zf_xupd_alpha.sv rtl/zf_xupd_front.sv
 
