@@ -13,12 +13,20 @@ FORMAL_DIR     := build/formal
 FORMAL_TIMEOUT ?= 600
 SBY            ?= sby
 
-# With every core of the machine busy, the scheduler window proof took 942 s
-# and the 290 cycles of the outer contract 847 s, where the previous design's
-# took 181 s and 227 s on a less loaded machine. They run under a longer limit.
+# Limits of at least twice the wall time of each proof, measured with three
+# proofs at once on a shared 8-core machine at a load average of 8 to 25
+# (formal proofs page, section 5). The scheduler window proofs keep 1,800 s,
+# since with every core busy an earlier version took 942 s and the outer
+# contract 847 s. The others take at most half the default limit.
 FORMAL_TIMEOUT_sched_window          ?= 1800
 FORMAL_TIMEOUT_sched_window_full     ?= 1800
 FORMAL_TIMEOUT_sched_outer_contract  ?= 1800
+FORMAL_TIMEOUT_xupd_drain            ?= 900
+FORMAL_TIMEOUT_xupd_drain_reach      ?= 1500
+FORMAL_TIMEOUT_xupd_updates          ?= 900
+FORMAL_TIMEOUT_xupd_updates_short    ?= 1200
+FORMAL_TIMEOUT_xupd_store_inner_fill ?= 1200
+FORMAL_TIMEOUT_xupd_store_outer_step ?= 4500
 
 # $(call formal_record_limit,PROOF): the limit of a proof's result in make ci,
 # a minute over the proof's own, so that the proof's limit decides and a
