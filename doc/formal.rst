@@ -26,12 +26,17 @@ The front end also refuses the concurrent assertions that the RTL carries.
 The proofs therefore read copies of the RTL that ``formal/strip_sva.py``
 writes into ``build/formal``, with every ``assert property`` statement
 removed and nothing else changed. A reduced-size copy also sets package
-constants. Modules that only carry data are replaced by stand-ins or cut
-with ``cutpoint``, so their outputs take a free value in every cycle, and
-the proofs hold for any value of those outputs. The front end flattens the
-design unless it is read with ``--keep-hierarchy``, and a ``cutpoint`` on a
-module type then selects nothing. The flip path proofs that cut engines read
-the design with that option.
+constants. Modules that only carry data are replaced by stand-ins, or cut
+with ``cutpoint`` so that their outputs take a free value in every cycle,
+and the proofs hold for any value of those outputs. The front end flattens
+the design unless it is read with ``--keep-hierarchy``, and a ``cutpoint``
+on a module then selects nothing. Only bufctl_queue, bufctl_port_wait and
+xupd_flip_take read the design with that option, and only they cut modules:
+the 51 flip engines other than that of macro 0, and the two front ends of
+zf_xupd. The scheduler proofs cut one wire of each lane (``unsolved_sum``).
+Every other proof keeps every module that it reads, and in the update
+proofs the position maps, group ports and power units of zf_xupd are the
+design's own.
 
 The files are listed in the next table.
 
@@ -71,8 +76,13 @@ The files are listed in the next table.
    formal/zf_bufctl_stubs.sv       Free-valued RAM wrapper
    formal/zf_bufctl_fv_top.sv      Store harness and flip port rules
    formal/zf_bufctl_flip.sby       Engine queue and port proof tasks
+   formal/zf_xupd_head_props.sv    Bank head service, store and port rules
+   formal/zf_xupd_head_bind.sv     Bind into zf_xupd
+   formal/zf_xupd_flip_fv_top.sv   Flip choice harness, front ends cut
+   formal/zf_xupd_flip.sby         Bank head service proof tasks
    dv/unit/zf_formal_sva           Simulation of the same properties
    dv/unit/zf_bufctl_ports         Simulation of the port wait bound
+   dv/unit/zf_xupd_heads           Simulation of the bank head service
    ==============================  ===============================================
 
 2. Scheduler window
@@ -327,16 +337,16 @@ without the invariants.
 -----------
 
 The harness contains the whole zf_xupd with its maps, count rules, group
-FIFOs and flip stores. The power units are cut, so the increment values are
-free. The properties read the ports of zf_xupd only and hold for any internal
+FIFOs, power units and flip stores, and nothing is cut. No property reads an
+increment value. The properties read the ports of zf_xupd only and hold for any internal
 arrangement of the unit. The decoder and scheduler rules of the next table
 are assumed.
 
 The drain tasks read a copy with flip stores of 4 and 2 rows, group budgets
-of 4 and 3 and 4 macro classes, cut the position maps and the group ports as
-well, so the class, group and crossing of every position are free, and add
-the rules marked drain in the table. Every input sequence then settles
-within a few cycles of its last result, so the balance properties are
+of 4 and 3 and 4 macro classes, leave out the properties that read
+crossings and increments (section 3.2), and add the rules marked drain in
+the table. The maps and group ports of that copy stay in the proof. Every
+input sequence then settles within a few cycles of its last result, so the balance properties are
 reached within the proof depth of 14 frames, which the cover task
 xupd_drain_reach shows.
 
@@ -396,12 +406,11 @@ stronger. The properties are listed in the next table.
    p_increments_settled     Settled, increments never outnumber the flips
    =======================  ===============================================================
 
-A task that cuts the position maps (``ZF_MAPS_CUT``) leaves the crossing of
-every position free and skips p_increments_crossings and p_crossings_sent. A
-task that cuts the group ports (``ZF_GROUPS_CUT``) leaves their increments and
-busy free and skips the three increment properties. A free busy can only
-add settled cycles, so the other settled properties stay in. The group port
-proofs show that every crossing handed to a port leaves it exactly once, so
+A task that defines ``ZF_MAPS_CUT`` skips p_increments_crossings and
+p_crossings_sent, and one that defines ``ZF_GROUPS_CUT`` skips the three
+increment properties. Despite their names, neither define cuts a module. The
+maps and the group ports stay in the design, and only the properties are
+left out. The group port proofs show that every crossing handed to a port leaves it exactly once, so
 p_crossings_sent together with them bounds the increments as
 p_increments_crossings does.
 
@@ -446,34 +455,70 @@ taken, 6 for the inner store and 4 for the outer one (section 4.2).
    1     With every bank head taken within       xupd_store_inner,           Proved at
          ``TAKE`` cycles, no store write         xupd_store_outer,           reduced size,
          reaches an owed flip                    xupd_store_outer_step       unbounded
-   2     A bank head reaches its port register   None                        Not proved
-         within ``TAKE`` cycles
-   3     A port's flip is taken within           bufctl_port_wait            Proved 11,
-         4 cycles                                                            4 fails
+   2     With every port taken within 11         xupd_flip_take              Fails
+         cycles, a bank head is taken within
+         ``TAKE`` cycles
+   3     A port's flip is taken within 11        bufctl_port_wait            Proved,
+         cycles                                                              unbounded
    4     A taken flip lands within 15 cycles     bufctl_queue                Proved,
                                                                              unbounded
    5     No flip is owed when its word is read   None                        Not proved
    ====  ======================================  ==========================  ==============
 
-Links 2 and 3 do not hold for the design as built, so the chain is open and
-both assertions of the flip path still rest on simulation. A port no longer
-waits for other ports, since every macro has its own queue and the ports of
-a cycle name distinct macros. It waits only while the queue of its own
-macro is full, and bufctl_port_wait proves that this ends within 11 cycles
-(section 4.3). A queue fills whenever a macro receives flips faster than it
-lands them, and with ``PORT_WAIT`` = 4 bufctl_port_wait fails at step 15, so
-link 3 with 4 cycles stays open. Two waits are bounded by no count rule:
+Link 2 does not hold for the design as built, so the chain is open and both
+assertions of the flip path still rest on simulation. It fails for both
+stores with the port wait of link 3, and also with every port ready in every
+cycle, so the wait lies in the flip choice of zf_xupd and not in zf_bufctl.
+Two waits of a bank head are bounded by no count rule:
 
-- A bank is read in decode order. A head whose macro is named by a port
-  register, or whose engine queue is full, holds every later flip of its
-  bank, whatever their macros (head-of-line blocking). Up to 13 outer flips
-  of a half may name one macro, and that macro lands one flip in about 2.6
-  cycles beside the stream.
+- A candidate waits while a port register or spare register names its
+  macro, and a taken register is free only in the cycle after its take, so
+  one macro passes the ports at most every second cycle. A bank is read in
+  decode order, so a head held this way also holds every later flip of its
+  bank, whatever their macros (head-of-line blocking). Up to 13 outer and
+  20 inner flips of a slot may name one macro.
 - Port ``b`` carries bank ``b`` of both stores, the outer one first, so an
-  inner head waits as long as the outer bank ``b`` offers flips.
+  inner head waits as long as the outer bank ``b`` offers a head that may
+  go, and it yields to every free outer head of its macro.
 
-Closing the chain with the proved port wait would need link 1 with a
-``TAKE`` of 11 cycles or more, which the stores were not proved for.
+The shortest failing cases are listed in the next table. Each was found
+with every port ready in every cycle (section 4.4).
+
+.. table:: Failing cases of link 2
+
+   =======  =====  =====  ==========================================================
+   Store    TAKE   Step   Case
+   =======  =====  =====  ==========================================================
+   Outer    4      5      In the first cycle after reset, the outer heads of banks
+                          1, 2 and 7 name one macro. Bank 1 goes in cycle 1, bank 2
+                          in cycle 3 and bank 7 in cycle 5, after 4 cycles offered.
+   Inner    6      7      The inner head of bank 0 is offered in cycles 1 to 6. It
+                          yields to the outer head of its bank or to a free outer
+                          head of its macro in cycles 1 and 3 to 6, and waits for
+                          a port register of its macro in cycle 2.
+   Inner    11     12     The inner head of bank 1 is offered in cycles 1 to 11
+                          behind the outer and inner heads of its macro, which
+                          pass the ports one every second cycle.
+   =======  =====  =====  ==========================================================
+
+The outer case keeps every count rule of the specification. Its three flips
+are the three positions of one closed-form outer decode that lie in one
+macro, which are written to three banks in one cycle, against a class budget
+of 13 for the half, and closed-form decodes form no round. The same pace
+holds for one flip a cycle: five closed-form decodes in consecutive cycles
+with one position each in one macro make the fifth head wait 5 cycles. The
+inner cases take their heads from stores that already hold a backlog of
+outer flips, and were not checked against the count rules.
+
+The chain cannot be closed the other way either. The store proofs need a
+service of 6 cycles for the inner store and 4 for the outer one. An outer
+bank receives up to 34 flips in a slot of 136 cycles, so a service of 11
+cycles a head lands only 12 of them, and the store would fill within two
+slots. The inner induction fails with ``TAKE`` = 7 and with ``TAKE`` = 11
+(a run by hand). Link 2 fails at 11 cycles as well, so no value of
+``TAKE`` closes the chain. A bound on the wait of a flip in its store has to
+count the flips of each macro, which the class budgets limit, across both
+stores, the choice and the engines at once. That proof was not done.
 
 Link 4 and the deadline of specification 9.3 would give link 5 for every
 flip taken at least 16 cycles before its word is read, but the time from a
@@ -528,10 +573,11 @@ search no earlier than cycle ``31 r + 28``, so its decodes leave from cycle
 leave once it ends, unless closed-form decodes are still leaving. Every
 commit comes at its boundary (specification 8.3).
 
-Each bank of a store receives a contiguous share of the positions, so a bank
-of the full store sees an eighth of the stream. The proofs keep what one
-bank sees: the flips it receives in a half, the rate at which they come, the
-rows it holds and ``TAKE``. The inner proof does so at a quarter of the time
+Position ``i`` of a store lies in bank ``i mod BANKS``, so of ``N``
+positions written in a half a bank receives at most ``ceil(N / BANKS)``, and
+a bank of the full store sees an eighth of the stream. The proofs keep what
+one bank sees: the flips it receives in a half, the rate at which they come,
+the rows it holds and ``TAKE``. The inner proof does so at a quarter of the time
 scale, with two banks. The outer proof keeps the full time scale, because
 the round time of 31 cycles is fixed, and lets one reduced Chien decode of 8
 positions stand for a round of four. The sizes are given in the next table.
@@ -542,7 +588,7 @@ positions stand for a round of four. The sizes are given in the next table.
    Quantity                            Inner, full  Inner proof  Outer, full  Outer proof
    ==================================  ===========  ===========  ===========  ===========
    Banks (``FLIP_PORTS``)              8            2            8            2
-   Rows a bank                         40           10           16           16
+   Rows a bank                         40           10           34           16
    Positions a half, at most           160          10           272          68
    Flips a bank a half, at most        20           5            34           34
    Slot (cycles)                       136          34           136          136
@@ -553,6 +599,19 @@ positions stand for a round of four. The sizes are given in the next table.
    Chien decodes a half                none         none         16           4
    ``TAKE`` (cycles)                   6            6            4            4
    ==================================  ===========  ===========  ===========  ===========
+
+The package derives the outer rows of a bank from a whole outer half over
+the banks, which in a two-bank copy gives 136 rows a bank, four times the
+34 of a bank of the full store. With that copy xupd_store_outer_step was
+not decided within 1,500 s, and with 34 rows a bank frame 137 of 138 was
+still open after 830 s. The outer copy therefore sets ``OUT_QUEUE_ROWS`` to
+16. A bank of the copy receives at most 68 / 2 = 34 flips a half, as a bank
+of the full store receives at most 272 / 8, at the same rate and ``TAKE``.
+The owed count of a bank is the write pointer less its read pointer, and it
+does not depend on the number of rows as long as it stays within them. The
+proof that a bank of the copy never owes more than its 16 rows therefore
+shows that a bank of the full store, which sees the same stream and service,
+never owes more than 16 of its 34 rows.
 
 ``TAKE`` is the slowest service per bank for which the store can keep up
 with a full stream. An inner bank receives 20 flips a slot and must take
@@ -669,7 +728,40 @@ of the word at the pointer busy, so a gap of ``g`` cycles can hold a flip
 The unit testbench of zf_bufctl, which has gaps, passes p_queue_wait in both
 simulators.
 
-4.4 Decode hold
+4.4 Bank head service
+---------------------
+
+The harness ``zf_xupd_flip_fv_top`` contains the full-size zf_xupd, read
+with ``--keep-hierarchy`` so that both front ends can be cut. Their bank
+heads then take any value in every cycle, within the store rules that
+``zf_xupd_head_props`` assumes: a head stays, with the same flip, until it
+is taken, and its macro register names the macro of its flip. A port's
+flip is taken within 11 cycles, which bufctl_port_wait proves, or, with the
+harness parameter ``READY``, in every cycle. The group ports and power units
+drive nothing that the check reads. The properties are listed in the next
+table.
+
+.. table:: Bank head properties
+
+   =================  ===============  ==========================================
+   Property           Module           Check
+   =================  ===============  ==========================================
+   p_in_head_take     zf_xupd          An inner bank head offered for
+                                       ``TAKE_IN`` = 6 cycles is taken in the
+                                       last of them
+   p_out_head_take    zf_xupd          An outer bank head offered for
+                                       ``TAKE_OUT`` = 4 cycles is taken in the
+                                       last of them
+   =================  ===============  ==========================================
+
+xupd_flip_take checks both with the port rule to 16 cycles, and fails. The
+runs of section 4.1 were made by hand with the tasks ``take_ready`` (every
+port ready), ``take_inner`` (every port ready, ``TAKE_OUT`` raised to 40 so
+that the inner check is reached) and ``take_eleven`` (every port ready, both
+``TAKE`` at 11) of the same sby file. They are not part of ``make
+formal``.
+
+4.5 Decode hold
 ---------------
 
 zf_outer's decode hold ``i_dec_hold`` is tied low at the top level: zf_top
@@ -683,75 +775,79 @@ hold, turns it off with ``HOLD_GUARD``.
 5. Results
 ==========
 
-``make formal`` runs the proofs of the next table in turn, each under a limit
-of 600 seconds (``FORMAL_TIMEOUT``), sched_window, sched_window_full and
-sched_outer_contract under 1,800 seconds (``FORMAL_TIMEOUT_NAME``), and
-closes with a line
-``N passed, N failed``. ``make formal-NAME`` runs one proof, and ``make ci``
-runs each as a test of its own, named ``formal.NAME``. A failure, an
-undecided result, an error or a time-out counts as failed. The times are wall
-times of ``make formal-NAME`` on an 8-core machine with other jobs running.
-The scheduler proofs ran with the present constants at a load average of
-about 15. With every core busy (a load average of about 25) an earlier
-version of sched_window took 942 s and of sched_outer_contract 847 s, which
-sets their limit of 1,800 s.
+``make formal`` runs the proofs of the next table in turn, each under its
+own limit (``FORMAL_TIMEOUT_NAME``, or ``FORMAL_TIMEOUT`` = 600 s where none
+is set), and closes with a line ``N passed, N failed``. ``make formal-NAME``
+runs one proof, and ``make ci`` runs each as a test of its own, named
+``formal.NAME``. A failure, an undecided result, an error or a time-out
+counts as failed. No proof writes a trace (``vcd off``), so a cover or a
+failure is reported by its name and step. A trace for debugging is written
+by running the task with sby by hand, with that option removed.
+
+The times are wall times of ``make formal-NAME``, measured with at most
+three proofs running at once on an 8-core machine shared with other jobs,
+at load averages of 8 to 25. The time of xupd_store_outer_step is that of
+the same task run with sby directly. Each limit is at least twice the
+measured time. At these loads several proofs took two to four times as long
+as in earlier runs on a less loaded machine (xupd_drain_reach 601 s against
+162 s, xupd_store_inner_fill 554 s against 127 s). The limit of
+xupd_store_outer_step, 4,500 s, exceeds the half hour that ``make ci`` aims
+at, and on a loaded machine that proof alone sets the length of the run.
 
 .. table:: Proof runs
 
-   =====================  ===========  ==============================  ================  ==========  ========
-   Proof                  Engine       Sizes                           Mode              Result      Time
-   =====================  ===========  ==============================  ================  ==========  ========
-   sched_window           abc pdr      4 inner and 4 outer codewords   Unbounded         Pass        197 s
+   =====================  ===========  ==============================  ================  ==========  ========  ========
+   Proof                  Engine       Sizes                           Mode              Result      Time      Limit
+   =====================  ===========  ==============================  ================  ==========  ========  ========
+   sched_window           abc pdr      4 inner and 4 outer codewords   Unbounded         Pass        246 s     1,800 s
                                        in one update group,
                                        INNER_LATENCY 1, slot of 10
                                        words, both half bounds 10
                                        cycles, commit gap 1,
                                        OUTER_SPAN 5, XUPD_TAIL 1,
                                        XUPD_IN_TAIL 1
-   sched_window_full      abc bmc3     Full, GROUP_RATE 2,             Bounded, 140      Pass        428 s
+   sched_window_full      abc bmc3     Full, GROUP_RATE 2,             Bounded, 140      Pass        442 s     1,800 s
                                        OUTER_FLOOR 84, outer latency   cycles
                                        and drain tails of the package
-   sched_outer_contract   abc bmc3     As sched_lane_bound,            Bounded, 420      Pass        497 s
+   sched_outer_contract   abc bmc3     As sched_lane_bound,            Bounded, 420      Pass        552 s     1,800 s
                                        ZF_NO_INVARIANTS                cycles
-   sched_lane_bound       smtbmc       Full slot, latencies, rates     Unbounded,        Pass        8 s
-                          yices        and bounds, 4 inner and 4       induction over
-                                       outer codewords in one update   2 cycles
+   sched_lane_bound       smtbmc       Full slot, latencies, rates     Unbounded,        Pass        14 s      600 s
+                          yices        and bounds, 4 inner and 4       induction over 2
+                                       outer codewords in one update   cycles
                                        group, INNER_LATENCY 90,
                                        GROUP_RATE 2, FULL_RATE
-   xupd_group_outer       abc pdr      Outer-bank port, budget 4,      Unbounded         Pass        47 s
-                                       two sub-ports
-   xupd_group_inner       abc pdr      Inner-bank port, budget 3,      Unbounded         Pass        17 s
-                                       two sub-ports
-   xupd_group_outer_bmc   abc bmc3     As xupd_group_outer             Bounded, 24       Pass        77 s
-                                                                       cycles
-   xupd_group_inner_bmc   abc bmc3     As xupd_group_inner             Bounded, 24       Pass        9 s
-                                                                       cycles
-   xupd_drain             abc bmc3     Flip stores of 4 and 2 rows,    Bounded, 14       Pass        192 s
+   xupd_group_outer       abc pdr      Outer-bank port, budget 4, two  Unbounded         Pass        240 s     600 s
+                                       sub-ports
+   xupd_group_inner       abc pdr      Inner-bank port, budget 3, two  Unbounded         Pass        12 s      600 s
+                                       sub-ports
+   xupd_drain             abc bmc3     Flip stores of 4 and 2 rows,    Bounded, 14       Pass        265 s     900 s
                                        budgets 4 and 3, 4 macro        frames
-                                       classes, maps and group ports
-                                       cut, one position a decode
-   xupd_drain_reach       smtbmc       As xupd_drain                   Cover, frames     Pass        162 s
-                          bitwuzla                                     12 and 13
-   xupd_updates           abc bmc3     Full, group ports cut           Bounded, 10       Pass        337 s
+                                       classes, crossing and
+                                       increment properties left out,
+                                       one position a decode
+   xupd_drain_reach       smtbmc       As xupd_drain                   Cover, frames 12  Pass        601 s     1,500 s
+                          bitwuzla                                     and 13
+   xupd_updates           abc bmc3     Full, increment properties      Bounded, 10       Pass        340 s     900 s
+                                       left out                        frames
+   xupd_updates_short     abc bmc3     Full                            Bounded, 9        Pass        510 s     1,200 s
                                                                        frames
-   xupd_updates_short     abc bmc3     Full                            Bounded, 9        Pass        231 s
-                                                                       frames
-   xupd_store_inner       smtbmc       Inner front end, 2 banks of 10  k-induction,      Pass        18 s
-                          yices        rows, quarter time scale,       depth 8
-                                       TAKE 6
-   xupd_store_inner_fill  smtbmc       As xupd_store_inner             Cover, 50 cycles  Pass,       127 s
-                          yices                                                          step 47
-   xupd_store_outer       abc bmc3     Outer front end, 2 banks of 136 Bounded, 150      Pass        109 s
+   xupd_store_inner       smtbmc       Inner front end, 2 banks of 10  k-induction,      Pass        68 s      600 s
+                          yices        rows, quarter time scale, TAKE  depth 8
+                                       6
+   xupd_store_inner_fill  smtbmc       As xupd_store_inner             Cover, 50 cycles  Pass, step  554 s     1,200 s
+                          yices                                                          47
+   xupd_store_outer       abc bmc3     Outer front end, 2 banks of 16  Bounded, 150      Pass        187 s     600 s
                                        rows, full time scale, TAKE 4   cycles
-   xupd_store_outer_step  abc bmc3     As xupd_store_outer, one slot   Slot step, 138    Time-out    600 s
+   xupd_store_outer_step  abc bmc3     As xupd_store_outer, one slot   Slot step, 138    Pass        2,228 s   4,500 s
                                        from a boundary with up to 8    cycles
-                                       rows owed a bank, frame 137
-                                       open after 1,500 s
-   bufctl_queue           smtbmc       Full size, full rate, engine    k-induction,      Pass        4 s
+                                       rows owed a bank
+   xupd_flip_take         smtbmc       Full zf_xupd, front ends cut,   Bounded, 16       Fail, step  93 s      600 s
+                          yices        port wait 11, TAKE 6 and 4      cycles            5
+   bufctl_queue           smtbmc       Full size, full rate, engine    k-induction,      Pass        32 s      600 s
                           yices        of macro 0 kept                 depth 20
-   bufctl_port_wait       smtbmc       As bufctl_queue, ports to       k-induction,      Pass        6 s
+   bufctl_port_wait       smtbmc       As bufctl_queue, ports to       k-induction,      Pass        55 s      600 s
                           yices        macro 0 checked                 depth 20
-   =====================  ===========  ==============================  ================  ==========  ========
+   =====================  ===========  ==============================  ================  ==========  ========  ========
 
 The reduced sizes of sched_window keep one inner group and one solver read
 a half, and leave one cycle of slack in the inner slot as the full budget
@@ -798,17 +894,18 @@ properties of section 3.2 to a depth of 9 frames, which covers the cycles up
 to 7. That holds the clears and the crossings handed to the group ports of
 the results of cycles 2 and 3 and the counts of the result of cycle 2, but no
 flip or increment, since the first comes in cycle 8 (section 3.2).
-xupd_updates checks the same inputs to 10 frames, through cycle 8, with the
-group ports cut (``ZF_GROUPS_CUT``). It covers the clears and crossings of
+xupd_updates checks the same inputs to 10 frames, through cycle 8, without
+the three increment properties (``ZF_GROUPS_CUT``). The group ports stay in
+the design. It covers the clears and crossings of
 the results of cycles 2 to 4, the counts of those of cycles 2 and 3 and the
 first flips of the result of cycle 2. From the group port inputs on, the
 group port proofs cover every crossing for any number of cycles. Each leaves
 exactly once, on the sub-port or join that its rank sets, within
-ceil(budget / 2) + 1 cycles of the last arrival. p_crossings_sent and those proofs together bound the
-increments. The whole unit with its group ports to 10 frames, the first
-frame that holds an increment, was not decided within 1,500 s on an earlier
-run, while the same check with one sub-port per port passed in 84 s, so it
-is not run. The unit testbench of zf_xupd checks the increments of every
+ceil(budget / 2) + 1 cycles of the last arrival. p_crossings_sent and
+those proofs together bound the increments. With the increment properties
+in, the check to 10 frames, the first frame that holds an increment, was
+not decided within 1,500 s on an earlier run, so they are checked to 9
+frames only. The unit testbench of zf_xupd checks the increments of every
 result in simulation.
 
 The group port proofs take one port of each kind with all crossings of a
@@ -827,8 +924,9 @@ of a cycle leaves on sub-port k, or, when it joined an earlier crossing of
 its codeword, on that crossing's sub-port, and the proof takes the joins from
 the head copies, a cycle ahead of the port. It also proves that sub-port 1
 carries a crossing only with sub-port 0 and that the sub-ports of a cycle
-never name one codeword of a lane. The power units are cut, so the value of
-a joined increment is left to the unit testbench. The drain bound is exact,
+never name one codeword of a lane. The power units stay in, but no property
+reads an increment value, so the value of a joined increment is left to the
+unit testbench. The drain bound is exact,
 since a bound one cycle shorter fails the inner-bank proof. The reduced
 budgets leave the ring logic as it is, and the inner-bank ring of 3 is not a
 power of two like the full one of 12. A copy that names the wrong codeword on
@@ -837,7 +935,7 @@ group port of the unit in simulation (section 5).
 
 xupd_drain takes the whole unit from reset with results in the two cycles
 in which a half can first be open (cycles 2 and 3), every flip port ready
-from cycle 5 and the group ports cut, and checks the balance properties of
+from cycle 5 and the crossing and increment properties left out, and checks the balance properties of
 section 3.2 at every settled cycle up to cycle 12, the depth of 14 frames.
 xupd_drain_reach covers a settled cycle after results in both cycles with a
 taken flip, in cycle 11 (frame 12), so the balances are checked on real
@@ -849,16 +947,16 @@ open yet. No result could reach it, so it passed without checking a balance.
 The task keeps one position a decode, a narrower proof than the rules of the
 decoders allow, for this reason. With up to ``t`` positions a decode and
 results in two cycles the check did not decide frame 12 within several
-minutes with the group ports cut, nor frame 9 with them in place, while one
+minutes without the increment properties, nor frame 9 with them, while one
 position a decode decides the 14 frames in under a minute. An inner result
 still brings four decodes, so the second result starts from the rooms left
 by the first in the check, and the inner group budget of 4 still defers
 decodes. Results of
 up to ``t`` positions are covered by the bound properties of xupd_updates to
-10 frames and by the unit testbench of zf_xupd. The group ports are cut
-because their drain is covered by the group port proofs, and their free busy
-can only add settled cycles. The increment balance is therefore not checked
-in this task.
+10 frames and by the unit testbench of zf_xupd. The increment properties are
+left out because the group port proofs cover the drain of the group ports.
+The group ports stay in, so their busy is that of the design, but the
+increment balance is not checked in this task.
 
 xupd_store_inner proves link 1 of section 4.1 for the inner store without a
 bound on time. Its basecase covers the first 8 cycles from reset and the
@@ -876,22 +974,34 @@ one slot and checks the overwrite property and the lemmas of section 4.2 in
 every cycle and the bound of 8 rows at the next boundary. Every register of
 the front end that these conditions leave out starts free. The store is
 empty at reset, so the two together prove link 1 for the outer store
-without a bound on time, by induction over slots. Only the bound of 8 rows
-was run with these rules, so a smaller one may hold as well. The step took
-432 s at a load average of about 15, and 560 s in a run by hand at about 19,
-close to its limit of 600 s.
+without a bound on time, by induction over slots, for the copy of 16 rows a
+bank and so for the full store (section 4.2). Only the bound of 8 rows was
+run with these rules, so a smaller one may hold as well. The step passes in
+2,228 s of wall time (1,110 s of processor time) at a load average of about
+20. Frame 137, which holds the bound at the next boundary, takes most of
+it, and it was not decided within 830 s with 34 rows a bank nor within
+4 minutes with 32.
 
 The outer store needs a service of 4 cycles a bank head, which is exactly
 the rate at which a full stream brings flips (34 flips a bank in 136
-cycles), so it has no margin in rate. The property engine did not decide the
-outer store in a run by hand that was stopped after about three minutes,
-and the lemmas of the inner proof do not carry over, because the outer
-stream is bounded by rates and not by a cap, hence the step over slots.
+cycles), so it has no margin in rate. The lemmas of the inner proof do not
+carry over. With the positions of an outer half (68) as the cap, the
+induction of l_potential fails in 4 s from a state in which a bank owes 31
+rows in cycle 60 of a slot. The rate rules of the outer decodes exclude that
+state, but a cap does not, so an outer invariant would have to carry the
+state of those rules. The step over slots is used instead.
 
 bufctl_queue proves link 4 for every macro without a bound on time. The
 basecase covers 20 cycles from reset, and the induction covers every later
-state. bufctl_port_wait proves a port wait of 11 cycles in the same way, and
-link 3 with 4 cycles remains open (section 4.1).
+state. bufctl_port_wait proves link 3, a port wait of 11 cycles, in the same
+way. A wait of 4 cycles fails at step 15 (section 4.3).
+
+xupd_flip_take fails link 2 at step 5 and is listed as a known failure. No
+port is ready in cycles 1 to 5, which the port rule allows, and the outer
+head of bank 7 waits behind the flip of its macro on port 6. Ports cannot
+wait that long right after reset, since their queues are empty, so that
+trace alone is not a legal stream. The outer case of section 4.1, with every
+port ready, is one.
 
 6. Simulation
 =============
@@ -918,7 +1028,16 @@ drives, with gaps, bursts on one macro and a reset under traffic. The unit
 test ``dv/unit/zf_bufctl_ports`` binds the same checks and the port
 properties for every macro into zf_bufctl at full rate. For 2,000 cycles
 every port offers a new flip as soon as its last one is taken, to one of ten
-macros that no other port names, so the queues of those macros stay full. The results are listed in the next table.
+macros that no other port names, so the queues of those macros stay full.
+
+The unit test ``dv/unit/zf_xupd_heads`` binds ``zf_xupd_head_props`` into
+zf_xupd, which it drives with the random inner groups and outer decodes of
+``zf_formal_sva``. Each flip port is ready at random, and at the latest in
+the last of 11 cycles that its flip waits, so the port rule of the proof
+holds by construction. The store and port rules are assertions there, and
+they hold. p_in_head_take fails at 215 ns in the event-driven run and
+p_out_head_take at 225 ns in the Verilator run, as in the proof, so the test
+is listed as a known failure. The results are listed in the next table.
 
 .. table:: Simulation runs
 
@@ -931,6 +1050,8 @@ macros that no other port names, so the queues of those macros stay full. The re
    Verilator          Pass        ``make build/test/results/unit.zf_bufctl.verilator.res``
    Event-driven       Pass        ``make build/test/results/unit.zf_bufctl_ports.sim.res``
    Verilator          Pass        ``make build/test/results/unit.zf_bufctl_ports.verilator.res``
+   Event-driven       Fail        ``make build/test/results/unit.zf_xupd_heads.sim.res``
+   Verilator          Fail        ``make build/test/results/unit.zf_xupd_heads.verilator.res``
    =================  ==========  ===============================================================
 
 Both runs pass with the late-half properties and the invariants of section

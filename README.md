@@ -294,22 +294,26 @@ section 6).
   9.3). The closed-form deadline (B+195) covers the engine queues only. The
   proofs cover the store given a bank head service of 6 (inner) and 4
   (outer) cycles, and the ports and queues of zf_bufctl with a port wait of
-  11 cycles, so the links from a bank head to its port and from a port wait
-  of 11 cycles to the store are not proved (doc/formal.rst, section 4). The
-  deadline and the store sizes therefore rest on `a_no_pending_at_read` and
-  `a_no_overwrite` in simulation. Neither fires in any scenario, the thirteen
-  flip path scenarios that load one engine's macros, cluster the flips by
-  macro or share the ports between the stores included.
+  11 cycles. The flip choice of zf_xupd does not give that service: one
+  macro passes the flip ports at most every second cycle, so three outer
+  flips of one macro make the third head wait past 4 cycles even with every
+  port ready, under a stream that keeps the count rules (doc/formal.rst,
+  section 4.1). The deadline and the store sizes therefore rest on
+  `a_no_pending_at_read` and `a_no_overwrite` in simulation. Neither fires
+  in any scenario, the thirteen flip path scenarios that load one engine's
+  macros, cluster the flips by macro or share the ports between the stores
+  included.
 - Both worst-case halves of a lane take 266 of the lane's 272 cycles, 6 to
   spare against the 8 that the target of 264 would leave (specification
   8.3). The group budgets stay at 16 and 12.
-- The slot step of the outer flip store proof (`xupd_store_outer_step`) is
-  undecided since the outer store holds a whole outer half: frame 137 of 138
-  was still open after 1,500 s, and it is listed as a known failure. The
-  check of the same copy from reset to 150 cycles passes.
-- The whole-unit update proofs see no increment with the group ports in
-  place: the first comes in frame 10, and the whole unit to 10 frames was
-  not decided in 1,500 s. The increment bound rests on the crossings handed
+- The slot step of the outer flip store proof (`xupd_store_outer_step`)
+  passes only with 16 rows a bank, which bounds the owed rows of a full
+  bank of 34 as well, and takes 2,228 s of wall time on a loaded machine.
+  Its limit of 4,500 s exceeds the half hour that `make ci` aims at
+  (doc/formal.rst, section 5).
+- The whole-unit update proofs check the increments to 9 frames only, which
+  hold none: the first comes in frame 10, and the whole unit to 10 frames
+  with the increment properties was not decided in 1,500 s. The increment bound rests on the crossings handed
   to the ports (to 10 frames) and the unbounded group port proofs. The
   drain proof keeps one position a decode and checks no increment balance
   (doc/formal.rst).
