@@ -737,9 +737,11 @@ heads then take any value in every cycle, within the store rules that
 ``zf_xupd_head_props`` assumes: a head stays, with the same flip, until it
 is taken, and its macro register names the macro of its flip. A port's
 flip is taken within 11 cycles, which bufctl_port_wait proves, or, with the
-harness parameter ``READY``, in every cycle. The group ports and power units
-drive nothing that the check reads. The properties are listed in the next
-table.
+harness parameter ``READY``, in every cycle. The rules are the assumptions
+a_in_head_held, a_out_head_held, a_in_head_macro, a_out_head_macro and
+a_port_wait, which are assertions in simulation. The group ports and power
+units drive nothing that the check reads. The properties are listed in the
+next table.
 
 .. table:: Bank head properties
 
