@@ -788,8 +788,9 @@ by running the task with sby by hand, with that option removed.
 
 The times are wall times of ``make formal-NAME``, measured with at most
 three proofs running at once on an 8-core machine shared with other jobs,
-at load averages of 8 to 25. The time of xupd_store_outer_step is that of
-the same task run with sby directly. Each limit is at least twice the
+at load averages of 8 to 25. xupd_store_outer_step took 960 s with ``make
+formal-NAME`` at a load average of about 10 and 2,228 s with sby directly at
+about 20, and the table gives the longer. Each limit is at least twice the
 measured time. At these loads several proofs took two to four times as long
 as in earlier runs on a less loaded machine (xupd_drain_reach 601 s against
 162 s, xupd_store_inner_fill 554 s against 127 s). The limit of
@@ -979,8 +980,8 @@ empty at reset, so the two together prove link 1 for the outer store
 without a bound on time, by induction over slots, for the copy of 16 rows a
 bank and so for the full store (section 4.2). Only the bound of 8 rows was
 run with these rules, so a smaller one may hold as well. The step passes in
-2,228 s of wall time (1,110 s of processor time) at a load average of about
-20. Frame 137, which holds the bound at the next boundary, takes most of
+960 s at a load average of about 10, and in 2,228 s of wall time (1,110 s
+of processor time) at about 20. Frame 137, which holds the bound at the next boundary, takes most of
 it, and it was not decided within 830 s with 34 rows a bank nor within
 4 minutes with 32.
 
@@ -991,7 +992,9 @@ carry over. With the positions of an outer half (68) as the cap, the
 induction of l_potential fails in 4 s from a state in which a bank owes 31
 rows in cycle 60 of a slot. The rate rules of the outer decodes exclude that
 state, but a cap does not, so an outer invariant would have to carry the
-state of those rules. The step over slots is used instead.
+state of those rules. The property engine (abc pdr) did not decide the step
+task within 27 minutes in a run by hand. The step over slots is used
+instead.
 
 bufctl_queue proves link 4 for every macro without a bound on time. The
 basecase covers 20 cycles from reset, and the induction covers every later

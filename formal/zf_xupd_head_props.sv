@@ -35,13 +35,13 @@ module zf_xupd_head_props
 
   // Cycles that each bank head and each port flip has been offered and not
   // taken, saturating
-  logic [     BANKS-1:0][WAIT_W-1:0] in_wait_r;
-  logic [     BANKS-1:0][WAIT_W-1:0] out_wait_r;
-  logic [FLIP_PORTS-1:0][WAIT_W-1:0] port_wait_r;
-  logic [     BANKS-1:0]             in_held_r;
-  logic [     BANKS-1:0]             out_held_r;
-  flip_req_t [BANKS-1:0]             in_item_r;
-  flip_req_t [BANKS-1:0]             out_item_r;
+  logic      [     BANKS-1:0][WAIT_W-1:0] in_wait_r;
+  logic      [     BANKS-1:0][WAIT_W-1:0] out_wait_r;
+  logic      [FLIP_PORTS-1:0][WAIT_W-1:0] port_wait_r;
+  logic      [     BANKS-1:0]             in_held_r;
+  logic      [     BANKS-1:0]             out_held_r;
+  flip_req_t [     BANKS-1:0]             in_item_r;
+  flip_req_t [     BANKS-1:0]             out_item_r;
 
   function automatic logic [WAIT_W-1:0] step(logic [WAIT_W-1:0] count, logic offered, logic taken);
     if (!offered || taken) return '0;
