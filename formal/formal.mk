@@ -13,12 +13,20 @@ FORMAL_DIR     := build/formal
 FORMAL_TIMEOUT ?= 600
 SBY            ?= sby
 
-# With every core of the machine busy, the scheduler window proof took 942 s
-# and the 290 cycles of the outer contract 847 s, where the previous design's
-# took 181 s and 227 s on a less loaded machine. They run under a longer limit.
+# Limits of at least twice the wall time of each proof, measured with three
+# proofs at once on a shared 8-core machine at a load average of 8 to 25
+# (formal proofs page, section 5). The scheduler window proofs keep 1,800 s,
+# since with every core busy an earlier version took 942 s and the outer
+# contract 847 s. The others take at most half the default limit.
 FORMAL_TIMEOUT_sched_window          ?= 1800
 FORMAL_TIMEOUT_sched_window_full     ?= 1800
 FORMAL_TIMEOUT_sched_outer_contract  ?= 1800
+FORMAL_TIMEOUT_xupd_drain            ?= 900
+FORMAL_TIMEOUT_xupd_drain_reach      ?= 1500
+FORMAL_TIMEOUT_xupd_updates          ?= 900
+FORMAL_TIMEOUT_xupd_updates_short    ?= 1200
+FORMAL_TIMEOUT_xupd_store_inner_fill ?= 1200
+FORMAL_TIMEOUT_xupd_store_outer_step ?= 4500
 
 # $(call formal_record_limit,PROOF): the limit of a proof's result in make ci,
 # a minute over the proof's own, so that the proof's limit decides and a
@@ -43,11 +51,15 @@ FORMAL_XUPD_SMALL_SET := --set IN_QUEUE_ROWS=4 --set OUT_QUEUE_ROWS=2 --set GROU
 # Flip stores with two banks, so that a bank sees what a bank of the full
 # store sees: the inner one at a quarter of the time scale (inner cap of 10,
 # so 10 rows, and two decodes a result), the outer one at the full time
-# scale with its 16 rows. One macro class and one update group keep the
-# rooms of the count rules small.
+# scale. The outer banks hold 16 rows, not the 34 of a full bank, because
+# the slot step with 34 rows was not decided. A bank's owed count does not
+# depend on its rows while it stays within them, so a bank of the copy that
+# never owes more than 16 shows the same of a full bank. One macro class and
+# one update group keep the rooms of the count rules small.
 FORMAL_STORE_INNER_SET := --set FLIP_PORTS=2 --set INNER_CAP=10 --set INNER_ENGINES=2 \
                           --set RX_MACROS=1 --set UPD_GROUPS=1
-FORMAL_STORE_OUTER_SET := --set FLIP_PORTS=2 --set RX_MACROS=1 --set UPD_GROUPS=1
+FORMAL_STORE_OUTER_SET := --set FLIP_PORTS=2 --set RX_MACROS=1 --set UPD_GROUPS=1 \
+                          --set OUT_QUEUE_ROWS=16
 FORMAL_STORE_RTL       := rtl/zf_pkg.sv rtl/zf_xupd_pkg.sv rtl/zf_gf_pow_pkg.sv rtl/zf_xupd_map.sv \
                           rtl/zf_xupd_alpha.sv rtl/zf_xupd_rules.sv rtl/zf_xupd_store.sv \
                           rtl/zf_xupd_front.sv
@@ -83,6 +95,7 @@ FORMAL_PROOFS := \
   xupd_store_inner_fill:formal/zf_xupd_store.sby:inner_fill \
   xupd_store_outer:formal/zf_xupd_store.sby:outer \
   xupd_store_outer_step:formal/zf_xupd_store.sby:outer_step \
+  xupd_flip_take:formal/zf_xupd_flip.sby:take \
   bufctl_queue:formal/zf_bufctl_flip.sby:queue \
   bufctl_port_wait:formal/zf_bufctl_flip.sby:port_wait \
   sched_window:formal/zf_sched_window.sby:window \
@@ -102,22 +115,38 @@ define formal_run
   if [ $$status -eq 0 ] && grep -q 'DONE (PASS' $$log; then \
     echo "PASS $(1) ($$seconds s)"; \
   else \
-    echo "FAIL $(1) ($$seconds s, see $$log)"; exit 1; \
+    if [ $$status -eq 124 ]; then outcome="time-out"; \
+    else outcome=$$(grep -o 'DONE ([A-Z]*' $$log | tail -n 1 | sed 's/DONE (//'); fi; \
+    failed=$$(sed -n 's/.*summary: *failed assertion [^ ]*\.\([a-z_]*\) at .*/\1/p' $$log | sort -u | tr '\n' ' '); \
+    echo "FAIL $(1) ($$seconds s, $${outcome:-no result}$${failed:+, failed $$failed}see $$log)"; exit 1; \
   fi
 endef
 
 FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
 FORMAL_STAMP := $(FORMAL_DIR)/sources.stamp
 
+# File lists of the copies, as list name, copy folder and RTL variable. An
+# sby file reads a list as NAME.f beside the copy folder it names, so that
+# a file added to the RTL variable reaches every proof that reads the list.
+FORMAL_LISTS := xupd:strip:FORMAL_XUPD_RTL \
+                xupd_small:strip_xupd_small:FORMAL_XUPD_RTL \
+                store_inner:strip_xupd_store_inner:FORMAL_STORE_RTL \
+                store_outer:strip_xupd_store_outer:FORMAL_STORE_RTL
+
+formal_list_rtl = $($(word 3,$(subst :, ,$(filter $(1):%,$(FORMAL_LISTS)))))
+
 # $(call formal_inputs,PROOF): the files that one proof reads, which are its
 # sby file, the harness files that the file names and the RTL behind the
-# stripped copies it names. The copies are all written at once, so a proof
-# depends on the RTL behind its own copies, not on the stamp.
+# stripped copies and lists it names. The copies are all written at once,
+# so a proof depends on the RTL behind its own copies, not on the stamp.
 formal_sby    = $(word 2,$(subst :, ,$(filter $(1):%,$(FORMAL_PROOFS))))
 formal_files  = $(if $(1),$(shell sed -n '/^\[files\]/,/^\[/p' $(1)))
+formal_copies = $(filter $(FORMAL_DIR)/%,$(call formal_files,$(call formal_sby,$(1))))
 formal_inputs = $(call formal_sby,$(1)) formal/formal.mk formal/strip_sva.py \
                 $(filter formal/%,$(call formal_files,$(call formal_sby,$(1)))) \
-                $(addprefix rtl/,$(notdir $(filter $(FORMAL_DIR)/%,$(call formal_files,$(call formal_sby,$(1))))))
+                $(addprefix rtl/,$(notdir $(filter %.sv,$(call formal_copies,$(1))))) \
+                $(foreach list,$(basename $(notdir $(filter %.f,$(call formal_copies,$(1))))), \
+                  $(call formal_list_rtl,$(list)))
 
 .PHONY: formal formal-sources $(addprefix formal-,$(FORMAL_NAMES))
 formal: $(FORMAL_STAMP)
@@ -151,3 +180,6 @@ formal-sources:
 	  $(FORMAL_STORE_RTL) > /dev/null
 	@python3 formal/strip_sva.py --out $(FORMAL_DIR)/strip_xupd_store_outer $(FORMAL_STORE_OUTER_SET) \
 	  $(FORMAL_STORE_RTL) > /dev/null
+	@mkdir -p $(FORMAL_DIR)/lists
+	@$(foreach list,$(FORMAL_LISTS),printf '%s\n' $(addprefix $(word 2,$(subst :, ,$(list)))/,\
+	  $(notdir $($(word 3,$(subst :, ,$(list)))))) > $(FORMAL_DIR)/lists/$(firstword $(subst :, ,$(list))).f;)

@@ -9,8 +9,9 @@
 # A listed test that fails counts as XFAIL only when its log holds the
 # failure of the check that its entry names and no other failure. Failure
 # lines are the error and fatal lines of both simulators and the FAIL lines
-# of a proof. The count of mismatches at the testbench's stop and the stop of
-# Verilator at its first error close that failure. A simulator log without
+# of a proof. The count of mismatches at the testbench's stop, the stop of
+# Verilator at its first error and a fatal line of the event-driven
+# simulator, which stops there, close that failure. A simulator log without
 # such a closing line was cut short by a crash or a time-out, so it fails.
 
 result_dir=$1
@@ -48,6 +49,7 @@ classify() {
       simulator_line = $0 ~ /^(ERROR|FATAL):/ || $0 ~ /%(Error|Fatal)/
       if (!simulator_line && $0 !~ /^FAIL /) next
       if (simulator_line) simulator = 1
+      if ($0 ~ /^FATAL:/) closed = 1
       if ($0 ~ check) { seen = 1; next }
       if ($0 ~ /[0-9]+ mismatches$/ || $0 ~ /too many mismatches$/ || $0 ~ /Verilog \$stop/) {
         closed = 1
