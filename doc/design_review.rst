@@ -459,8 +459,8 @@ scenarios that fail are listed in dv/tests/known_failures.txt.
        budgets defer the tail that the scenario builds. A flip waits at its
        port while the queue of its macro is full, and a push into a full
        queue raises QUEUE_FULL (specification 9.1, 9.4).
-     - ``flip_engine_tail``, whose case check fails because the round
-       budgets defer the tail it builds (known failure). No proof that every
+     - ``flip_engine_tail``, with the tail that the round budget allows
+       (8 flips of one class in the last inner result). No proof that every
        half is evaluated within its bound is written. The QUEUE_FULL case
        of the unit test ``tb_zf_bufctl`` has no run recorded here.
    * - V6
@@ -583,9 +583,8 @@ failures.
        ``flip_engine_flood`` and ``flip_engine_gaps`` load all seven
        macros of one set in every half of both lanes, and
        ``flip_cluster_inner`` and ``flip_cluster_both`` order the flips
-       macro by macro. All pass bit exact with every assertion silent; the
-       two cluster scenarios miss their own load checks in some halves
-       (known failures). The STORE_FULL case of the unit test
+       macro by macro. All pass bit exact with every assertion silent and
+       reach their own load checks. The STORE_FULL case of the unit test
        ``tb_zf_xupd`` has no run recorded here.
    * - R22
      - High
@@ -627,8 +626,8 @@ failures.
        engine. With the eight shared engines the outer flip store overflowed
        before the first read. With one engine per macro and the outer store
        of 272 positions every output word matches the model and
-       ``a_no_pending_at_read`` is silent, and the scenario misses only its
-       own load check (known failure). ``flip_outer_store_short``, the
+       ``a_no_pending_at_read`` is silent, and the scenario passes with its
+       load check. ``flip_outer_store_short``, the
        shortest overflowing stream found before, passes. The FLIP_LATE
        case of the unit test ``tb_zf_bufctl`` has no run recorded here.
    * - R24

@@ -183,9 +183,8 @@ transfer and mid-transmit block with an access in the first cycle after it
 `dv/tests/known_failures.txt` and reported as XFAIL.
 
 Every top-level scenario passes in both simulators, bit exact against the
-model on every output word and counter (`make test`), but for the five
-listed below whose own load checks fail while their output matches the model
-and `flip_engine_tail`.
+model on every output word and counter (`make test`), and each reads
+INT_ERROR at its end and finds no internal error.
 That includes the directed full-rate scenarios of the review findings
 (doc/design_review.rst): both worst-case halves of a lane in every
 iteration, eight flips a round on one macro in every half, group bursts in
@@ -196,25 +195,23 @@ data in frame, raw error rates of 5 x 10^-3 and 10^-2, and both worst
 halves of a lane in every iteration of every block) run 8 errored blocks in
 `make test` and 24 in `make stress`. Every run prints the latest lane step
 after its slot boundary, which was 0 cycles in each (doc/units/sched.rst).
-`flip_engine_tail` is bit exact too, but its check that the pattern reached
-its case fails, because the round budgets defer the flip tail that it
-builds.
+`flip_engine_tail` builds the flip tail that the round budget allows, 8
+flips of one class in the last inner result (doc/verification.rst).
 The flip engine scenarios load the seven macros m with m mod 8 = e
 from both lanes in every half, within every count rule. They overflowed the
 flip stores of zf_xupd while eight flip engines were shared by those macros,
 and with one engine per macro `flip_engine_flood`, `flip_engine_gaps`,
 `stress_flip_engine`, `flip_inner_store_short`, `flip_outer_store_short` and
-`flip_engine_relock` pass. `flip_tail_read_first` is bit exact with every
-assertion silent, but its check that each even block's last inner half puts
-85 or more flips on the loaded macros fails (the model gives 68 to 76).
+`flip_engine_relock` pass, and so does `flip_tail_read_first`.
 `flip_cluster_inner` and `flip_cluster_both` put the flips of a half on one
 macro after another, and `flip_port_share`, `flip_port_share_gaps` and
 `flip_share_short` load the ports of both stores from one outer half. All
-are bit exact with every assertion silent, and the first four miss their own
-load checks in some halves (known failures).
+pass, with paced inner loads in the cluster scenarios and the even blocks of
+`flip_tail_read_first`, so that the last inner half keeps its load.
 Over the passing Verilator runs of `make test`, `make coverage` reports 98.4%
 of lines and 97.2% of branches of the RTL, every unit at 90% or more, and 88
-of 88 cover bins.
+of 88 cover bins. That report predates the five cover bins of internal
+errors, which only a design fault can hit, and it has not been made since.
 
 `make formal` proves the group ports of zf_xupd with two sub-ports
 unbounded at reduced budgets, the drain of the whole zf_xupd after results in
@@ -241,8 +238,9 @@ rework, not run since).
 
 The x-start check runs the netlist from x through `apb_first_cycle` with
 status reads under traffic, and every control output is known from the first
-edge after reset (`make xstart`, part of `make ci`, PASS, doc/verification.rst
-section 6).
+edge after reset (`make xstart`, part of `make ci`, PASS with reads of STATUS
+and IRQ_STATUS, doc/verification.rst section 7). The status reads now include
+INT_ERROR, and that run has not been made.
 
 ## Known issues
 
@@ -329,12 +327,6 @@ section 6).
   split tests, 517) needs group budgets of 64, no inner cap and about
   210,000 to 320,000 cells of split test pipelines. With group budgets of
   64 the inner cap of 160 defers about 60 decodes a block.
-- The scenario `flip_engine_tail` fails its case check (see above).
-- The scenarios `flip_tail_read_first`, `flip_cluster_inner`,
-  `flip_cluster_both`, `flip_port_share` and `flip_port_share_gaps` fail
-  their own load checks: in some halves the model puts fewer flips on the
-  loaded macros than the scenario aims at. Every output word matches the
-  model and no assertion of the design fires (dv/tests/known_failures.txt).
 - The corrected-bit counters count payload bits only, and count a bit that is
   flipped twice (a miscorrection restored by a later decode) two times. An
   exact count needs a second bit plane of about 0.8 Mbit that the storage
