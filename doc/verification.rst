@@ -575,10 +575,7 @@ next table.
    cg_outcome    Chien budget exhausted, flip budget exhausted, relock cut, a block
                  passed undecoded, uncorrectable codewords, corrections after
                  iteration 2
-   cg_irq        OOF, LOF, relock, transmit start-of-frame error, uncorrectable,
-                 internal error
-   cg_int_error  STORE_FULL, GROUP_FULL, QUEUE_FULL and FLIP_LATE set at the end of
-                 a run
+   cg_irq        OOF, LOF, relock, transmit start-of-frame error, uncorrectable
    cg_apb        Register (every register, INT_ERROR included, and an unmapped
                  address) crossed with read or write, error response, a transfer
                  that ends in reset, a setup phase in the first cycle after reset
@@ -588,9 +585,10 @@ next table.
                  bit slips, loss of signal
    ============  =====================================================================
 
-The bins of ``cg_int_error`` and the internal error bin of ``cg_irq`` are hit
-only by a design fault, which fails the run, so they stay empty after a run
-of passing tests.
+The internal error causes have no cover point at the top level, because
+legal traffic never sets them and a set cause fails the run. The unit
+testbenches of zf_xupd and zf_bufctl set each cause from the unit's inputs,
+and their runs count the lines and branches of the detection logic.
 
 5. Coverage
 ===========

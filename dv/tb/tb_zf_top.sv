@@ -266,16 +266,6 @@ module tb_zf_top;
     relock: coverpoint causes[2] {bins seen = {1};}
     tx_sof_error: coverpoint causes[3] {bins seen = {1};}
     uncorrectable: coverpoint causes[4] {bins seen = {1};}
-    internal_error: coverpoint causes[6] {bins seen = {1};}
-  endgroup
-
-  // Internal errors at the end of a run. Legal traffic sets none, so these
-  // bins stay empty unless a run has already failed on them.
-  covergroup cg_int_error with function sample (logic [INT_ERROR_BITS-1:0] errors);
-    store_full: coverpoint errors[0] {bins seen = {1};}
-    group_full: coverpoint errors[1] {bins seen = {1};}
-    queue_full: coverpoint errors[2] {bins seen = {1};}
-    flip_late: coverpoint errors[3] {bins seen = {1};}
   endgroup
 
   // Completed APB transfers
@@ -329,7 +319,6 @@ module tb_zf_top;
   cg_block   block_cov = new();
   cg_outcome outcome_cov = new();
   cg_irq     irq_cov = new();
-  cg_int_error int_error_cov = new();
   cg_apb     apb_cov = new();
   cg_reset   reset_cov = new();
   cg_traffic traffic_cov = new();
@@ -968,7 +957,6 @@ module tb_zf_top;
     logic [31:0] causes;
     apb_read(ADDR_INT_ERROR, errors);
     apb_read(ADDR_IRQ_STATUS, causes);
-    int_error_cov.sample(errors[INT_ERROR_BITS-1:0]);
     if (errors !== 32'h0) begin
       fail($sformatf(
            "internal error: INT_ERROR 0x%08x (store full %b, group full %b, queue full %b, flip late %b)",
