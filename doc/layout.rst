@@ -135,9 +135,11 @@ after the flip path rework (one flip engine per macro, outer flip store of
 at aad7478, with the block tags in its queues and the pending counts per
 block. zf_rx_out and zf_inner were laid out again at 1c7412f, after the
 border registers of zf_rx_out and the new matrix register of zf_inner
-(section 7). Their proofs ran on a loaded machine, zf_rx_out with one thread. zf_xupd was laid out
-again after the block tags and the detection of full flip store banks and
-group FIFOs (see the table for its commit).
+(section 7), zf_regs at 96e6baf with the INT_ERROR register, and zf_xupd at
+676b67c with the block tags, the detection of full flip store banks and
+group FIFOs, and the write count of the flip stores taken from the write
+pointer. The proofs of zf_rx_out, zf_inner and zf_xupd ran on a loaded
+machine, zf_rx_out with one thread.
 
 .. table:: Layout results
 
@@ -145,7 +147,7 @@ group FIFOs (see the table for its commit).
    Unit         Commit   Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  Proof (s)
    ===========  =======  =======  ==========  ========  =======  ========  =======  =========
    zf_rx_out    1c7412f  9,920    1,287       +941      +43      +1402     +20      12
-   zf_regs      bc33574  1,223    131         +700      +39      +921      +21      1
+   zf_regs      96e6baf  1,273    137         +712      +39      +932      +21      2
    zf_rx_align  bc33574  19,617   2,842       +1150     +40      +1503     +18      9
    zf_inner     1c7412f  51,767   6,751       +707      +31      +1404     +18      54
    zf_tx        bc33574  66,485   11,497      +1061     +19      +1421     +8       15
@@ -153,7 +155,7 @@ group FIFOs (see the table for its commit).
    zf_bufctl    aad7478  64,065   8,630       +544      +17      +849      +13      37
    zf_sched     bc33574  252,473  35,051      +227      +45      +867      +15      97
    zf_outer     bc33574  285,046  39,462      +317      +16      +1110     +8       438
-   zf_xupd      b8a65bb  240,068  32,151      +589      +17      +1185     +15      575
+   zf_xupd      676b67c  245,859  32,684      +562      +8       +1170     +15      214
    ===========  =======  =======  ==========  ========  =======  ========  =======  =========
 
 6. Limits
