@@ -693,8 +693,8 @@ timed.
    flip_share_light        12      18                27
    ======================  ======  ================  =============
 
-The latest lane step of each run is given in the verification section of the
-scheduler's own document (doc/units/sched.rst).
+The latest lane step of each run is given in the zf_sched microarchitecture,
+section 9.
 
 7. Netlist runs
 ===============
