@@ -194,7 +194,7 @@ at most two flips a cycle (a write with a merged flip), and at most 42 macros
 are free of the stream in a cycle, so the counts stay below 128.
 
 6. Pending flips and internal errors
-===================================
+====================================
 
 6.1 Pending counts
 ------------------

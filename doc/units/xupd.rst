@@ -824,9 +824,6 @@ counted as in section 6.2. The result is the difference between flat builds
    Room compares and full tail of the 16 group   +1,900
    FIFOs
    Total                                         +7,200       -227 cells,
-
-The flat build gives 217,221 cells, 30,829 registers and a worst slack of
-=======
                                                               +122 um2 of area
    ============================================  ===========  ==================
 
