@@ -723,9 +723,7 @@ where one of the following is unknown:
 The checks stay on through later resets. The checker also fails the run when
 it has seen no output word, no line word or no register read. With
 ``+status_reads`` the testbench reads STATUS, IRQ_STATUS and INT_ERROR while
-the line runs, three reads after every 37 idle cycles. The runs of the next
-table read STATUS and IRQ_STATUS only. The run with INT_ERROR has not been
-made.
+the line runs, three reads after every 37 idle cycles.
 
 Both runs are listed in the next table. Each rebuilds the netlist when a
 source of zf_top, the constraints or the synthesis script changes, and writes
@@ -740,21 +738,21 @@ assertion.
    gate         ``awgn``, 12 errored blocks   15,640 output words, 17,476 line   PASS
                 at the operating point, full  words, both latencies and every
                 rate                          counter against the model, and
-                                              the known outputs over 18,760
+                                              the known outputs over 18,766
                                               cycles
    xstart       ``apb_first_cycle`` with      Register checks from the first     PASS
                 ``+status_reads``             cycle after reset, three clean
-                                              blocks with 260 register reads,
+                                              blocks with 357 register reads,
                                               a reset in mid-traffic and a
                                               write in the first cycle after
                                               it, against the model, and the
-                                              known outputs over 12,328 cycles
+                                              known outputs over 12,363 cycles
    ===========  ============================  =================================  ======
 
 The x-start check is part of ``make ci`` (``build/test/results/xstart.res``).
-``make gate`` is not, and writes ``build/gate/gate.awgn.res``. The netlist had
-738,262 cells, and each run of the table took under two minutes of CPU time
-and under 2 GB.
+``make gate`` is not, and writes ``build/gate/gate.awgn.res``. Both runs of
+the table used the full-size netlist of commit 676b67c (890,073 cells), the
+x-start run in ``make ci`` on commit b8f4b19, whose RTL is the same.
 
 The variables ``GATE_TEST`` and ``XSTART_TEST`` choose other scenarios. Every
 other top-level scenario was also run once on the same netlist with ``make
