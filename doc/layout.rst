@@ -205,36 +205,44 @@ up to about 300 ps between builds of nearly the same RTL.
 7.2 Result
 ----------
 
-The figures below come from one full-size run on the RTL of commit 1c7412f.
-The design missed the clock by 29 ps with an ideal clock, inside zf_outer,
-and the latest paths inside zf_inner and zf_rx_out had +42 ps and +134 ps.
-Every border side over the budget is given in the next table, worst first
-within each side, with the slack of that side against 588 ps.
+The figures below come from the full-size run of ``make synth`` on the RTL of
+commit 676b67c, the RTL of the release. The design missed the clock by
+13.7 ps with an ideal clock, inside the group ports of zf_xupd. Every border
+side over the budget is given in the next table, worst first within each
+side, with the slack of that side against 588 ps. An earlier run on commit
+1c7412f, before the block tags and the flip store changes of zf_xupd, gave
+the same pairs but one and figures within about 300 ps of these.
 
 .. table:: Border sides over the budget
 
    ===========  ===========  =======  ==========  ===============================  ===========
    From         To           Side     Slack (ps)  Worst endpoint or start          Unit to fix
    ===========  ===========  =======  ==========  ===============================  ===========
-   zf_bufctl    zf_xupd      launch   -671        from ``take_item_r``             zf_bufctl
-   zf_xupd      zf_sched     launch   -292        from ``join_r`` of a group       zf_xupd
-   zf_sched     zf_outer     launch   -287        from ``phase_r`` of a lane       zf_sched
-   zf_sched     zf_inner     launch   -169        from ``phase_r`` of a lane       zf_sched
-   zf_inner     zf_xupd      receive  -929        ``p_r`` of an inner map          zf_xupd
-   zf_xupd      zf_sched     receive  -866        ``syn_inv_r`` of an outer bank   zf_sched
-   zf_rx_map    zf_sched     receive  -819        ``enter_base_r`` of the control  zf_sched
-   zf_sched     zf_xupd      receive  -710        ``start_round_room_r``           zf_xupd
-   zf_sched     zf_outer     receive  -635        ``dec_r``                        zf_outer
-   zf_sched     zf_inner     receive  -419        ``s1_cube_r`` (``S1^3``)         zf_inner
-   zf_outer     zf_xupd      receive  -258        ``class_start_r`` of a map       zf_xupd
-   zf_rx_align  zf_rx_map    receive  -245        ``column``                       zf_rx_map
-   zf_xupd      zf_bufctl    receive  -163        ``take_r``                       zf_bufctl
-   zf_regs      zf_rx_align  receive  -67         ``lof_r``                        zf_rx_align
-   zf_rx_align  zf_bufctl    receive  -36         ``busy_later``                   zf_bufctl
+   zf_bufctl    zf_xupd      launch   -685        from ``take_item_r``             zf_bufctl
+   zf_xupd      zf_sched     launch   -310        from ``join_r`` of a group       zf_xupd
+   zf_sched     zf_outer     launch   -231        from ``inner_half_r`` of a lane  zf_sched
+   zf_sched     zf_inner     launch   -151        from ``phase_r`` of a lane       zf_sched
+   zf_rx_out    zf_regs      launch   -19         from ``take_r``                  zf_rx_out
+   zf_xupd      zf_sched     receive  -1127       ``syn_inv_r`` of an inner bank   zf_sched
+   zf_inner     zf_xupd      receive  -948        ``p_r`` of an inner map          zf_xupd
+   zf_rx_map    zf_sched     receive  -591        clock gate of an outer bank      zf_sched
+   zf_sched     zf_xupd      receive  -575        ``start_round_room_r``           zf_xupd
+   zf_sched     zf_outer     receive  -496        ``dec_r``                        zf_outer
+   zf_rx_align  zf_rx_map    receive  -379        ``column``                       zf_rx_map
+   zf_sched     zf_inner     receive  -363        ``s1_cube_r`` (``S1^3``)         zf_inner
+   zf_outer     zf_xupd      receive  -221        ``class_start_r`` of a map       zf_xupd
+   zf_xupd      zf_bufctl    receive  -200        ``take_r``                       zf_bufctl
+   zf_rx_align  zf_bufctl    receive  -59         ``busy_later``                   zf_bufctl
+   zf_regs      zf_rx_align  receive  -29         ``lof_r``                        zf_rx_align
    ===========  ===========  =======  ==========  ===============================  ===========
 
-The snapshot request of zf_regs also leaves that unit 251 ps late, but its
-path starts at the APB address port, whose input delay takes the first
+None of these sides was given a register in this release. Each register at a
+border of the decoder units adds a cycle to the lane chain, whose two worst
+halves take 266 of their 272 cycles (specification 8.3), so the fix belongs
+to a rework of the lane budget and is listed as a known issue.
+
+The snapshot request of zf_regs also leaves that unit 627 ps late, but its
+path starts at the APB ports (``i_pwrite`` at worst), whose input delay takes the first
 quarter, so it belongs to the port constraints of the full design rather
 than to a unit border. The log also lists the reset buffers of zf_top and
 the gates of two event fields as a place of their own. Synthesis cuts the

@@ -74,13 +74,13 @@ of the commit given (the RTL has not changed since).
 
 | Run | Result | Commit |
 |---|---|---|
-| `make ci` (`.ci/run`, fresh clone, empty HOME) | @@CI@@ | @@CICOMMIT@@ |
+| `make ci` (`.ci/run`, fresh clone, empty HOME) | 194 passed, 0 failed, 3 known failures, 2,465 s | b8f4b19 |
 | `make synth`, units alone | every unit at zero or positive slack with an ideal clock | 676b67c |
 | `make synth`, full size | 890,073 cells, -13.7 ps with an ideal clock, +3 ps by the layout estimate | 676b67c |
 | `make pnr`, unit by unit | all ten units routed with DRC 0, setup and hold met at WC and BC | see the layout table |
 | Equivalence of each routed netlist | all ten proved equal to their RTL | see the layout table |
 | `make gate` (netlist of `make synth`, scenario `awgn` from x) | PASS, 15,640 output words bit exact | 676b67c |
-| `make xstart` (netlist from x, status reads under traffic) | PASS, every control output known from the first edge after reset | @@CICOMMIT@@ |
+| `make xstart` (netlist from x, status reads under traffic) | PASS, every control output known from the first edge after reset | b8f4b19 |
 
 ### Known issues of the release
 
@@ -109,9 +109,9 @@ reason.
   zf_xupd (+3 ps by the layout estimate), after three attempts that went
   from -94 ps to -14 ps, because the figure moves by up to about 300 ps between
   builds of nearly the same RTL.
-- Unit borders: 15 sides of paths between units use more than the quarter
-  period that the constraints give a unit port (worst -929 ps, zf_inner into
-  zf_xupd), because the decoder units take their inputs into logic before a
+- Unit borders: 16 sides of paths between units use more than the quarter
+  period that the constraints give a unit port (worst -1,127 ps, zf_xupd
+  into the syndrome banks of zf_sched), because the decoder units take their inputs into logic before a
   register, and a register at each would add cycles to the lane chain
   (layout document, section 7). The units are laid out alone, so these paths
   are not timed in a layout.
@@ -122,9 +122,9 @@ reason.
   9 frames they decide, because the first comes in frame 10, so the
   increment bound rests on the crossings handed to the ports and the group
   port proofs (formal verification document, section 5).
-- CI time: `make ci` takes @@CITIME@@ on eight cores against its aim of half
-  an hour, because the slot step of the outer flip store proof alone takes
-  up to about 2,200 s on a loaded machine.
+- CI time: `make ci` took 2,465 s on eight cores against its aim of half an
+  hour, because the slot step of the outer flip store proof alone took
+  about 1,800 s in that run.
 
 ## Measured results
 
@@ -235,7 +235,8 @@ access in the first cycle after it (verification plan). A test that fails
 for a known cause is listed in `dv/tests/known_failures.txt` with the check
 that it fails, and counts as XFAIL only when that check is its one failure.
 
-In the last `.ci/run` (@@CICOMMIT@@) @@CISUMMARY@@ The known failures are
+In the last `.ci/run` (b8f4b19) 194 tests passed, none failed and 3 were
+known failures. The known failures are
 `formal.xupd_flip_take` and `unit.zf_xupd_heads` in both simulators, which
 show the bank head wait of the flip path (known issues). Every top-level
 scenario passed in both simulators, among them the directed full-rate
