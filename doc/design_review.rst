@@ -466,7 +466,7 @@ scenarios that fail are listed in dv/tests/known_failures.txt.
    * - V6
      - High
      - The structure estimates add up to far more cells than the limit.
-     - Open. ``make synth`` gives 879,143 cells for the full-size design
+     - Open. ``make synth`` gives 890,073 cells for the full-size design
        with the units kept in place, against 450,000, after the lane
        rework added the four-path solver and the second power unit of
        every group port, and the flip path rework one flip engine per macro

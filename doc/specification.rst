@@ -1227,7 +1227,7 @@ estimate the flip path of section 9 without flip stores and group FIFOs of
 four entries. The RTL keeps flip stores of 320 inner and 272 outer positions
 (section 9.2), group FIFOs as deep as their budgets (section 8.6), and takes
 the count rules on four decodes a cycle as two pairs, and it synthesizes to
-216,877 cells (``make synth``). Its breakdown by structure is given in the
+222,543 cells (``make synth``). Its breakdown by structure is given in the
 zf_xupd unit documentation. The synthesized figures of each unit and of the
 full-size design are given in the README with the make target that measured
 them.
@@ -1243,35 +1243,33 @@ alone and in place (``make synth``, macros excluded).
    ===============  ==========  ==========  ==========
    Unit             Alone       In place    Difference
    ===============  ==========  ==========  ==========
-   zf_rx_align      16,572      17,228      +656
-   zf_rx_map        66,009      67,048      +1,039
-   zf_sched         154,675     155,977     +1,302
-   zf_inner         46,929      47,773      +844
-   zf_outer         232,821     257,323     +24,502
-   zf_xupd          205,167     204,695     -472
-   zf_bufctl        28,784      28,818      +34
-   zf_rx_out        6,582       6,767       +185
-   zf_regs          556         574         +18
-   zf_tx            58,237      61,375      +3,138
-   zf_top itself                14          +14
-   Total            816,619     848,262     +31,643
+   zf_rx_align      16,572      17,092      +520
+   zf_rx_map        66,009      67,007      +998
+   zf_sched         154,675     155,736     +1,061
+   zf_inner         47,714      48,535      +821
+   zf_outer         232,821     257,069     +24,248
+   zf_xupd          222,543     223,679     +1,136
+   zf_bufctl        52,171      53,082      +911
+   zf_rx_out        6,436       6,333       -103
+   zf_regs          581         595         +14
+   zf_tx            58,237      60,930      +2,693
+   zf_top itself                15          +15
+   Total            857,759     890,073     +32,314
    ===============  ==========  ==========  ==========
 
-The table was measured before zf_bufctl took one flip engine per macro and
-the outer flip store grew to 272 positions. On the present RTL the units
-alone sum to 847,724 cells and the full-size design to 879,143, so the top
-level and its wrappers take 31,419, and zf_outer takes 257,931 cells in
-place. The present run gives no other unit's count in place. None of the
-difference is structure that the unit runs leave out. zf_top itself holds 14
-cells in the run of the table and 16 in the present one (the uncorrectable
-event and the gate of the Chien deferral count) and no register, and no
-pipeline register sits between the units. The wrappers are instantiated inside the units and are counted there in
-both runs, so the 1,884 clock gates of ``zf_clock_gate`` and the 67 macros
+The table comes from the run of ``make synth`` on the release RTL (commit
+676b67c), so the top level and its wrappers take 32,314 cells. Nearly all
+of the difference is zf_outer, and none of it is structure that the unit
+runs leave out. zf_top itself holds 15
+cells (the uncorrectable event, the gate of the Chien deferral count and the
+join of the internal error events) and no register, and no
+pipeline register sits between the units. The wrappers are instantiated inside the units and are counted there alone
+and in place, so the clock gates of ``zf_clock_gate`` and the 67 macros
 behind ``zf_ram_sp`` are the same in both. Buffers for fan-out are left to the
-layout in both runs. The difference is the same logic mapped to other cells,
-and most of it lies in zf_outer (24,502 of 31,643 in the run of the table). In
-place, its XOR trees take 22,073 fewer full-adder cells and 40,187 more
-two-input XOR and XNOR cells than alone. Runs of zf_outer made by hand
+layout in both. The difference is the same logic mapped to other cells,
+and most of it lies in zf_outer (24,248 of 32,314). In an earlier run, its
+XOR trees took 22,073 fewer full-adder cells and 40,187 more two-input XOR
+and XNOR cells in place than alone. Runs of zf_outer made by hand
 outside make showed that its mapping does not follow the port delays of the
 unit constraints (input delays of up to 70% of the period and output delays
 of half of it left the full-adder count unchanged). Further hand runs put
