@@ -61,6 +61,8 @@ module zf_regs
 
   localparam logic [31:0] ID_VALUE           = 32'h5A46_0100;
   localparam logic [15:0] LOF_TIME_RESET     = 16'd2569;
+  localparam logic [31:0] CTRL_RESET         = {25'd0, 3'b111, 3'(MAX_ITER), 1'b1};
+  localparam logic [31:0] STATUS_RESET       = 32'h0000_0002;
   localparam int          IRQ_BITS           = 7;
   localparam int          INT_ERROR_BITS     = $bits(int_err_t);
   localparam int          COUNTER_INDEX_W    = $clog2(CNT_NUM);
@@ -251,14 +253,31 @@ module zf_regs
     endcase
   end
 
+  // Value after reset, for a read set up in the last cycle of reset
+  logic [31:0] reset_value;
+
+  always_comb begin
+    reset_value = '0;
+    case (i_paddr)
+      ADDR_ID:       reset_value = ID_VALUE;
+      ADDR_CTRL:     reset_value = CTRL_RESET;
+      ADDR_LOF_TIME: reset_value = {16'd0, LOF_TIME_RESET};
+      ADDR_STATUS:   reset_value = STATUS_RESET;
+      default:       reset_value = '0;
+    endcase
+  end
+
   logic [31:0] prdata_r;
 
-  // Captured in the setup phase and held, so the access phase sees a stable value
+  // Captured in the setup phase and held, so the access phase sees a stable
+  // value. The capture ranks above the reset load because an access phase in
+  // the first cycle after reset is taken normally, and a setup phase in reset
+  // takes the reset values, which the registers hold from the next edge on.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (i_psel && !i_penable && !i_pwrite) begin
+      prdata_r <= i_rst_n ? read_value : reset_value;
+    end else if (!i_rst_n) begin
       prdata_r <= '0;
-    end else if (i_psel && !i_penable && !i_pwrite) begin
-      prdata_r <= read_value;
     end
   end
 
