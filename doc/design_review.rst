@@ -529,8 +529,10 @@ scenarios that fail are listed in dv/tests/known_failures.txt.
      - The transmitter never relocks, so a step in the client's frame phase
        leaves the output misframed until reset.
      - No change. A start-of-frame that disagrees with the transmitter's
-       frame counter is reported and ignored (specification 10), so a
-       client that moves its frame phase must reset the transmit path.
+       frame counter is reported and ignored (specification 10). Only the
+       block's reset re-frames the transmitter, and it also takes the
+       receive direction out of frame, refills the receive store and returns
+       every register to its reset value.
      - Not written
 
 8. Fourth revision review

@@ -90,7 +90,8 @@ Bits that are not listed read as zero and ignore writes.
    =======  ==========  ======  ===========  ================================================
    0x000    ID          RO      0x5A460100   See table ID fields
    0x004    CTRL        RW      0x0000007D   See table CTRL fields
-   0x008    LOF_TIME    RW      0x00000A09   [15:0] OOF time to LOF, in frame periods
+   0x008    LOF_TIME    RW      0x00000A09   [15:0] OOF time to LOF, in frame periods.
+                                             A value of 0 acts as 1.
    0x00C    STATUS      RO      0x00000002   See table STATUS fields
    0x010    IRQ_STATUS  W1C     0x00000000   Interrupt causes, see table IRQ fields
    0x014    IRQ_ENABLE  RW      0x00000000   Enable per cause, same bits
@@ -140,9 +141,18 @@ The status fields are listed in the next table.
    4     TX_LOCKED  Transmit frame counter locked to the client start of frame
    ====  =========  ===========================================================
 
+STATUS shows the receive state after a line word to a read set up 7 or more
+cycles after the word is accepted. TX_LOCKED shows to a read set up in the
+cycle after the first start of frame is accepted.
+
 The interrupt causes are listed in the next table. A cause is set by its event
-and cleared by writing one to its bit. ``o_irq`` is high while any enabled
-cause is set, one cycle after the cause.
+and cleared by writing one to its bit. ``o_irq`` is high in every cycle in
+which an enabled cause is set. A write of IRQ_ENABLE reaches ``o_irq`` one
+cycle after it takes effect. The causes OOF, LOF and RELOCK are set for a
+read set up 8 or more cycles after the line word that raised them is
+accepted, and TX_SOF_ERR for a read set up 2 cycles after a start of frame
+that disagrees. A block's counts and its UNCORRECTABLE cause are in place
+before its first word is output.
 
 .. table:: IRQ fields
 
@@ -229,6 +239,10 @@ register, syndrome or memory.
    bit is cleared
    An APB access while reset is asserted                  Error response, no effect
    An APB access in the first cycle after reset           Taken normally
+   An APB transfer whose setup phase is the last cycle    Taken normally
+   of reset
+   A write of LOF_TIME near a frame start                 The frame start compares with the value in force 3 cycles
+                                                          after its first word is accepted
    A relock while blocks are in flight                    Each block in a lane finishes the half of the current
                                                           slot and stops, and a waiting block is dropped. Both are
                                                           counted in BLK_CUT.
@@ -238,9 +252,10 @@ register, syndrome or memory.
 ====================
 
 While ``i_rst_n`` is low no input word is accepted, ``o_rx_valid`` and
-``o_line_tx_valid`` are low, and APB accesses end with an error response. After
-reset the receive path is out of frame with the multiframe unlocked, every
-counter is zero and every register has its reset value. The first input word
+``o_line_tx_valid`` are low from the first rising edge in reset, and APB
+accesses end with an error response. After reset the receive path is out of
+frame with the multiframe unlocked, every counter is zero and every register
+has its reset value. The first input word
 and the first APB access after reset are taken normally. There is a single
 reset for the whole block, so no part of it is ever reset alone.
 

@@ -630,8 +630,9 @@ last word, so all syndromes of an admitted block move in its admission cycle
 into the banks of the lane that will decode it. That lane is free for the
 move. Its previous block holds no bank any more, or runs its last outer
 half, or, for a block that waits, runs the inner half of its last iteration
-and has made its last solver read. A last half writes neither bank of its
-block, so the move can happen while it is still open. The block then enters
+and has made its last solver read. The outer half of iteration ``ITERATIONS``
+writes neither bank of its block, so the move can happen while it is still
+open. The block then enters
 the lane when the last half has been evaluated.
 
 The solver read of the other lane's inner half of slot ``k`` is always over
@@ -652,7 +653,8 @@ The stop counts of section 7.5 are taken as follows:
 - Otherwise, its inner count is the number of inner codewords not clean at
   the end of its last inner half, and its outer count is the number of outer
   codewords not clean at the end of its last half, decodes of that half
-  included.
+  included. For a block cut at an inner half, the outer count is taken with
+  the crossings of that half applied.
 
 8.6 Update groups
 -----------------
@@ -968,7 +970,9 @@ The client transmit bus carries aligned rows, with a start-of-frame flag on
 word 0 of frame row 0. The transmitter locks its frame counter to the first
 start-of-frame after reset and then runs free. A later start-of-frame that
 disagrees with the counter is reported and ignored. Words before the first
-start-of-frame are dropped.
+start-of-frame are dropped. Only the block's reset re-frames the transmitter,
+and it also takes the receive direction out of frame, refills the receive
+store and returns every register to its reset value.
 
 For every frame the transmitter writes the FAS into bytes 0 to 5 of frame row 0
 and its own MFAS count into byte 6. The MFAS count starts at 0 with the first
@@ -1051,9 +1055,10 @@ frame row, also while the multiframe is unlocked.
 ------------------
 
 The LOF timer counts flywheel frame starts. It restarts at the frame start
-where the in-frame state changes. LOF is declared at the frame start where
-the timer reaches ``LOF_TIME`` while out of frame, and cleared likewise while
-in frame.
+where the in-frame state changes. LOF is declared at the first frame start at
+which the timer is at least ``LOF_TIME`` while out of frame, and cleared at
+the first frame start at which it is at least ``LOF_TIME`` while in frame. A
+``LOF_TIME`` of 0 acts as 1.
 
 13.5 Blocks and output
 ----------------------
@@ -1073,7 +1078,7 @@ The transmit model samples ``scramble_en`` and ``fec_en`` when it sends line
 word 0 of a frame, that is at the client word 816 words later than the first
 word of that frame. With ``fec_en`` clear, the FEC area is filled with zeros
 before scrambling. A start-of-frame flag on a word that is not frame word 0
-of the locked counter is counted and ignored.
+of the locked counter sets the TX_SOF_ERR cause and is ignored.
 
 14. Area
 ========
