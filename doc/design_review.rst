@@ -111,8 +111,9 @@ gives each finding, its fix and its cover.
        after a block's last word, and group ports move too few codewords a
        cycle to empty them in time.
      - All syndromes of a block move into its lane's banks in the admission
-       cycle. A last half writes neither bank, and the inner count is taken
-       after the last inner half (specification 8.5).
+       cycle. The outer half of the last iteration writes neither bank,
+       and the inner count is taken after the last inner half
+       (specification 8.5).
      - Unit test ``zf_sched`` (handoff case), ``back_to_back``,
        ``nonconverge_full_rate``
    * - R12
