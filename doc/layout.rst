@@ -135,7 +135,8 @@ after the flip path rework (one flip engine per macro, outer flip store of
 at aad7478, with the block tags in its queues and the pending counts per
 block. zf_rx_out and zf_inner were laid out again at 1c7412f, after the
 border registers of zf_rx_out and the new matrix register of zf_inner
-(section 7), zf_regs at 96e6baf with the INT_ERROR register, and zf_xupd at
+(section 7), zf_regs at db25c58 with the INT_ERROR register and the read
+data register's capture ranked above its reset load, and zf_xupd at
 676b67c with the block tags, the detection of full flip store banks and
 group FIFOs, and the write count of the flip stores taken from the write
 pointer. The proofs of zf_rx_out, zf_inner and zf_xupd ran on a loaded
@@ -147,7 +148,7 @@ machine, zf_rx_out with one thread.
    Unit         Commit   Cells    Area (um2)  Setup WC  Hold WC  Setup BC  Hold BC  Proof (s)
    ===========  =======  =======  ==========  ========  =======  ========  =======  =========
    zf_rx_out    1c7412f  9,920    1,287       +941      +43      +1402     +20      12
-   zf_regs      96e6baf  1,273    137         +712      +39      +932      +21      2
+   zf_regs      db25c58  1,223    133         +737      +40      +937      +22      1
    zf_rx_align  bc33574  19,617   2,842       +1150     +40      +1503     +18      9
    zf_inner     1c7412f  51,767   6,751       +707      +31      +1404     +18      54
    zf_tx        bc33574  66,485   11,497      +1061     +19      +1421     +8       15

@@ -176,7 +176,7 @@ parasitics extracted from the wires.
 | Unit | Commit | Cells | Macros | Area (um2) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | zf_rx_out | 1c7412f | 9,920 | 0 | 1,287 | +941 | +43 | +1402 | +20 | 0 | 0 | met |
-| zf_regs | 96e6baf | 1,273 | 0 | 137 | +712 | +39 | +932 | +21 | 0 | 0 | met |
+| zf_regs | db25c58 | 1,223 | 0 | 133 | +737 | +40 | +937 | +22 | 0 | 0 | met |
 | zf_rx_align | bc33574 | 19,617 | 0 | 2,842 | +1150 | +40 | +1503 | +18 | 0 | 0 | met |
 | zf_inner | 1c7412f | 51,767 | 0 | 6,751 | +707 | +31 | +1404 | +18 | 0 | 0 | met |
 | zf_tx | bc33574 | 66,485 | 15 | 11,497 | +1061 | +19 | +1421 | +8 | 0 | 0 | met |
