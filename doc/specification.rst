@@ -994,10 +994,11 @@ The per-iteration correction counters count every corrected bit, parity
 included. The corrected-bit counters equal the Hamming distance between input
 and output payload for every block in which no payload bit is flipped twice. A
 payload bit that one decode miscorrects and a later decode restores is counted
-twice.
-An exact count would need the received value of every flipped bit until
-output, a second bit plane of about 0.8 Mbit that the storage limit does not
-allow.
+once in each counter, so both counters exceed the distance by the same
+amount and their difference is exact. An exact count must know at every
+flip whether its bit was flipped before in its block. Without a search of a
+RAM that takes a parity plane beside the receive store, 52 more macros or
+851,968 bits, which the storage limit of 1.1 Mbit does not allow.
 
 The full set of counters is listed in the interface specification. Every
 counter is 32 bits wide and saturates.
