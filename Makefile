@@ -473,9 +473,9 @@ $(PNR_DIR)/%/eq.res: $(PNR_DIR)/%/pnr.res $(PNR_EQ_SCRIPTS)
 # ============================================================================
 
 # Line, branch and cover group counts of every Verilator test run, unit and
-# top level, merged and reported per unit. A unit below the goal is reported
-# and does not fail the target. Counts that cannot be read, or a unit without
-# any, do.
+# top level, merged and reported per unit. The target fails when a unit or the
+# whole RTL is below 90% of lines or of branches, a cover bin is not hit, a
+# unit has no points or the counts cannot be read.
 COVERAGE_DIR  := $(BUILD)/coverage
 VLT_RESULTS   := $(filter %.verilator.res,$(RESULTS))
 COVERAGE_DATS  = $(wildcard $(RESULT_DIR)/*.verilator.dat)
@@ -540,7 +540,7 @@ $(RESULT_DIR)/elab.res: $(call list_sources,$(RTL_LIST))
 
 # The report of the counts that the Verilator runs above left
 $(RESULT_DIR)/coverage.res: $(VLT_RESULTS) dv/coverage/zf_coverage.py syn/units.txt
-	$(call record,$@,,$(MAKE) --no-print-directory coverage-report)
+	$(call record,$@,PASS coverage,$(MAKE) --no-print-directory coverage-report)
 
 # Mutants of the units whose own tests pass
 $(RESULT_DIR)/mutants.res: $(MUTANT_INPUTS)

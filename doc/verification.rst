@@ -604,10 +604,13 @@ Branches are the arms of ``if``, ``else`` and ``case`` statements and of the
 conditional operator. Lines are the source lines that Verilator gives a
 coverage point. A failed run leaves no counts, so its points are not
 covered. The report is ``build/coverage/report.txt``, with the annotated
-sources in ``build/coverage/annotated`` and an lcov file beside them. A unit
-below the goal is reported and does not fail the target. Counts that cannot
-be read, or a unit without points, fail it. ``make ci`` runs the report on
-the counts of its own Verilator runs.
+sources in ``build/coverage/annotated`` and an lcov file beside them. The
+target fails when a unit or the whole RTL is below the goal in lines or in
+branches, when a cover group bin is not hit, when a unit has no points, or
+when the counts cannot be read. The report then lists each failure and ends
+with ``FAIL coverage``, and it ends with ``PASS coverage`` otherwise.
+``make ci`` runs the report on the counts of its own Verilator runs, and its
+coverage result passes only on that closing line.
 
 No line or branch is excluded.
 

@@ -7,8 +7,10 @@
 and branch figures of the shipped RTL per unit, and the bins of the cover
 groups. A unit is the synthesis unit (syn/units.txt) whose instance holds
 the point, so the unit and top-level runs add up. Lines and branches of one
-source line count once, however many instances or runs reach them. Exits 1
-when a line of the counts cannot be read or a unit has no points."""
+source line count once, however many instances or runs reach them. Ends with
+PASS coverage, or with FAIL coverage and exit 1 when a unit or the whole RTL
+is below the goal in lines or branches, a cover bin is not hit, a unit has no
+points, or a file or a line of the counts cannot be read."""
 
 import argparse
 import collections
@@ -26,7 +28,11 @@ BRANCH_ARMS = {"if", "else", "elsif", "case"}
 
 def read_points(path):
     """Yields (fields, count) for every point of a counts file."""
-    with open(path, encoding="utf-8") as handle:
+    try:
+        handle = open(path, encoding="utf-8")
+    except OSError as error:
+        sys.exit(f"error: cannot read {path}: {error.strerror}")
+    with handle:
         for number, line in enumerate(handle, 1):
             line = line.rstrip("\n")
             if not line or line.startswith("#"):
@@ -63,11 +69,16 @@ def span_lines(fields):
 
 def read_units(path):
     units = []
-    with open(path, encoding="utf-8") as handle:
-        for line in handle:
-            words = line.split()
-            if len(words) >= 3 and not words[0].startswith("#"):
-                units.append(words[0])
+    try:
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                words = line.split()
+                if len(words) >= 3 and not words[0].startswith("#"):
+                    units.append(words[0])
+    except OSError as error:
+        sys.exit(f"error: cannot read {path}: {error.strerror}")
+    if not units:
+        sys.exit(f"error: {path} names no units")
     return units
 
 
@@ -158,19 +169,21 @@ def main():
     print(f"Line and branch coverage of {args.rtl} over {args.runs} runs (goal {GOAL:.0f}%)")
     print()
     print(f"{'Unit':<14}{'Lines':>8}{'Hit':>8}{'Line %':>9}{'Branches':>10}{'Hit':>8}{'Branch %':>10}  Goal")
-    status = 0
-    total = [0, 0, 0, 0]
+    failures = []
     distinct_lines = {}
     distinct_branches = {}
     for unit in units:
         if unit not in table:
             print(f"error: no coverage points for unit {unit}")
-            status = 1
+            failures.append(f"unit {unit} has no coverage points")
             continue
         line_total, line_hit, branch_total, branch_hit = table[unit]
         line_pct = percent(line_hit, line_total)
         branch_pct = percent(branch_hit, branch_total)
         mark = "met" if min(line_pct, branch_pct) >= GOAL else "below"
+        if mark == "below":
+            failures.append(f"unit {unit} below the goal ({line_pct:.1f}% of lines, "
+                            f"{branch_pct:.1f}% of branches)")
         print(f"{unit:<14}{line_total:>8}{line_hit:>8}{line_pct:>8.1f}%{branch_total:>10}"
               f"{branch_hit:>8}{branch_pct:>9.1f}%  {mark}")
     for (_, source, line), count in lines.items():
@@ -179,9 +192,14 @@ def main():
         distinct_branches[tuple(key)] = distinct_branches.get(tuple(key), 0) + count
     total = [len(distinct_lines), sum(c > 0 for c in distinct_lines.values()),
              len(distinct_branches), sum(c > 0 for c in distinct_branches.values())]
-    print(f"{'All RTL':<14}{total[0]:>8}{total[1]:>8}{percent(total[1], total[0]):>8.1f}%"
-          f"{total[2]:>10}{total[3]:>8}{percent(total[3], total[2]):>9.1f}%  "
-          f"{'met' if min(percent(total[1], total[0]), percent(total[3], total[2])) >= GOAL else 'below'}")
+    line_pct = percent(total[1], total[0])
+    branch_pct = percent(total[3], total[2])
+    mark = "met" if min(line_pct, branch_pct) >= GOAL else "below"
+    if mark == "below":
+        failures.append(f"the whole RTL below the goal ({line_pct:.1f}% of lines, "
+                        f"{branch_pct:.1f}% of branches)")
+    print(f"{'All RTL':<14}{total[0]:>8}{total[1]:>8}{line_pct:>8.1f}%"
+          f"{total[2]:>10}{total[3]:>8}{branch_pct:>9.1f}%  {mark}")
 
     # Points not reached
     print()
@@ -210,12 +228,20 @@ def main():
     print()
     if not bins:
         print("error: no cover group bins in the counts")
-        status = 1
+        failures.append("no cover group bins in the counts")
     for name in sorted(bins):
         print(f"{name:<60}{bins[name]:>12}{'' if bins[name] else '  not hit'}")
+        if not bins[name]:
+            failures.append(f"bin {name} not hit")
     print()
     print(f"bins hit: {sum(c > 0 for c in bins.values())} of {len(bins)}")
-    return status
+
+    # Verdict
+    print()
+    for failure in failures:
+        print(f"error: {failure}")
+    print("FAIL coverage" if failures else "PASS coverage")
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
