@@ -494,7 +494,8 @@ coverage-report:
 	$(VERILATOR_COVERAGE) --write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat
 	$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat \
 	  > $(COVERAGE_DIR)/annotate.log
-	$(PYTHON) dv/coverage/zf_coverage.py --units syn/units.txt --runs $(words $(COVERAGE_DATS)) \
+	$(PYTHON) dv/coverage/zf_coverage.py --units syn/units.txt --bins dv/coverage/plan_bins.txt \
+	  --runs $(words $(COVERAGE_DATS)) \
 	  $(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/report.txt; status=$$?; \
 	  cat $(COVERAGE_DIR)/report.txt; exit $$status
 
@@ -539,7 +540,7 @@ $(RESULT_DIR)/elab.res: $(call list_sources,$(RTL_LIST))
 	$(call record,$@,,$(MAKE) --no-print-directory elab)
 
 # The report of the counts that the Verilator runs above left
-$(RESULT_DIR)/coverage.res: $(VLT_RESULTS) dv/coverage/zf_coverage.py syn/units.txt
+$(RESULT_DIR)/coverage.res: $(VLT_RESULTS) dv/coverage/zf_coverage.py syn/units.txt dv/coverage/plan_bins.txt
 	$(call record,$@,PASS coverage,$(MAKE) --no-print-directory coverage-report)
 
 # Mutants of the units whose own tests pass

@@ -606,7 +606,8 @@ coverage point. A failed run leaves no counts, so its points are not
 covered. The report is ``build/coverage/report.txt``, with the annotated
 sources in ``build/coverage/annotated`` and an lcov file beside them. The
 target fails when a unit or the whole RTL is below the goal in lines or in
-branches, when a cover group bin is not hit, when a unit has no points, or
+branches, when a bin of ``dv/coverage/plan_bins.txt`` is missing or not hit
+or a bin of the counts is not in that list, when a unit has no points, or
 when the counts cannot be read. The report then lists each failure and ends
 with ``FAIL coverage``, and it ends with ``PASS coverage`` otherwise.
 ``make ci`` runs the report on the counts of its own Verilator runs, and its

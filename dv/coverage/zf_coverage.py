@@ -9,8 +9,9 @@ groups. A unit is the synthesis unit (syn/units.txt) whose instance holds
 the point, so the unit and top-level runs add up. Lines and branches of one
 source line count once, however many instances or runs reach them. Ends with
 PASS coverage, or with FAIL coverage and exit 1 when a unit or the whole RTL
-is below the goal in lines or branches, a cover bin is not hit, a unit has no
-points, or a file or a line of the counts cannot be read."""
+is below the goal in lines or branches, a bin of the plan is missing or not
+hit, the counts hold a bin that the plan does not list, a unit has no points,
+or a file or a line of the counts cannot be read."""
 
 import argparse
 import collections
@@ -67,19 +68,21 @@ def span_lines(fields):
 # Units
 # ============================================================================
 
-def read_units(path):
-    units = []
+def read_names(path, columns):
+    """First words of the lines of a list that have at least the given
+    number of columns, comments left out."""
+    names = []
     try:
         with open(path, encoding="utf-8") as handle:
             for line in handle:
                 words = line.split()
-                if len(words) >= 3 and not words[0].startswith("#"):
-                    units.append(words[0])
+                if len(words) >= columns and not words[0].startswith("#"):
+                    names.append(words[0])
     except OSError as error:
         sys.exit(f"error: cannot read {path}: {error.strerror}")
-    if not units:
-        sys.exit(f"error: {path} names no units")
-    return units
+    if not names:
+        sys.exit(f"error: {path} names nothing")
+    return names
 
 
 def unit_of(hierarchy, modules, units, top):
@@ -118,13 +121,15 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--units", required=True, help="syn/units.txt")
+    parser.add_argument("--bins", required=True, help="dv/coverage/plan_bins.txt")
     parser.add_argument("--top", default="zf_top")
     parser.add_argument("--rtl", default="rtl/", help="path prefix of the shipped RTL")
     parser.add_argument("--runs", type=int, required=True, help="runs merged into the counts")
     parser.add_argument("counts", help="merged coverage counts")
     args = parser.parse_args()
 
-    units = read_units(args.units)
+    units = read_names(args.units, 3)
+    plan_bins = set(read_names(args.bins, 1))
     points = list(read_points(args.counts))
     if not points:
         sys.exit(f"error: {args.counts} holds no points")
@@ -229,8 +234,16 @@ def main():
     if not bins:
         print("error: no cover group bins in the counts")
         failures.append("no cover group bins in the counts")
-    for name in sorted(bins):
-        print(f"{name:<60}{bins[name]:>12}{'' if bins[name] else '  not hit'}")
+    for name in sorted(set(bins) | set(plan_bins)):
+        if name not in bins:
+            print(f"{name:<60}{'':>12}  missing")
+            failures.append(f"bin {name} of the plan is missing from the counts")
+            continue
+        note = "" if bins[name] else "  not hit"
+        if name not in plan_bins:
+            note += "  not in the plan"
+            failures.append(f"bin {name} is not listed in {args.bins}")
+        print(f"{name:<60}{bins[name]:>12}{note}")
         if not bins[name]:
             failures.append(f"bin {name} not hit")
     print()
