@@ -6,6 +6,8 @@
 #
 # Slack is that of report_results, with ideal clocks and fan-out wires before
 # any repair. Estimate is that of the FLOW-040 note, by the layout estimate.
+# The reset fan-out is the worst slack of reset_fanout.tcl at the reset pins
+# of the units in the full-size netlist.
 
 units=$1
 synth_dir=$2
@@ -18,6 +20,7 @@ awk -v dir="$synth_dir" '
   # module that the run kept in place, macros excluded
   function read_log(file, collect,    line, f, section) {
     cells = "-"; slack = "-"; estimate = "-"; macros = 0; seen = 0; section = ""
+    reset_slack = "-"; reset_place = "-"
     while ((getline line < file) > 0) {
       split(line, f, " ")
       if (line ~ /^==== cells /) section = "flat"
@@ -30,6 +33,7 @@ awk -v dir="$synth_dir" '
       if (section == "flat" && line ~ /fakeram_256x64/ && f[1] ~ /^[0-9]+$/) macros = f[1]
       if (section == "modules" && f[3] == "cells" && f[1] ~ /^[0-9]+$/) kept[module] = f[1]
       if (section == "modules" && line ~ /fakeram_256x64/ && f[1] ~ /^[0-9]+$/) kept[module] -= f[1]
+      if (line ~ /^reset fan-out slack /) { reset_slack = f[4]; reset_place = f[7] }
       if (line ~ /FLOW-040/ && match(line, /[0-9.]+ ps to spare/))
         estimate = substr(line, RSTART, RLENGTH - 12)
       else if (line ~ /FLOW-040/ && match(line, /(missed|short) by [0-9.]+ ps/)) {
@@ -59,6 +63,7 @@ awk -v dir="$synth_dir" '
     # The full-size run keeps the units in place, so it is read first
     read_log(dir "/" top "/synth.log", 1)
     full_seen = seen; full_cells = cells
+    full_reset_slack = reset_slack; full_reset_place = reset_place
 
     printf("%-12s %10s %10s %8s %10s %10s %10s\n", "Unit", "Cells", "In place", "Macros", "Slack", "Estimate", "Share")
     for (i = 1; i <= n; i++) {
@@ -103,6 +108,15 @@ awk -v dir="$synth_dir" '
     else printf("%-20s %10s %10d %6s\n", "Top and wrappers", "-", top_share, "-")
     if (full_seen) printf("%-20s %10d %10d %6s\n", "Full size", full_cells, limit, fit(full_cells, limit))
     else printf("%-20s %10s %10d %6s\n", "Full size", "-", limit, "-")
+
+    # The reset tree of the full-size netlist against the reset pin budget of
+    # the units; a log without it fails
+    print ""
+    if (full_reset_slack == "-") {
+      printf("%-20s %10s\n", "Reset fan-out", "-")
+      print "error: the full-size log gives no reset fan-out slack" > "/dev/stderr"
+      failed = 1
+    } else printf("%-20s %10s ps at %s\n", "Reset fan-out", full_reset_slack, full_reset_place)
     exit failed
   }
 ' "$units" > "$out"

@@ -54,11 +54,13 @@ elab_run = $(GATESYN) lint --top $(1) --rules chip --no-latches --portable \
            --blackbox $(GATE_CELL) -f $(2)
 
 # $(call synth_run,TOP,FILELIST,SDC,OUTDIR[,KEPT]): KEPT names modules that are
-# built in place and counted apart
-synth_run = $(if $(5),SYNTH_KEEP="$(strip $(5))" )$(GATESYN) tools/synth.tcl $(1) $(2) $(3) $(4)
+# built in place and counted apart. Such a run also times the reset tree of
+# its netlist as written.
+synth_run = $(if $(5),{ SYNTH_KEEP="$(strip $(5))" )$(GATESYN) tools/synth.tcl $(1) $(2) $(3) $(4)$(if $(5), \
+            && $(GATESYN) tools/reset_fanout.tcl $(1) $(4)/$(1).v $(3); })
 
 # Files that every synthesis log depends on, beside its sources
-SYNTH_SCRIPTS := tools/synth.tcl
+SYNTH_SCRIPTS := tools/synth.tcl tools/libraries.tcl tools/reset_fanout.tcl
 
 # $(call synth_summary,UNITS,SYNTHDIR,OUTFILE)
 synth_summary = sh tools/synth_summary.sh $(1) $(2) $(3)
