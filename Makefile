@@ -146,12 +146,16 @@ endif
 # unit within the whole.
 SYNTH_KEPT  := $(filter-out $(TOP),$(SYNTH_UNITS))
 
+# The full-size run also times the reset, with the buffers that synthesis
+# builds between the reset port and the units (syn/zf.sdc).
+$(SYNTH_DIR)/$(TOP)/synth.log: export ZF_RESET_TIMED = 1
+
 $(SYNTH_DIR)/%/synth.log: $(RTL_LIST) $(SYNTH_SDC) $(SYNTH_SCRIPTS)
 	@mkdir -p $(@D)
 	$(call synth_run,$*,$(RTL_LIST),$(SYNTH_SDC),$(@D),$(if $(filter $(TOP),$*),$(SYNTH_KEPT))) > $@.tmp 2>&1 \
 	  || { tail -n 20 $@.tmp; echo "error: synthesis of $* failed" >&2; exit 1; }
 	@mv $@.tmp $@
-	@grep -E '^(cells|worst slack) ' $@ | sed 's/^/$*: /'
+	@grep -E '^(cells|worst slack|reset fan-out slack) ' $@ | sed 's/^/$*: /'
 
 # ============================================================================
 # Tests

@@ -69,9 +69,10 @@ set_output_delay -min $OUTPUT_DELAY_MIN -clock core_clk [all_outputs]
 # ============================================================================
 
 # The reset is synchronous and arrives from a register, like any data input.
-# Synthesis sees its net before it is buffered and would time one gate
-# driving every flop, so it is cut there and timed only in the layout, where
-# the buffer tree exists (ZF_RESET_TIMED, set by the layout settings).
+# The synthesis runs of single units cut it and leave it to their layouts,
+# which build its buffer tree. The layout settings and the full-size
+# synthesis run set ZF_RESET_TIMED, so that the buffers of zf_top between the
+# reset port and the units are timed too.
 if {[info exists ::env(ZF_RESET_TIMED)] && $::env(ZF_RESET_TIMED)} {
   set_input_delay -max $INPUT_DELAY_MAX -clock core_clk [get_ports $RESET_PORT]
   set_input_delay -min $INPUT_DELAY_MIN -clock core_clk -reference_pin $REFERENCE_PIN \
