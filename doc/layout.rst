@@ -92,10 +92,10 @@ uncertainty leaves out the period jitter, because launch and capture of a
 hold check see the same edge.
 
 The reset ``i_rst_n`` is synchronous and comes from a register, so the
-layout times it as a data input with the same delays. Synthesis sees the
-reset net before it is buffered, so there it is cut by a false path. The
-settings select the layout's treatment with ``ZF_RESET_TIMED``. There are no
-other timing exceptions.
+layout times it as a data input with the same delays. The synthesis runs of
+single units cut it by a false path and leave its buffer tree to the layout.
+The layout settings and the full-size synthesis run select the timed reset
+with ``ZF_RESET_TIMED`` (section 7.3). There are no other timing exceptions.
 
 4. Pass rules
 =============
@@ -207,34 +207,36 @@ up to about 300 ps between builds of nearly the same RTL.
 ----------
 
 The figures below come from the full-size run of ``make synth`` on the RTL of
-commit 676b67c, the RTL of the release. The design missed the clock by
-13.7 ps with an ideal clock, inside the group ports of zf_xupd. Every border
-side over the budget is given in the next table, worst first within each
-side, with the slack of that side against 588 ps. An earlier run on commit
-1c7412f, before the block tags and the flip store changes of zf_xupd, gave
-the same pairs but one and figures within about 300 ps of these.
+commit db25c58. The design missed the clock by 86.3 ps with an ideal clock,
+inside the group ports of zf_xupd. Every border side over the budget is
+given in the next table, worst first within each side, with the slack of
+that side against 588 ps. The run on the RTL of commit 676b67c, with the
+reset cut, gave figures within about 420 ps of these, with the launch side
+of zf_rx_out into zf_regs over the budget and the last side of each list
+within it.
 
 .. table:: Border sides over the budget
 
    ===========  ===========  =======  ==========  ===============================  ===========
    From         To           Side     Slack (ps)  Worst endpoint or start          Unit to fix
    ===========  ===========  =======  ==========  ===============================  ===========
-   zf_bufctl    zf_xupd      launch   -685        from ``take_item_r``             zf_bufctl
-   zf_xupd      zf_sched     launch   -310        from ``join_r`` of a group       zf_xupd
-   zf_sched     zf_outer     launch   -231        from ``inner_half_r`` of a lane  zf_sched
-   zf_sched     zf_inner     launch   -151        from ``phase_r`` of a lane       zf_sched
-   zf_rx_out    zf_regs      launch   -19         from ``take_r``                  zf_rx_out
-   zf_xupd      zf_sched     receive  -1127       ``syn_inv_r`` of an inner bank   zf_sched
-   zf_inner     zf_xupd      receive  -948        ``p_r`` of an inner map          zf_xupd
-   zf_rx_map    zf_sched     receive  -591        clock gate of an outer bank      zf_sched
-   zf_sched     zf_xupd      receive  -575        ``start_round_room_r``           zf_xupd
-   zf_sched     zf_outer     receive  -496        ``dec_r``                        zf_outer
-   zf_rx_align  zf_rx_map    receive  -379        ``column``                       zf_rx_map
-   zf_sched     zf_inner     receive  -363        ``s1_cube_r`` (``S1^3``)         zf_inner
-   zf_outer     zf_xupd      receive  -221        ``class_start_r`` of a map       zf_xupd
-   zf_xupd      zf_bufctl    receive  -200        ``take_r``                       zf_bufctl
-   zf_rx_align  zf_bufctl    receive  -59         ``busy_later``                   zf_bufctl
-   zf_regs      zf_rx_align  receive  -29         ``lof_r``                        zf_rx_align
+   zf_bufctl    zf_xupd      launch   -689        from ``take_item_r``             zf_bufctl
+   zf_sched     zf_inner     launch   -349        from ``phase_r`` of a lane       zf_sched
+   zf_xupd      zf_sched     launch   -280        from ``join_r`` of a group       zf_xupd
+   zf_sched     zf_outer     launch   -55         from ``phase_r`` of a lane       zf_sched
+   zf_sched     zf_xupd      launch   -30         from ``occupied_r`` of a lane    zf_sched
+   zf_inner     zf_xupd      receive  -951        ``p_r`` of an inner map          zf_xupd
+   zf_sched     zf_outer     receive  -913        ``dec_r``                        zf_outer
+   zf_xupd      zf_sched     receive  -861        ``syn_inv_r`` of an inner bank   zf_sched
+   zf_rx_map    zf_sched     receive  -642        clock gate of an outer bank      zf_sched
+   zf_sched     zf_xupd      receive  -536        ``start_round_room_r``           zf_xupd
+   zf_sched     zf_inner     receive  -389        ``s1_cube_r`` (``S1^3``)         zf_inner
+   zf_rx_align  zf_rx_map    receive  -293        ``column``                       zf_rx_map
+   zf_xupd      zf_bufctl    receive  -248        ``take_r``                       zf_bufctl
+   zf_outer     zf_xupd      receive  -236        ``class_start_r`` of a map       zf_xupd
+   zf_rx_align  zf_bufctl    receive  -170        ``busy_later``                   zf_bufctl
+   zf_regs      zf_rx_align  receive  -48         ``lof_r``                        zf_rx_align
+   zf_bufctl    zf_xupd      receive  -8          ``flip_r``                       zf_xupd
    ===========  ===========  =======  ==========  ===============================  ===========
 
 None of these sides was given a register in this release. Each register at a
@@ -242,12 +244,12 @@ border of the decoder units adds a cycle to the lane chain, whose two worst
 halves take 266 of their 272 cycles (specification 8.3), so the fix belongs
 to a rework of the lane budget and is listed as a known issue.
 
-The snapshot request of zf_regs also leaves that unit 627 ps late, but its
-path starts at the APB ports (``i_pwrite`` at worst), whose input delay takes the first
-quarter, so it belongs to the port constraints of the full design rather
-than to a unit border. The log also lists the reset buffers of zf_top and
-the gates of two event fields as a place of their own. Synthesis cuts the
-reset by a false path, so those rows are left out of the rule.
+The snapshot request of zf_regs also leaves that unit 270 ps late, but its
+path starts at the APB ports (``i_paddr`` at worst), whose input delay takes
+the first quarter, so it belongs to the port constraints of the full design
+rather than to a unit border. The log also lists the reset inverters of
+zf_top and the gates of two event fields as a place of their own, whose
+reset sides are given in section 7.3.
 
 zf_rx_out registers the aligned word's valid and tag, the counter events and
 the snapshot request at its border, and every side of its ports is within the
@@ -258,14 +260,14 @@ budget. Its sides are given in the next table.
    ===========  ===========  =======  ==========  =================================
    From         To           Side     Slack (ps)  Worst endpoint or start
    ===========  ===========  =======  ==========  =================================
-   zf_bufctl    zf_rx_out    receive  +74         ``out_index_r``
-   zf_rx_align  zf_rx_out    receive  +505        ``in_valid_r``
-   zf_xupd      zf_rx_out    receive  +525        ``evt_r``
-   zf_sched     zf_rx_out    receive  +521        ``evt_r``
-   zf_regs      zf_rx_out    receive  +525        ``take_r``
-   zf_rx_out    zf_regs      launch   +123        from ``take_r``
-   zf_inner     zf_xupd      launch   +56         from ``cw_valid_r``
-   zf_sched     zf_inner     receive  -419        ``s1_cube_r`` (``S1^3``)
+   zf_bufctl    zf_rx_out    receive  +165        ``out_index_r``
+   zf_rx_align  zf_rx_out    receive  +497        ``in_valid_r``
+   zf_xupd      zf_rx_out    receive  +526        ``evt_r``
+   zf_sched     zf_rx_out    receive  +523        ``evt_r``
+   zf_regs      zf_rx_out    receive  +526        ``take_r``
+   zf_rx_out    zf_regs      launch   +15         from ``take_r``
+   zf_inner     zf_xupd      launch   +62         from ``cw_valid_r``
+   zf_sched     zf_inner     receive  -389        ``s1_cube_r`` (``S1^3``)
    ===========  ===========  =======  ==========  =================================
 
 The syndromes of zf_sched enter zf_inner without a register, and stage 1
@@ -273,3 +275,47 @@ forms ``S1^3`` from the ports. A register at that border, on either side,
 adds a cycle between the scheduler's read of a group and the decode result,
 which ``INNER_LATENCY`` and the scheduler's window bound hold, so it was not
 added. The other sides over the budget belong to units outside this change.
+
+7.3 Reset
+---------
+
+The block's reset reaches every unit through two inverters that synthesis
+builds in zf_top. Each unit is laid out with its reset pin due a quarter
+period after the clock edge, like any other input. The full-size run of
+``make synth`` times the reset (section 3) and then its written netlist,
+with wires by fan-out, from the block's ``i_rst_n`` with its own
+quarter-period input delay through those inverters to the first pins inside
+each unit, against that quarter period. It also times the whole path from
+the port to every reset register against the clock. The figures
+of the next table come from that run on the RTL of commit db25c58.
+
+.. table:: Reset sides
+
+   ==================================  ==========  ====================================
+   Side                                Slack (ps)  Worst endpoint
+   ==================================  ==========  ====================================
+   Fan-out of zf_top to every unit     -185        Reset pin of each unit, at 773 ps
+   Port to reset registers, by clock   +277        ``round_room_r`` of zf_xupd
+   Receive side into zf_outer          -364        ``scan_mask_r``
+   Receive side into zf_xupd           -363        ``round_room_r``
+   Receive side into zf_regs           -146        ``o_pslverr``
+   ==================================  ==========  ====================================
+
+The inverters of zf_top take 185 ps and reach all ten units at 773 ps after
+the clock edge. The input delay of the block's port already takes the whole
+quarter period that the unit layouts give their reset pins, so the fan-out
+has no budget of its own, and every unit's pin is reached 185 ps later than
+its layout assumed. This is a known issue of the release. It closes if the
+block's reset is required at its port within 403 ps of the clock edge
+instead of 588 ps, or with a reset register in zf_top, which would delay
+the reset of every unit by one cycle alike. The whole path from the port
+meets the clock with 277 ps to spare at worst, so by this timing every unit
+leaves reset on the same edge.
+
+The receive sides run from each unit's first reset pin to its registers, or
+to ``o_pslverr``, which zf_regs drives from the reset without a register.
+They come from the border section of the same log, timed within synthesis
+with the reset trees that it built and that the layout builds again. The
+other seven units are within the budget. Each unit layout times these paths
+from its reset pin with the quarter-period input delay, and every one met
+them (section 5).

@@ -1249,31 +1249,31 @@ alone and in place (``make synth``, macros excluded).
    ===============  ==========  ==========  ==========
    Unit             Alone       In place    Difference
    ===============  ==========  ==========  ==========
-   zf_rx_align      16,572      17,092      +520
-   zf_rx_map        66,009      67,007      +998
-   zf_sched         154,675     155,736     +1,061
-   zf_inner         47,714      48,535      +821
-   zf_outer         232,821     257,069     +24,248
-   zf_xupd          222,543     223,679     +1,136
-   zf_bufctl        52,171      53,082      +911
-   zf_rx_out        6,436       6,333       -103
-   zf_regs          581         595         +14
-   zf_tx            58,237      60,930      +2,693
-   zf_top itself                15          +15
-   Total            857,759     890,073     +32,314
+   zf_rx_align      16,572      16,997      +425
+   zf_rx_map        66,009      66,770      +761
+   zf_sched         154,675     156,030     +1,355
+   zf_inner         47,714      48,294      +580
+   zf_outer         232,821     257,878     +25,057
+   zf_xupd          222,543     222,947     +404
+   zf_bufctl        52,171      52,972      +801
+   zf_rx_out        6,436       6,344       -92
+   zf_regs          545         617         +72
+   zf_tx            58,237      61,094      +2,857
+   zf_top itself                14          +14
+   Total            857,723     889,957     +32,234
    ===============  ==========  ==========  ==========
 
-The table comes from the run of ``make synth`` on the release RTL (commit
-676b67c), so the top level and its wrappers take 32,314 cells. Nearly all
+The table comes from the run of ``make synth`` on the RTL of commit
+db25c58, so the top level and its wrappers take 32,234 cells. Nearly all
 of the difference is zf_outer, and none of it is structure that the unit
-runs leave out. zf_top itself holds 15
-cells (the uncorrectable event, the gate of the Chien deferral count and the
+runs leave out. zf_top itself holds 14
+cells (two inverters of the reset, the uncorrectable event, the gate of the Chien deferral count and the
 join of the internal error events) and no register, and no
 pipeline register sits between the units. The wrappers are instantiated inside the units and are counted there alone
 and in place, so the clock gates of ``zf_clock_gate`` and the 67 macros
 behind ``zf_ram_sp`` are the same in both. Buffers for fan-out are left to the
 layout in both. The difference is the same logic mapped to other cells,
-and most of it lies in zf_outer (24,248 of 32,314). In an earlier run, its
+and most of it lies in zf_outer (25,057 of 32,234). In an earlier run, its
 XOR trees took 22,073 fewer full-adder cells and 40,187 more two-input XOR
 and XNOR cells in place than alone. Runs of zf_outer made by hand
 outside make showed that its mapping does not follow the port delays of the
@@ -1290,5 +1290,5 @@ sources before the present rework gave 782,266 cells, 12,159 more than with the 
 39,581 above the sum of the units. The extra cells were mainly inverters
 (16,772 above the units, against 3,178 in place). The flat run was therefore
 replaced by the run in place, which is also the hierarchy that the layout
-settings keep. The difference of 31,419 cells in the present run against
+settings keep. The difference of 32,234 cells in the present run against
 the share of 4,000 is a miss.

@@ -70,24 +70,26 @@ Release 1.0 carries every unit of the specification and every feature above.
 It corrects an OTU4 receive stream with the six-iteration concatenated BCH
 code at a fixed delay and encodes the transmit stream, one instance per line
 port. The next table gives the sign-off runs of the release, each on the RTL
-of the commit given (the RTL has not changed since).
+of the commit given. The RTL last changed at db25c58, in zf_regs, and `make
+ci` has not been run on it since.
 
 | Run | Result | Commit |
 |---|---|---|
 | `make ci` (`.ci/run`, fresh clone, empty HOME) | 194 passed, 0 failed, 3 known failures, 2,465 s | b8f4b19 |
-| `make synth`, units alone | every unit at zero or positive slack with an ideal clock | 676b67c |
-| `make synth`, full size | 890,073 cells, -13.7 ps with an ideal clock, +3 ps by the layout estimate | 676b67c |
+| `make synth`, units alone | every unit at zero or positive slack with an ideal clock | db25c58 |
+| `make synth`, full size | 889,957 cells, -86.3 ps with an ideal clock, +4 ps by the layout estimate | db25c58 |
+| `make synth`, reset fan-out of the full size | every unit's reset pin 185 ps past its quarter-period budget, every reset register reached with 277 ps to spare | db25c58 |
 | `make pnr`, unit by unit | all ten units routed with DRC 0, setup and hold met at WC and BC | see the layout table |
 | Equivalence of each routed netlist | all ten proved equal to their RTL | see the layout table |
-| `make gate` (netlist of `make synth`, scenario `awgn` from x) | PASS, 15,640 output words bit exact | 676b67c |
-| `make xstart` (netlist from x, status reads under traffic) | PASS, every control output known from the first edge after reset | b8f4b19 |
+| `make gate` (netlist of `make synth`, scenario `awgn` from x) | PASS, 15,640 output words bit exact | db25c58 |
+| `make xstart` (netlist from x, status reads under traffic) | PASS, every control output known from the first edge after reset | db25c58 |
 
 ### Known issues of the release
 
 No known issue corrupts data or hangs the block. Each issue is a line and a
 reason.
 
-- Area: 890,073 cells for the full-size design against fewer than 450,000
+- Area: 889,957 cells for the full-size design against fewer than 450,000
   (`make synth`), because the syndrome banks are flip-flops (storage is full)
   and the Chien and solver rates that the lane bound needs set a floor above
   the limit (specification 14).
@@ -105,16 +107,23 @@ reason.
   (`formal.xupd_flip_take` and `unit.zf_xupd_heads`, known failures). No
   scenario overruns a store or lands a flip late, and INT_ERROR reports
   either in operation.
-- Full-size timing: -13.7 ps with an ideal clock in the group ports of
-  zf_xupd (+3 ps by the layout estimate), after three attempts that went
-  from -94 ps to -14 ps, because the figure moves by up to about 300 ps between
-  builds of nearly the same RTL.
-- Unit borders: 16 sides of paths between units use more than the quarter
-  period that the constraints give a unit port (worst -1,127 ps, zf_xupd
-  into the syndrome banks of zf_sched), because the decoder units take their inputs into logic before a
+- Full-size timing: -86.3 ps with an ideal clock in the group ports of
+  zf_xupd (+4 ps by the layout estimate) on the RTL of db25c58, whose only
+  change is in zf_regs, against -13.7 ps on that of 676b67c after three
+  attempts that went from -94 ps to -14 ps, because the figure moves by up
+  to about 300 ps between builds of nearly the same RTL.
+- Unit borders: 17 sides of paths between units use more than the quarter
+  period that the constraints give a unit port (worst -951 ps, zf_inner
+  into the position maps of zf_xupd), because the decoder units take their inputs into logic before a
   register, and a register at each would add cycles to the lane chain
   (layout document, section 7). The units are laid out alone, so these paths
   are not timed in a layout.
+- Reset fan-out: the inverters of zf_top reach every unit's reset pin
+  185 ps after the quarter period that the unit layouts assume (`make
+  synth`), because the block's reset port takes that whole quarter as its
+  input delay and the fan-out gets no budget of its own. The whole path
+  meets the clock with 277 ps to spare, so every unit leaves reset on the
+  same edge by the full-size timing (layout document, section 7.3).
 - Lane margin: both worst-case halves of a lane take 266 of its 272 cycles,
   6 to spare against the aim of 8, set by the fixed latencies of the solver
   read and the outer done latency (specification 8.3).
@@ -134,7 +143,7 @@ synth`). Slack is the synthesis estimate with an ideal clock, and beside it
 the estimate that synthesis gives for the layout. The shares are those of the
 third area plan, and the structure estimates are in section 14 of the
 specification. Every figure in the next table comes from one run of `make
-synth` on the RTL of commit 676b67c.
+synth` on the RTL of commit db25c58.
 
 | Unit | Cells | Share | Slack, ideal clock (ps) | Slack, layout estimate (ps) |
 |---|---|---|---|---|
@@ -145,20 +154,21 @@ synth` on the RTL of commit 676b67c.
 | zf_outer | 232,821 | 135,000 | +146 | +61 |
 | zf_xupd | 222,543 | 40,000 | +12 | +9 |
 | zf_bufctl | 52,171 | 20,000 | +407 | +371 |
-| zf_rx_out and zf_regs | 7,017 | 7,000 | +690 | +614 |
+| zf_rx_out and zf_regs | 6,981 | 7,000 | +627 | +565 |
 | zf_tx | 58,237 | 40,000 | +617 | +335 |
-| Sum of units | 857,759 | 445,000 | | |
-| Top level and wrappers | 32,314 | 4,000 | | |
-| zf_top, full size | 890,073 | 450,000 | -13.7 | +3 |
+| Sum of units | 857,723 | 445,000 | | |
+| Top level and wrappers | 32,234 | 4,000 | | |
+| zf_top, full size | 889,957 | 450,000 | -86.3 | +4 |
 
 The full-size design is synthesized with every unit kept in place. Its count
 less the sum of the units synthesized alone is given as the top level and
-wrappers. zf_top itself holds 15 cells, and most of the difference is
-zf_outer, which maps to 257,069 cells in place. The full-size design's worst
-paths with an ideal clock run from the ring level and the front-end
-registers of zf_xupd into the group ports' power units and entries (-13.7 ps
-at worst). The figure with an ideal clock is taken before any repair, so it
-moves by up to about 300 ps between builds of nearly the same RTL.
+wrappers. zf_top itself holds 14 cells, and most of the difference is
+zf_outer, which maps to 257,878 cells in place. The full-size design's worst
+paths with an ideal clock run from the front-end registers of zf_xupd into
+the entries of its group ports (-86.3 ps at worst). The figure with an
+ideal clock is taken before any repair, so it moves by up to about 300 ps
+between builds of nearly the same RTL. The full-size run also times the
+reset, whose fan-out is given in section 7.3 of the layout document.
 
 Storage is 67 single-port macros of 256 by 64 bits, 1,097,728 bits, against
 the limit of 1.1 Mbit.
