@@ -53,8 +53,9 @@ The findings of the first review are listed in the next table.
                    with three inner engines                                      searches, and a lane chain of at most 266 of its 272 cycles
                                                                                  (specification 1, 8.3)
    R9    High      The cell estimate exceeds the 450,000-cell limit              Per-unit shares and synthesis of each unit as it is built       ``make synth``
-   R10   Medium    A bit flipped twice is counted twice by the correction        None within the storage limit. The Hamming check skips blocks   ``awgn``
-                   counters                                                      with a repeated flip, and the limitation is a known issue
+   R10   Medium    A bit flipped twice is counted twice by the correction        None within the storage limit, since an exact count needs a     ``counter_distance``, a known
+                   counters                                                      flip parity plane of 851,968 bits (specification 11). The       failure, and ``awgn``
+                                                                                 limitation is a known issue
    ====  ========  ============================================================  ==============================================================  ===================================
 
 3. Second review
@@ -467,7 +468,7 @@ scenarios that fail are listed in dv/tests/known_failures.txt.
    * - V6
      - High
      - The structure estimates add up to far more cells than the limit.
-     - Open. ``make synth`` gives 890,073 cells for the full-size design
+     - Open. ``make synth`` gives 889,957 cells for the full-size design
        with the units kept in place, against 450,000, after the lane
        rework added the four-path solver and the second power unit of
        every group port, and the flip path rework one flip engine per macro
@@ -516,13 +517,13 @@ scenarios that fail are listed in dv/tests/known_failures.txt.
        done bound)
    * - V11
      - Low
-     - A bit that one decode miscorrects and a later decode restores adds 2
-       to the corrected-bit counters, while the Hamming distance is 0. The
+     - A bit that one decode miscorrects and a later decode restores adds 1
+       to each corrected-bit counter, while the Hamming distance is 0. The
        stored inner syndromes also differ from those of the held data after
        a block's last half.
      - No fix. The double count stands in the known issues (R10), and
-       specification 8.5 states that a block's last half leaves its banks
-       unchanged, because no decode reads them again.
+       specification 8.5 states that the outer half of the last iteration
+       leaves its banks unchanged, because no decode reads them again.
      - ``miscorrect_restore``, which passes in both simulators. The assertion of the syndrome
        invariant is not written.
    * - V12
