@@ -92,6 +92,10 @@ the case they build. Outer group ``g`` is the outer codewords with index
    awgn                      BPSK over AWGN at the operating point on the whole stream
    burst                     One burst of 16 to 1,000 bits per block
    cfg_every_slot            AWGN, with a write of the decode settings in every slot
+   counter_distance          Independent bit errors at the raw rate of the operating point
+                             on every line bit of every third block, blocks 2 to 29, with
+                             six iterations. The corrected-bit counters of each errored
+                             block are compared with its input-output distance
    wait_solver_read          Twelve-half blocks. Outer halves 1 to 6 run sixteen Chien jobs
                              and accept only those of the last round, 12 crossings on inner
                              group 5. Inner halves 3 to 6 accept four-error decodes of
@@ -508,6 +512,26 @@ the outer half on every macro that has one. A shorter stream of the
 scenarios from ``flip_cluster_inner`` on runs with ``+blocks=N`` and the
 channel script's ``--blocks N``.
 
+In ``counter_distance`` the testbench writes SNAPSHOT after the first output
+word of every errored block and reads CORR_ONES and CORR_ZEROS. The interface
+places a block's counts before its first output word and gives no earlier
+bound, so the errored blocks are three blocks apart. The next one has not
+arrived when the snapshot is taken, and the two error-free blocks between
+them have no flips. Both counts must equal the model's and the distance
+between the block's received payload, after descrambling, and its output
+payload. A bit received as one and delivered as zero counts as a corrected
+one, and a bit received as zero and delivered as one as a corrected zero.
+No bit is exempt. A payload bit that one decode miscorrects and a later
+decode restores is counted in both counters (specification, section 11),
+and a bit flipped ``k`` times adds ``k / 2``, rounded down, to each counter
+beyond the distance. The testbench prints each block's counts, its distance
+and the model's number of payload bits flipped more than once. It fails the
+run separately when the two counters exceed the distance by different
+counts, or by another count than the model's flips give. At least 8 errored
+blocks must be decoded. The scenario is a known failure, because every
+errored block with the seed of ``dv/tests/tests.txt`` has payload bits that
+are flipped twice.
+
 The testbench drives and observes zf_top at its ports only. The half bounds
 (specification 8.3), the landing of every flip before its word is read and
 the flip margin (specification 9.2) are checked by the assertions of zf_sched
@@ -554,7 +578,33 @@ the reset is compared with a restarted model.
    apb_first_cycle     Register checks from the first cycle after reset, a write
                        while reset is asserted, and a write in the first cycle
                        after a reset under traffic
+   reset_edge_read     Reads and writes whose setup phase is the last cycle of
+                       resets of 1 to 32 cycles, with the line stopped and under
+                       traffic
    ==================  =============================================================
+
+In ``reset_edge_read`` every readable register (ID, CTRL, LOF_TIME, STATUS,
+IRQ_STATUS, IRQ_ENABLE, INT_ERROR and counter 0) is read with its setup phase
+in the last cycle of a reset and its access phase in the first cycle after
+it. The read must end without an error and return the register's reset
+value. Before every reset, CTRL, LOF_TIME and IRQ_ENABLE are written away
+from their reset values. With the line stopped, each register is read after
+resets of 1, 2, 3, 4, 6, 11 and 32 cycles. Under traffic, each register is
+read once after 6 blocks at the operating point with a misplaced client start
+of frame and a counter snapshot, so that STATUS, IRQ_STATUS and counter 0
+also hold other values than their reset values, with resets of 1, 2, 3 and 7
+cycles in turn. Writes of CTRL, LOF_TIME, IRQ_ENABLE and SNAPSHOT in the same
+place must be taken, and a write of ID refused, as anywhere else. The last
+reset leaves the line running, and three blocks are then compared with the
+model.
+
+A one-cycle reset under traffic puts a valid line word in the last reset
+cycle. The a_latency assertions of zf_rx_align and zf_rx_out then fail a
+few cycles later in the event-driven simulator, with every read and output
+word matching, and the run passes in Verilator. The shortest case found is
+a valid line word in the last cycle of a reset of one or three cycles from
+idle, with no other traffic. The scenario is a known failure in the
+event-driven simulator.
 
 4. Cover groups
 ===============

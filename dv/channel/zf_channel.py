@@ -39,10 +39,13 @@ GROUP_BUDGET_OUT = 12
 
 CODE_RATE = 3824 / 4080
 EBN0_DB = 5.5
+OPERATING_P = 3.83e-3
 
 FIRST_BLOCK = 2
 BLOCKS = 12
 STRESS_CI_BLOCKS = 8
+COUNTER_SPACING = 3
+COUNTER_BLOCKS = 28
 STREAM_WORDS = (FIRST_BLOCK + BLOCKS + 2) * BLOCK_WORDS
 
 
@@ -1404,6 +1407,18 @@ def scenario_stress_awgn_1e2(rng, pattern):
     pattern.flip_stream(raw_flips(rng, STREAM_WORDS, 1e-2))
 
 
+def scenario_operating_point(rng, pattern):
+    pattern.flip_stream(raw_flips(rng, STREAM_WORDS, OPERATING_P))
+
+
+def scenario_counter_distance(rng, pattern):
+    # Errored blocks two error-free blocks apart, so that no other block's
+    # counts can land between two snapshots (see the testbench)
+    for block in range(FIRST_BLOCK, FIRST_BLOCK + BLOCKS, COUNTER_SPACING):
+        start = block * BLOCK_WORDS * WORD_W
+        pattern.flip_stream(start + raw_flips(rng, BLOCK_WORDS, OPERATING_P))
+
+
 def scenario_stress_worst(rng, pattern):
     scenario_worst_halves_lane(rng, pattern)
 
@@ -2210,6 +2225,8 @@ SCENARIOS = {
     "flip_port_share_gaps": scenario_flip_port_share,
     "flip_share_short": scenario_flip_share_short,
     "flip_share_light": scenario_flip_share_light,
+    "reset_edge_read": scenario_operating_point,
+    "counter_distance": scenario_counter_distance,
 }
 
 
@@ -2225,6 +2242,9 @@ def main():
     global BLOCKS, STREAM_WORDS
     if args.blocks or args.scenario.startswith("stress_"):
         BLOCKS = args.blocks or STRESS_CI_BLOCKS
+        STREAM_WORDS = (FIRST_BLOCK + BLOCKS + 2) * BLOCK_WORDS
+    elif args.scenario == "counter_distance":
+        BLOCKS = COUNTER_BLOCKS
         STREAM_WORDS = (FIRST_BLOCK + BLOCKS + 2) * BLOCK_WORDS
 
     rng = np.random.default_rng(args.seed)

@@ -43,6 +43,7 @@ unsigned zfm_rx_counter(int id);
 int zfm_rx_blocks(void);
 int zfm_rx_block_info(int index, int* admitted, int* stop_reason, int* halves, int* flips,
                       int* repeated_flip, int* first_word);
+int zfm_rx_block_repeats(int index, int* bits, int* excess);
 int zfm_rx_block_lane(int index, int* lane, int* held, int* held_by_early_stop, int* last_chien);
 int zfm_rx_half_class_flips(int index, int half, int macro_class);
 

@@ -3,6 +3,10 @@
 // C interface to the receive and transmit chains
 // ============================================================================
 
+#include <algorithm>
+#include <utility>
+#include <vector>
+
 #include "zf_model.h"
 #include "zf_rx.h"
 #include "zf_tx.h"
@@ -79,6 +83,32 @@ extern "C" int zfm_rx_block_info(int index, int* admitted, int* stop_reason, int
   *repeated_flip = record.repeated_flip ? 1 : 0;
   *first_word = static_cast<int>(record.first_word);
   return record.stopped ? 1 : 2;
+}
+
+// Payload bits of a block flipped more than once, and the sum over them of
+// half their flip count, rounded down. That sum is what every such bit adds
+// to each corrected-bit counter beyond the input-output distance.
+extern "C" int zfm_rx_block_repeats(int index, int* bits, int* excess) {
+  const std::vector<zf::BlockRecord>& blocks = receiver().blocks();
+  if (index < 0 || index >= static_cast<int>(blocks.size())) return 0;
+  std::vector<std::pair<int, int>> flipped;
+  for (const zf::Flip& flip : blocks[index].flips) {
+    if (flip.p < zf::PAYLOAD_BITS) flipped.emplace_back(flip.row, flip.p);
+  }
+  std::sort(flipped.begin(), flipped.end());
+  *bits = 0;
+  *excess = 0;
+  for (size_t first = 0; first < flipped.size();) {
+    size_t last = first;
+    while (last < flipped.size() && flipped[last] == flipped[first]) last++;
+    int times = static_cast<int>(last - first);
+    if (times > 1) {
+      (*bits)++;
+      *excess += times / 2;
+    }
+    first = last;
+  }
+  return blocks[index].stopped ? 1 : 2;
 }
 
 extern "C" int zfm_rx_block_lane(int index, int* lane, int* held, int* held_by_early_stop, int* last_chien) {

@@ -99,6 +99,11 @@ import "DPI-C" function int zfm_rx_block_info(
   output int repeated_flip,
   output int first_word
 );
+import "DPI-C" function int zfm_rx_block_repeats(
+  input  int index,
+  output int bits,
+  output int excess
+);
 import "DPI-C" function int zfm_rx_block_lane(
   input  int index,
   output int lane,

@@ -53,6 +53,19 @@ module tb_zf_top;
   localparam int WORST_HALVES_FLIPS = 248;
   localparam int STRESS_CI_BLOCKS = 8;
 
+  // counter_distance: errored blocks every third stream block
+  localparam int COUNTER_SPACING = 3;
+  localparam int COUNTER_STREAM_BLOCKS = 28;
+  localparam int COUNTER_LEAST_DECODED = 8;
+
+  // reset_edge_read: values other than the reset values, written before
+  // every reset, and the line run before a reset under traffic
+  localparam logic [31:0] CTRL_STALE = 32'h0000_007B;  // five iterations
+  localparam logic [31:0] LOF_TIME_STALE = 32'h0000_1234;
+  localparam logic [31:0] IRQ_ENABLE_STALE = 32'h0000_0055;
+  localparam longint EDGE_TRAFFIC_WORDS = 6 * longint'(BLOCK_WORDS);
+  localparam int EDGE_REGISTERS = 8;
+
   localparam logic [11:0] ADDR_ID = 12'h000;
   localparam logic [11:0] ADDR_CTRL = 12'h004;
   localparam logic [11:0] ADDR_LOF_TIME = 12'h008;
@@ -66,6 +79,7 @@ module tb_zf_top;
   localparam logic [31:0] ID_VALUE = 32'h5A46_0100;
   localparam logic [31:0] CTRL_RESET = 32'h0000_007D;
   localparam logic [31:0] LOF_TIME_RESET = 32'h0000_0A09;
+  localparam logic [31:0] STATUS_RESET = 32'h0000_0002;
   localparam int IRQ_CAUSES = 7;
   localparam int INT_ERROR_BITS = 4;
 
@@ -196,6 +210,8 @@ module tb_zf_top;
   longint tx_latency;
 
   int hamming[longint];  // per output word
+  int hamming_ones[longint];  // received one, delivered zero
+  int hamming_zeros[longint];  // received zero, delivered one
   int block_distance[int];  // per model block with every output word
   bit hamming_skipped[int];  // model blocks left out for a repeated flip
   bit errored[longint];  // channel error in the output word
@@ -206,6 +222,14 @@ module tb_zf_top;
   int lof_shadow;
   bit config_pending;
   bit snapshot_pending;
+
+  // Corrected-bit counters read after the first output word of each
+  // errored block of counter_distance, and the sum of every read
+  longint counted_blocks[$];
+  int unsigned counted_ones[$];
+  int unsigned counted_zeros[$];
+  longint counted_before;
+  int edge_cases;
 
   // DUT outputs as sampled by the bench cycle, for the sequential tasks
   event tick;
@@ -408,6 +432,8 @@ module tb_zf_top;
     rx_accept.delete();
     tx_accept.delete();
     hamming.delete();
+    hamming_ones.delete();
+    hamming_zeros.delete();
     errored.delete();
     block_distance.delete();
     hamming_skipped.delete();
@@ -449,6 +475,8 @@ module tb_zf_top;
 
   function automatic void check_rx_word();
     word_t  expected;
+    word_t  received;
+    word_t  payload;
     int     sof;
     int     in_frame;
     longint latency;
@@ -492,16 +520,12 @@ module tb_zf_top;
       if (rx_sof && rx_in_frame) locate_frame(rx_data);
       else if (map_valid) map_stream++;
       if (map_valid && map_stream < stream_words) begin
-        hamming[rx_out_count] = $countones(
-          (clean_word(
-            map_stream
-          ) ^ channel_mask(
-            map_stream
-          ) ^ rx_data) & payload_mask(
-            int'(map_stream % ROW_LENGTH)
-          )
-        );
-        errored[rx_out_count] = channel_mask(map_stream) != '0;
+        received                    = clean_word(map_stream) ^ channel_mask(map_stream);
+        payload                     = payload_mask(int'(map_stream % ROW_LENGTH));
+        hamming[rx_out_count]       = $countones((received ^ rx_data) & payload);
+        hamming_ones[rx_out_count]  = $countones(received & ~rx_data & payload);
+        hamming_zeros[rx_out_count] = $countones(~received & rx_data & payload);
+        errored[rx_out_count]       = channel_mask(map_stream) != '0;
       end
     end
     rx_out_count++;
@@ -876,6 +900,11 @@ module tb_zf_top;
         run_until_stream(words);
         status_polls(words);
       join
+    end else if (test_name == "counter_distance") begin
+      fork
+        run_until_stream(words);
+        counter_snapshots();
+      join
     end else begin
       run_until_stream(words);
     end
@@ -928,7 +957,8 @@ module tb_zf_top;
              counters[CNT_BLK_UNDECODED], counters[CNT_BLK_CUT], counters[CNT_BLK_CLEAN]);
 
     if (hamming_on)
-      check_hamming(longint'(counters[CNT_CORR_ONES]) + longint'(counters[CNT_CORR_ZEROS]));
+      check_hamming(
+        counted_before + longint'(counters[CNT_CORR_ONES]) + longint'(counters[CNT_CORR_ZEROS]));
     cover_blocks();
     cover_outcome(counters);
 
@@ -947,6 +977,8 @@ module tb_zf_top;
     end
     apb_write(ADDR_IRQ_STATUS, value);
     apb_expect(ADDR_IRQ_STATUS, 32'h0);
+
+    if (test_name == "counter_distance") check_counter_distance();
   endtask
 
   // Internal errors of the design. Legal traffic sets none, so a set bit is
@@ -1032,6 +1064,154 @@ module tb_zf_top;
       fail($sformatf("corrected-bit counters %0d, input-output distance %0d", counted, total));
     end
   endtask
+
+  // ==========================================================================
+  // Counters against the distance
+  // ==========================================================================
+
+  // A snapshot after the first output word of every errored block. The
+  // interface places a block's counts before its first output word, and
+  // gives no earlier bound. The next errored block is three blocks later,
+  // so it has not arrived by then, and the counts read are those of one
+  // block with errors and two error-free blocks.
+  task automatic counter_snapshots();
+    block_info_t        info;
+    longint             stream_block;
+    int                 index;
+    logic        [31:0] ones;
+    logic        [31:0] zeros;
+
+    for (int k = 0; k * COUNTER_SPACING < blocks; k++) begin
+      stream_block = FIRST_ERROR_BLOCK + longint'(k * COUNTER_SPACING);
+      index        = record_of(stream_block);
+      while (index < 0) begin
+        wait_cycles(16);
+        index = record_of(stream_block);
+      end
+      info = model_block(index);
+      while (rx_out_count <= longint'(info.first_word)) @(tick);
+
+      apb_write(ADDR_SNAPSHOT, 32'h1);
+      apb_read(ADDR_COUNTER + 12'(4 * CNT_CORR_ONES), ones);
+      apb_read(ADDR_COUNTER + 12'(4 * CNT_CORR_ZEROS), zeros);
+      if (ones !== zfm_rx_counter(CNT_CORR_ONES) || zeros !== zfm_rx_counter(CNT_CORR_ZEROS)) begin
+        fail($sformatf(
+             "snapshot after block %0d: corrected ones %0d zeros %0d, model %0d and %0d",
+             stream_block,
+             ones,
+             zeros,
+             zfm_rx_counter(
+               CNT_CORR_ONES
+             ),
+             zfm_rx_counter(
+               CNT_CORR_ZEROS
+             )
+             ));
+      end
+      counted_blocks.push_back(stream_block);
+      counted_ones.push_back(ones);
+      counted_zeros.push_back(zeros);
+      counted_before += longint'(ones) + longint'(zeros);
+    end
+  endtask
+
+  // CORR_ONES and CORR_ZEROS of every errored block against the distance
+  // between its received payload, after descrambling, and its output
+  // payload. A bit that was one on the line and is zero at the output
+  // counts as a corrected one. A bit flipped k times adds k / 2, rounded
+  // down, to each counter beyond the distance, which the model's flips give.
+  function automatic void check_counter_distance();
+    block_info_t info;
+    int          index;
+    longint      first_word;
+    int          distance_ones;
+    int          distance_zeros;
+    int          excess_ones;
+    int          excess_zeros;
+    int          repeated_bits;
+    int          repeated_excess;
+    int          decoded;
+    int          exceeded;
+    bit          complete;
+    string       first_case;
+
+    decoded  = 0;
+    exceeded = 0;
+    foreach (counted_blocks[k]) begin
+      index = record_of(counted_blocks[k]);
+      if (index < 0) begin
+        fail($sformatf("no block starts at stream block %0d", counted_blocks[k]));
+        continue;
+      end
+      info = model_block(index);
+      if (info.admitted != 0 && (info.stop_reason == STOP_CLEAN
+                                 || info.stop_reason == STOP_ITERATIONS))
+        decoded++;
+      first_word     = longint'(info.first_word);
+      complete       = 1'b1;
+      distance_ones  = 0;
+      distance_zeros = 0;
+      for (int w = 0; w < BLOCK_WORDS; w++) begin
+        if (!hamming_ones.exists(first_word + w)) begin
+          complete = 1'b0;
+          break;
+        end
+        distance_ones += hamming_ones[first_word+w];
+        distance_zeros += hamming_zeros[first_word+w];
+      end
+      if (!complete) begin
+        fail($sformatf("block %0d: output incomplete", counted_blocks[k]));
+        continue;
+      end
+      void'(zfm_rx_block_repeats(index, repeated_bits, repeated_excess));
+      excess_ones  = int'(counted_ones[k]) - distance_ones;
+      excess_zeros = int'(counted_zeros[k]) - distance_zeros;
+      $display(
+        "block %0d: counted ones %0d zeros %0d, distance ones %0d zeros %0d, %0d payload flips, %0d payload bits flipped more than once (excess %0d), stop %0d after %0d halves",
+        counted_blocks[k], counted_ones[k], counted_zeros[k], distance_ones, distance_zeros,
+        info.flips, repeated_bits, repeated_excess, info.stop_reason, info.halves);
+
+      if (excess_ones != excess_zeros || excess_ones != repeated_excess) begin
+        fail($sformatf(
+             "block %0d: counters exceed the distance by %0d ones and %0d zeros, the model's repeated flips by %0d each",
+             counted_blocks[k],
+             excess_ones,
+             excess_zeros,
+             repeated_excess
+             ));
+      end
+      if (excess_ones != 0 || excess_zeros != 0) begin
+        if (exceeded == 0) begin
+          first_case = $sformatf(
+            "block %0d: CORR_ONES %0d CORR_ZEROS %0d, distance %0d ones %0d zeros, %0d bits flipped more than once",
+            counted_blocks[k],
+            counted_ones[k],
+            counted_zeros[k],
+            distance_ones,
+            distance_zeros,
+            repeated_bits
+          );
+        end
+        exceeded++;
+      end
+    end
+    $display("counter check on %0d errored blocks, %0d decoded", counted_blocks.size(), decoded);
+
+    if (decoded < COUNTER_LEAST_DECODED) begin
+      fail($sformatf("%0d errored blocks decoded, not %0d or more", decoded, COUNTER_LEAST_DECODED
+           ));
+    end
+
+    // One line for all blocks, last, since Verilator stops at the first error
+    if (exceeded != 0) begin
+      fail($sformatf(
+           "counters differ from the distance in %0d of %0d blocks, first %s",
+           exceeded,
+           counted_blocks.size(),
+           first_case
+           ));
+    end
+  endfunction
 
   // ==========================================================================
   // Scenario outcome
@@ -1703,6 +1883,159 @@ module tb_zf_top;
   endtask
 
   // ==========================================================================
+  // Transfers set up in the last reset cycle
+  // ==========================================================================
+
+  function automatic logic [11:0] edge_address(int register_index);
+    case (register_index)
+      0:       return ADDR_ID;
+      1:       return ADDR_CTRL;
+      2:       return ADDR_LOF_TIME;
+      3:       return ADDR_STATUS;
+      4:       return ADDR_IRQ_STATUS;
+      5:       return ADDR_IRQ_ENABLE;
+      6:       return ADDR_INT_ERROR;
+      default: return ADDR_COUNTER;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] reset_value(logic [11:0] addr);
+    case (addr)
+      ADDR_ID:       return ID_VALUE;
+      ADDR_CTRL:     return CTRL_RESET;
+      ADDR_LOF_TIME: return LOF_TIME_RESET;
+      ADDR_STATUS:   return STATUS_RESET;
+      default:       return 32'h0;
+    endcase
+  endfunction
+
+  // Registers that hold another value than their reset value before the
+  // reset. ID never changes, and legal traffic sets no INT_ERROR cause.
+  function automatic bit holds_other_value(logic [11:0] addr, bit traffic);
+    case (addr)
+      ADDR_CTRL, ADDR_LOF_TIME, ADDR_IRQ_ENABLE:  return 1'b1;
+      ADDR_STATUS, ADDR_IRQ_STATUS, ADDR_COUNTER: return traffic;
+      default:                                    return 1'b0;
+    endcase
+  endfunction
+
+  // Reset for length cycles, the last of which carries the setup phase of
+  // a transfer, so that its access phase is the first cycle after reset.
+  // With traffic set, the line and client run up to the reset and again
+  // from the first cycle after it.
+  task automatic reset_edge_access(
+    input bit write, input logic [11:0] addr, input logic [31:0] data, input int length,
+    input bit traffic, output logic [31:0] read_data, output logic ready, output logic error);
+    rst_n <= 1'b0;
+    rx_on <= traffic;
+    tx_on <= traffic;
+    wait_cycles(length - 1);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= addr;
+    pwdata  <= data;
+    release_reset = 1'b1;
+    @(tick);
+    penable <= 1'b1;
+    @(tick);
+    read_data = sampled_prdata;
+    ready     = sampled_pready;
+    error     = sampled_pslverr;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    @(tick);
+    edge_cases++;
+  endtask
+
+  // Registers written away from their reset values, then a read set up in
+  // the last cycle of a reset, which must return the reset value
+  task automatic edge_read(input int register_index, input int length, input bit traffic);
+    logic [11:0] addr;
+    logic [31:0] expected;
+    logic [31:0] previous;
+    logic [31:0] data;
+    logic        ready;
+    logic        error;
+
+    addr     = edge_address(register_index);
+    expected = reset_value(addr);
+    if (traffic) begin
+      rx_on <= 1'b1;
+      tx_on <= 1'b1;
+      run_until_stream(EDGE_TRAFFIC_WORDS);
+      apb_write(ADDR_SNAPSHOT, 32'h1);
+    end
+    apb_write(ADDR_CTRL, CTRL_STALE);
+    apb_write(ADDR_LOF_TIME, LOF_TIME_STALE);
+    apb_write(ADDR_IRQ_ENABLE, IRQ_ENABLE_STALE);
+    apb_read(addr, previous);
+    if (holds_other_value(addr, traffic) && previous === expected) begin
+      fail($sformatf("0x%03x reads its reset value 0x%08x before the reset", addr, previous));
+    end
+
+    reset_edge_access(1'b0, addr, 32'h0, length, traffic, data, ready, error);
+    if (ready !== 1'b1 || error !== 1'b0 || data !== expected) begin
+      fail($sformatf(
+           "reset edge read of 0x%03x, %0d reset cycles, traffic %0b: pready %b pslverr %b data 0x%08x (0x%08x before reset), expected 1, 0 and 0x%08x",
+           addr,
+           length,
+           traffic,
+           ready,
+           error,
+           data,
+           previous,
+           expected
+           ));
+    end
+  endtask
+
+  // A write set up in the last cycle of a reset is taken as any other:
+  // readback is what a read then returns, and a write to a read-only
+  // register ends with an error
+  task automatic edge_write(input logic [11:0] addr, input logic [31:0] data,
+                            input logic [31:0] readback, input bit readable, input bit refused,
+                            input int length, input bit traffic);
+    logic [31:0] unused;
+    logic [31:0] value;
+    logic        ready;
+    logic        error;
+
+    if (traffic) begin
+      rx_on <= 1'b1;
+      tx_on <= 1'b1;
+      run_until_stream(2 * TX_WORDS);
+    end
+    reset_edge_access(1'b1, addr, data, length, traffic, unused, ready, error);
+    if (ready !== 1'b1 || error !== refused) begin
+      fail($sformatf(
+           "reset edge write of 0x%08x to 0x%03x, %0d reset cycles, traffic %0b: pready %b pslverr %b, expected 1 and %b",
+           data,
+           addr,
+           length,
+           traffic,
+           ready,
+           error,
+           refused
+           ));
+    end
+    if (readable) begin
+      apb_read(addr, value);
+      if (value !== readback) begin
+        fail($sformatf(
+             "reset edge write of 0x%08x to 0x%03x, %0d reset cycles, traffic %0b: reads 0x%08x, expected 0x%08x",
+             data,
+             addr,
+             length,
+             traffic,
+             value,
+             readback
+             ));
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // Starts
   // ==========================================================================
 
@@ -1736,6 +2069,33 @@ module tb_zf_top;
     apb_expect(ADDR_CTRL, CTRL_RESET);
     apb_expect(ADDR_INT_ERROR, 32'h0);
     configure();
+  endtask
+
+  // Reads of every register set up in the last cycle of resets of several
+  // lengths, first with the line stopped and then under traffic, and writes
+  // in the same place. The last reset leaves the line running.
+  task automatic start_reset_edge_reads();
+    int lengths        [7] = '{1, 2, 3, 4, 6, 11, 32};
+    int traffic_lengths[4] = '{1, 2, 3, 7};
+
+    do_reset(3, 1'b0);
+    foreach (lengths[i]) begin
+      for (int r = 0; r < EDGE_REGISTERS; r++) edge_read(r, lengths[i], 1'b0);
+    end
+
+    edge_write(ADDR_CTRL, 32'h0000_0033, 32'h0000_0033, 1'b1, 1'b0, 1, 1'b0);
+    edge_write(ADDR_CTRL, 32'h0000_0070, 32'h0000_0072, 1'b1, 1'b0, 5, 1'b0);
+    edge_write(ADDR_LOF_TIME, 32'h0001_0321, 32'h0000_0321, 1'b1, 1'b0, 2, 1'b0);
+    edge_write(ADDR_IRQ_ENABLE, 32'hFFFF_FFFF, 32'h0000_007F, 1'b1, 1'b0, 3, 1'b0);
+    edge_write(ADDR_SNAPSHOT, 32'h0000_0001, 32'h0, 1'b0, 1'b0, 1, 1'b0);
+    edge_write(ADDR_ID, 32'h0000_0000, ID_VALUE, 1'b1, 1'b1, 1, 1'b0);
+
+    for (int r = 0; r < EDGE_REGISTERS; r++) begin
+      edge_read(r, traffic_lengths[r%4], 1'b1);
+    end
+    edge_write(ADDR_CTRL, CTRL_STALE, CTRL_STALE, 1'b1, 1'b0, 2, 1'b1);
+    edge_read(1, 1, 1'b1);
+    $display("%0d transfers set up in the last cycle of a reset", edge_cases);
   endtask
 
   // ==========================================================================
@@ -1912,6 +2272,14 @@ module tb_zf_top;
       "apb_first_cycle": begin
         blocks = 3;
       end
+      "reset_edge_read": begin
+        blocks       = 3;
+        stray_sof    = TX_WORDS + 184;
+        irq_expected = 7'b000_1000;
+      end
+      "counter_distance": begin
+        blocks = COUNTER_STREAM_BLOCKS;
+      end
       "admit_nine_chien_relock": begin
         hamming_on = 1'b0;
         blocks     = 12;
@@ -1924,6 +2292,7 @@ module tb_zf_top;
 
     max_cycles = ((FIRST_ERROR_BLOCK + longint'(blocks) + 2) * TX_WORDS + DRAIN_WORDS) * 2
                  * offsets.size() + 200_000;
+    if (test_name == "reset_edge_read") max_cycles += 12 * EDGE_TRAFFIC_WORDS;
   endfunction
 
   // ==========================================================================
@@ -1953,6 +2322,8 @@ module tb_zf_top;
     failures          = 0;
     compared_rx       = 0;
     compared_tx       = 0;
+    counted_before    = 0;
+    edge_cases        = 0;
     max_cycles        = 1_000_000;
 
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test given");
@@ -1978,6 +2349,7 @@ module tb_zf_top;
 
       case (test_name)
         "apb_first_cycle": start_with_register_checks();
+        "reset_edge_read": start_reset_edge_reads();
         "reset_mid_traffic", "reset_mid_decode", "reset_mid_apb", "reset_mid_tx":
         start_after_second_reset();
         "plain_line": start_configured();
