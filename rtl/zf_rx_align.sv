@@ -474,8 +474,12 @@ module zf_rx_align
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // The reset also stands in the antecedent because disable iff reads its
+  // new value at the edge that ends it, where a word offered in the last
+  // reset cycle, and never taken, would start an attempt.
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##ALIGN_LATENCY o_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && i_rst_n |-> ##ALIGN_LATENCY o_valid);
   a_no_extra_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> $past(
     i_valid, ALIGN_LATENCY

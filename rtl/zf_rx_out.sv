@@ -309,9 +309,12 @@ module zf_rx_out
   a_first_word_tagged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rd_valid && !out_started_r |-> head_hit);
+  // The reset also stands in the antecedent because disable iff reads its
+  // new value at the edge that ends it, where a word read in the last reset
+  // cycle, and never taken, would start an attempt.
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_valid |-> ##RX_OUT_LATENCY o_rx_valid);
+    i_rd_valid && i_rst_n |-> ##RX_OUT_LATENCY o_rx_valid);
   a_no_extra_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_valid |-> $past(
     i_rd_valid, RX_OUT_LATENCY

@@ -518,11 +518,12 @@ module zf_sched
     |lane_in_read
   ) |-> (i_xupd_busy & lane_in_read) == '0);
 
-  // A clean block loads as all-zero banks, seen two cycles on.
+  // A clean block loads as all-zero banks, seen two cycles on. The reset
+  // stands in the antecedent as in the latency checks of the receive path.
   for (genvar lane = 0; lane < 2; lane++) begin : g_load_check
     a_load_clean :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        load[lane] && blk_clean |=> ##1 in_zero[lane] && out_zero[lane]);
+        load[lane] && blk_clean && i_rst_n |=> ##1 in_zero[lane] && out_zero[lane]);
   end
 
   a_one_commit :
