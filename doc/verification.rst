@@ -805,11 +805,11 @@ assertion.
 
 The x-start check is part of ``make ci`` (``build/test/results/xstart.res``).
 ``make gate`` is not, and writes ``build/gate/gate.awgn.res``. Both runs of
-the table used the full-size netlist of commit 676b67c (890,073 cells), the
-x-start run in ``make ci`` on commit b8f4b19, whose RTL is the same.
+the table used the full-size netlist of commit db25c58 (889,957 cells).
 
 The variables ``GATE_TEST`` and ``XSTART_TEST`` choose other scenarios. Every
-other top-level scenario was also run once on the same netlist with ``make
+other top-level scenario was also run once on the netlist of commit 676b67c,
+whose RTL differs only in the read data register of zf_regs, with ``make
 gate GATE_TEST=<scenario>``. All passed but ``flip_engine_tail``, which
 failed only its case check, with every output word and counter matching the
 model. That run used the pattern of ``flip_engine_tail`` before its redraw,

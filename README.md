@@ -99,8 +99,11 @@ reason.
   that do not converge, and the decoder without budgets itself leaves 183
   over five seeds (`make ber`).
 - Counters: a payload bit that is flipped twice (a miscorrection restored
-  later) is counted twice, because an exact count needs a second bit plane
-  of about 0.8 Mbit beyond the storage limit.
+  later) is counted once in each of CORR_ONES and CORR_ZEROS, so both exceed
+  the Hamming distance by the same amount (scenario `counter_distance`, a
+  known failure), because an exact count needs a flip parity plane of
+  851,968 bits beside the receive store, beyond the storage limit
+  (specification 11).
 - Flip path: the flip store bound and the flip deadline are not proved end
   to end, because the flip choice gives one macro the flip ports only every
   second cycle, so a bank head can wait longer than the store proofs assume
@@ -108,10 +111,9 @@ reason.
   scenario overruns a store or lands a flip late, and INT_ERROR reports
   either in operation.
 - Full-size timing: -86.3 ps with an ideal clock in the group ports of
-  zf_xupd (+4 ps by the layout estimate) on the RTL of db25c58, whose only
-  change is in zf_regs, against -13.7 ps on that of 676b67c after three
-  attempts that went from -94 ps to -14 ps, because the figure moves by up
-  to about 300 ps between builds of nearly the same RTL.
+  zf_xupd (+4 ps by the layout estimate, `make synth`), because the figure
+  moves by up to about 300 ps between builds of nearly the same RTL. The
+  best figure of the attempts was -13.7 ps.
 - Unit borders: 17 sides of paths between units use more than the quarter
   period that the constraints give a unit port (worst -951 ps, zf_inner
   into the position maps of zf_xupd), because the decoder units take their inputs into logic before a
