@@ -70,8 +70,9 @@ Release 1.0 carries every unit of the specification and every feature above.
 It corrects an OTU4 receive stream with the six-iteration concatenated BCH
 code at a fixed delay and encodes the transmit stream, one instance per line
 port. The next table gives the sign-off runs of the release, each on the RTL
-of the commit given. The RTL last changed at db25c58, in zf_regs, and `make
-ci` has not been run on it since.
+of the commit given. The RTL that synthesis reads last changed at db25c58,
+in zf_regs. Since then only assertions of zf_rx_align, zf_rx_out and
+zf_sched, which synthesis does not read, have changed.
 
 | Run | Result | Commit |
 |---|---|---|
@@ -179,7 +180,7 @@ The layout runs unit by unit. Each unit is synthesized alone and taken from
 its netlist through the router under the stock OpenROAD flow, with the same
 flow settings and constraints for every unit, at 425 MHz and at the slow
 (WC) and fast (BC) corners (layout document, section 5). Every unit was laid
-out from its present RTL, and the next table gives each unit's run (`make
+out from the RTL that synthesis reads today, and the next table gives each unit's run (`make
 build/pnr/<unit>/pnr.res`) with its commit. Cells are the standard cells of
 the routed unit without taps and fill, with the buffers that the layout adds
 for hold, long wires and the reset. Slack is taken after routing, with
