@@ -118,6 +118,20 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def figure_row(name, counts, failures):
+    """Prints one row of the figures and records it when it is below the
+    goal. counts holds the lines, lines hit, branches and branches hit."""
+    line_total, line_hit, branch_total, branch_hit = counts
+    line_pct = percent(line_hit, line_total)
+    branch_pct = percent(branch_hit, branch_total)
+    mark = "met" if min(line_pct, branch_pct) >= GOAL else "below"
+    if mark == "below":
+        failures.append(f"{name} below the goal ({line_pct:.1f}% of lines, "
+                        f"{branch_pct:.1f}% of branches)")
+    print(f"{name:<14}{line_total:>8}{line_hit:>8}{line_pct:>8.1f}%{branch_total:>10}"
+          f"{branch_hit:>8}{branch_pct:>9.1f}%  {mark}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--units", required=True, help="syn/units.txt")
@@ -182,29 +196,14 @@ def main():
             print(f"error: no coverage points for unit {unit}")
             failures.append(f"unit {unit} has no coverage points")
             continue
-        line_total, line_hit, branch_total, branch_hit = table[unit]
-        line_pct = percent(line_hit, line_total)
-        branch_pct = percent(branch_hit, branch_total)
-        mark = "met" if min(line_pct, branch_pct) >= GOAL else "below"
-        if mark == "below":
-            failures.append(f"unit {unit} below the goal ({line_pct:.1f}% of lines, "
-                            f"{branch_pct:.1f}% of branches)")
-        print(f"{unit:<14}{line_total:>8}{line_hit:>8}{line_pct:>8.1f}%{branch_total:>10}"
-              f"{branch_hit:>8}{branch_pct:>9.1f}%  {mark}")
+        figure_row(unit, table[unit], failures)
     for (_, source, line), count in lines.items():
         distinct_lines[(source, line)] = max(distinct_lines.get((source, line), 0), count)
     for (_, *key), count in branches.items():
         distinct_branches[tuple(key)] = distinct_branches.get(tuple(key), 0) + count
     total = [len(distinct_lines), sum(c > 0 for c in distinct_lines.values()),
              len(distinct_branches), sum(c > 0 for c in distinct_branches.values())]
-    line_pct = percent(total[1], total[0])
-    branch_pct = percent(total[3], total[2])
-    mark = "met" if min(line_pct, branch_pct) >= GOAL else "below"
-    if mark == "below":
-        failures.append(f"the whole RTL below the goal ({line_pct:.1f}% of lines, "
-                        f"{branch_pct:.1f}% of branches)")
-    print(f"{'All RTL':<14}{total[0]:>8}{total[1]:>8}{line_pct:>8.1f}%"
-          f"{total[2]:>10}{total[3]:>8}{branch_pct:>9.1f}%  {mark}")
+    figure_row("All RTL", total, failures)
 
     # Points not reached
     print()
