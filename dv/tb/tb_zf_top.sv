@@ -209,7 +209,6 @@ module tb_zf_top;
   longint tx_accept[longint];
   longint tx_latency;
 
-  int hamming[longint];  // per output word
   int hamming_ones[longint];  // received one, delivered zero
   int hamming_zeros[longint];  // received zero, delivered one
   int block_distance[int];  // per model block with every output word
@@ -431,7 +430,6 @@ module tb_zf_top;
     loop_queue.delete();
     rx_accept.delete();
     tx_accept.delete();
-    hamming.delete();
     hamming_ones.delete();
     hamming_zeros.delete();
     errored.delete();
@@ -522,7 +520,6 @@ module tb_zf_top;
       if (map_valid && map_stream < stream_words) begin
         received                    = clean_word(map_stream) ^ channel_mask(map_stream);
         payload                     = payload_mask(int'(map_stream % ROW_LENGTH));
-        hamming[rx_out_count]       = $countones((received ^ rx_data) & payload);
         hamming_ones[rx_out_count]  = $countones(received & ~rx_data & payload);
         hamming_zeros[rx_out_count] = $countones(~received & rx_data & payload);
         errored[rx_out_count]       = channel_mask(map_stream) != '0;
@@ -1006,12 +1003,28 @@ module tb_zf_top;
     end
   endtask
 
+  // Payload distance of the block that starts at an output word, split into
+  // corrected ones and zeros. Returns 0 while an output word is missing.
+  function automatic bit payload_distance(input longint first_word, output int ones,
+                                          output int zeros);
+    ones  = 0;
+    zeros = 0;
+    for (int w = 0; w < BLOCK_WORDS; w++) begin
+      if (!hamming_ones.exists(first_word + w)) return 1'b0;
+      ones += hamming_ones[first_word+w];
+      zeros += hamming_zeros[first_word+w];
+    end
+    return 1'b1;
+  endfunction
+
   // Input-output distance against the flips of every block without a
   // repeated flip, and against the counters when no block has one
   task automatic check_hamming(longint counted);
     block_info_t info;
     longint      first_word;
     int          distance;
+    int          distance_ones;
+    int          distance_zeros;
     bit          complete;
     bit          received_clean;
     bit          exact;
@@ -1025,15 +1038,10 @@ module tb_zf_top;
       info = model_block(index);
       if (info.admitted == 0) continue;
       first_word     = longint'(info.first_word);
-      complete       = 1'b1;
+      complete       = payload_distance(first_word, distance_ones, distance_zeros);
+      distance       = distance_ones + distance_zeros;
       received_clean = 1'b1;
-      distance       = 0;
-      for (int k = 0; k < BLOCK_WORDS; k++) begin
-        if (!hamming.exists(first_word + k)) begin
-          complete = 1'b0;
-          break;
-        end
-        distance += hamming[first_word+k];
+      for (int k = 0; k < BLOCK_WORDS && complete; k++) begin
         if (errored[first_word+k]) received_clean = 1'b0;
       end
       // An error-free block passes unchanged, with zero corrections.
@@ -1147,18 +1155,8 @@ module tb_zf_top;
       if (info.admitted != 0 && (info.stop_reason == STOP_CLEAN
                                  || info.stop_reason == STOP_ITERATIONS))
         decoded++;
-      first_word     = longint'(info.first_word);
-      complete       = 1'b1;
-      distance_ones  = 0;
-      distance_zeros = 0;
-      for (int w = 0; w < BLOCK_WORDS; w++) begin
-        if (!hamming_ones.exists(first_word + w)) begin
-          complete = 1'b0;
-          break;
-        end
-        distance_ones += hamming_ones[first_word+w];
-        distance_zeros += hamming_zeros[first_word+w];
-      end
+      first_word = longint'(info.first_word);
+      complete   = payload_distance(first_word, distance_ones, distance_zeros);
       if (!complete) begin
         fail($sformatf("block %0d: output incomplete", counted_blocks[k]));
         continue;
