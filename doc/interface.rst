@@ -239,8 +239,7 @@ register, syndrome or memory.
    bit is cleared
    An APB access while reset is asserted                  Error response, no effect
    An APB access in the first cycle after reset           Taken normally
-   An APB transfer whose setup phase is the last cycle    Taken normally
-   of reset
+   An APB transfer set up in the last cycle of reset      Taken normally
    A write of LOF_TIME near a frame start                 The frame start compares with the value in force 3 cycles
                                                           after its first word is accepted
    A relock while blocks are in flight                    Each block in a lane finishes the half of the current
