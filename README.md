@@ -76,7 +76,7 @@ zf_sched, which synthesis does not read, have changed.
 
 | Run | Result | Commit |
 |---|---|---|
-| `make ci` (`.ci/run`, fresh clone, empty HOME) | 194 passed, 0 failed, 3 known failures, 2,465 s | b8f4b19 |
+| `make ci` (`.ci/run`, fresh clone, empty HOME) | 196 passed, 0 failed, 5 known failures, 1,541 s | 1a4e068 |
 | `make synth`, units alone | every unit at zero or positive slack with an ideal clock | db25c58 |
 | `make synth`, full size | 889,957 cells, -86.3 ps with an ideal clock, +4 ps by the layout estimate | db25c58 |
 | `make synth`, reset fan-out of the full size | every unit's reset pin 185 ps past its quarter-period budget, every reset register reached with 277 ps to spare | db25c58 |
@@ -134,9 +134,6 @@ reason.
   9 frames they decide, because the first comes in frame 10, so the
   increment bound rests on the crossings handed to the ports and the group
   port proofs (formal verification document, section 5).
-- CI time: `make ci` took 2,465 s on eight cores against its aim of half an
-  hour, because the slot step of the outer flip store proof alone took
-  about 1,800 s in that run.
 
 ## Measured results
 
@@ -248,15 +245,18 @@ access in the first cycle after it (verification plan). A test that fails
 for a known cause is listed in `dv/tests/known_failures.txt` with the check
 that it fails, and counts as XFAIL only when that check is its one failure.
 
-In the last `.ci/run` (b8f4b19) 194 tests passed, none failed and 3 were
-known failures. The known failures are
+In the last `.ci/run` (1a4e068, eight cores, 1,541 s) 196 tests passed,
+none failed and 5 were known failures. The known failures are
 `formal.xupd_flip_take` and `unit.zf_xupd_heads` in both simulators, which
-show the bank head wait of the flip path (known issues). Every top-level
-scenario passed in both simulators, among them the directed full-rate
+show the bank head wait of the flip path, and `counter_distance` in both
+simulators, which shows the count of a bit flipped twice (known issues).
+Every other top-level scenario passed in both simulators, `reset_edge_read`
+among them, among them the directed full-rate
 scenarios of the design review findings, the stress scenarios at raw error
 rates of 5 x 10^-3 and 10^-2, and the flip path scenarios, which now reach
-the loads they aim at. `make coverage` reported 98.5% of lines and 97.3% of branches of the RTL,
-every unit at 90% or more, and 91 of 91 cover bins. The unit
+the loads they aim at. `make coverage` reported 98.5% of lines and 97.3% of
+branches of the RTL, every unit at 90% or more, and 91 of 91 cover bins, and
+fails below 90% in any unit or on any unhit bin of the plan. The unit
 testbenches of zf_xupd and zf_bufctl set every internal error cause from the
 units' own inputs, but for the full flip engine queue, which the queue room
 rule keeps out of reach and which the testbench forces.
