@@ -478,8 +478,9 @@ $(PNR_DIR)/%/eq.res: $(PNR_DIR)/%/pnr.res $(PNR_EQ_SCRIPTS)
 
 # Line, branch and cover group counts of every Verilator test run, unit and
 # top level, merged and reported per unit. The target fails when a unit or the
-# whole RTL is below 90% of lines or of branches, a cover bin is not hit, a
-# unit has no points or the counts cannot be read.
+# whole RTL is below 90% of lines or of branches, a bin of the plan list is
+# missing or not hit, the counts hold a bin the list lacks, a unit has no
+# points or the counts cannot be read.
 COVERAGE_DIR  := $(BUILD)/coverage
 VLT_RESULTS   := $(filter %.verilator.res,$(RESULTS))
 COVERAGE_DATS  = $(wildcard $(RESULT_DIR)/*.verilator.dat)

@@ -10,10 +10,9 @@
 # failure of the check that its entry names and no other failure. Failure
 # lines are the error and fatal lines of both simulators and the FAIL lines
 # of a proof. The count of mismatches at the testbench's stop, the stop of
-# Verilator at its first error, a fatal line of the event-driven simulator,
-# which stops there, and the testbench's own pass line, which it prints when
-# only assertions failed, close that failure. A simulator log without such a
-# closing line was cut short by a crash or a time-out, so it fails.
+# Verilator at its first error and a fatal line of the event-driven
+# simulator, which stops there, close that failure. A simulator log without
+# such a closing line was cut short by a crash or a time-out, so it fails.
 
 result_dir=$1
 known=$2
@@ -47,7 +46,6 @@ classify() {
   CHECK=$2 awk '
     BEGIN { check = ENVIRON["CHECK"]; seen = 0; other = ""; simulator = 0; closed = 0 }
     {
-      if ($0 ~ /^PASS tb_/) closed = 1
       simulator_line = $0 ~ /^(ERROR|FATAL):/ || $0 ~ /%(Error|Fatal)/
       if (!simulator_line && $0 !~ /^FAIL /) next
       if (simulator_line) simulator = 1
