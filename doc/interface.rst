@@ -222,30 +222,29 @@ register, syndrome or memory.
 
 .. table:: Outcomes of simultaneous requests
 
-   =====================================================  =========================================================
-   Case                                                   Outcome
-   =====================================================  =========================================================
-   Two corrections add to one syndrome in one cycle       Both increments are merged and land together
-   A flip and a stream access on one macro                The stream access is taken and the flip waits. It still
-                                                          lands before its word is read for output.
-   Two flips to one macro word                            Both land, and they may be merged into one write
-   A write of DECODE_EN or ITERATIONS while a block is    The block uses the value in force in the cycle its last
-   admitted                                               word is accepted. A write applies from the cycle after
-                                                          its access phase.
-   A write of DESCRAMBLE_EN or SCRAMBLE_EN                Applies from the next frame boundary of its own path
-   A counter increment in the cycle of a snapshot         The increment counts in the new interval
-   An interrupt event in the cycle its bit is cleared     The bit stays set
-   An internal error event in the cycle its INT_ERROR     The bit stays set
-   bit is cleared
-   An APB access while reset is asserted                  Error response, no effect
-   An APB access in the first cycle after reset           Taken normally
-   An APB transfer set up in the last cycle of reset      Taken normally
-   A write of LOF_TIME near a frame start                 The frame start compares with the value in force 3 cycles
-                                                          after its first word is accepted
-   A relock while blocks are in flight                    Each block in a lane finishes the half of the current
-                                                          slot and stops, and a waiting block is dropped. Both are
-                                                          counted in BLK_CUT.
-   =====================================================  =========================================================
+   ==================================================================  =========================================================
+   Case                                                                Outcome
+   ==================================================================  =========================================================
+   Two corrections add to one syndrome in one cycle                    Both increments are merged and land together
+   A flip and a stream access on one macro                             The stream access is taken and the flip waits. It still
+                                                                       lands before its word is read for output.
+   Two flips to one macro word                                         Both land, and they may be merged into one write
+   A write of DECODE_EN or ITERATIONS while a block is admitted        The block uses the value in force in the cycle its last
+                                                                       word is accepted. A write applies from the cycle after
+                                                                       its access phase.
+   A write of DESCRAMBLE_EN or SCRAMBLE_EN                             Applies from the next frame boundary of its own path
+   A counter increment in the cycle of a snapshot                      The increment counts in the new interval
+   An interrupt event in the cycle its bit is cleared                  The bit stays set
+   An internal error event in the cycle its INT_ERROR bit is cleared   The bit stays set
+   An APB access while reset is asserted                               Error response, no effect
+   An APB access in the first cycle after reset                        Taken normally
+   An APB transfer set up in the last cycle of reset                   Taken normally
+   A write of LOF_TIME near a frame start                              The frame start compares with the value in force 3 cycles
+                                                                       after its first word is accepted
+   A relock while blocks are in flight                                 Each block in a lane finishes the half of the current
+                                                                       slot and stops, and a waiting block is dropped. Both are
+                                                                       counted in BLK_CUT.
+   ==================================================================  =========================================================
 
 5. Reset and latency
 ====================
