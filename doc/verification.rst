@@ -581,6 +581,10 @@ the reset is compared with a restarted model.
    reset_edge_read     Reads and writes whose setup phase is the last cycle of
                        resets of 1 to 32 cycles, with the line stopped and under
                        traffic
+   reset_pulse_decode  For exactly one cycle, six times, 3,000 to 5,400 line words
+                       after the reset before, while blocks at the operating point
+                       are in decode. A STATUS read is set up in the first cycle
+                       after each reset.
    ==================  =============================================================
 
 In ``reset_edge_read`` every readable register (ID, CTRL, LOF_TIME, STATUS,
@@ -597,6 +601,26 @@ cycles in turn. Writes of CTRL, LOF_TIME, IRQ_ENABLE and SNAPSHOT in the same
 place must be taken, and a write of ID refused, as anywhere else. The last
 reset leaves the line running, and three blocks are then compared with the
 model.
+
+In ``reset_pulse_decode`` the line runs at full rate with independent bit
+errors at the raw rate of the operating point on every line bit, and CTRL
+keeps its reset value. Reset is asserted for one cycle once 3,000, 4,921,
+3,483, 5,400, 3,962 and 4,443 line words have been accepted since the reset
+before. The interface gives the reset no least length, so a single cycle is
+legal. The line and client words go on in every cycle, the reset cycle
+included, and the output words of the reset cycle are compared with the model
+before it restarts. Each run after a reset takes the error pattern from where
+the run before it stopped, at the next bit offset (37 first, then 211, 5,
+160, 298, 91 and 319). Before each reset STATUS must show the receive path in
+frame with the multiframe locked, as the model does, and INT_ERROR must be
+zero. STATUS, CTRL, IRQ_STATUS, INT_ERROR and every counter snapshot are then
+read in turn, the first with its setup phase in the first cycle after the
+reset, and must return their reset values. A snapshot must then give the
+model's counters. The testbench prints the blocks that the model holds in
+decode at each reset, with the halves that each has run. Every reset must
+meet a block in decode, and at least two must meet one in an outer half (an
+odd count of halves run). After the last reset the line runs for seven
+blocks, and the run ends with the usual drain and final comparison.
 
 A one-cycle reset under traffic puts a valid line word in the last reset
 cycle. The a_latency assertions of zf_rx_align and zf_rx_out then fail a

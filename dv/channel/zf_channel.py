@@ -46,6 +46,7 @@ BLOCKS = 12
 STRESS_CI_BLOCKS = 8
 COUNTER_SPACING = 3
 COUNTER_BLOCKS = 28
+PULSE_BLOCKS = 40
 STREAM_WORDS = (FIRST_BLOCK + BLOCKS + 2) * BLOCK_WORDS
 
 
@@ -2226,6 +2227,7 @@ SCENARIOS = {
     "flip_share_short": scenario_flip_share_short,
     "flip_share_light": scenario_flip_share_light,
     "reset_edge_read": scenario_operating_point,
+    "reset_pulse_decode": scenario_operating_point,
     "counter_distance": scenario_counter_distance,
 }
 
@@ -2246,6 +2248,9 @@ def main():
     elif args.scenario == "counter_distance":
         BLOCKS = COUNTER_BLOCKS
         STREAM_WORDS = (FIRST_BLOCK + BLOCKS + 2) * BLOCK_WORDS
+    elif args.scenario == "reset_pulse_decode":
+        # The runs between its resets take the pattern one after another.
+        STREAM_WORDS = PULSE_BLOCKS * BLOCK_WORDS
 
     rng = np.random.default_rng(args.seed)
     pattern = Pattern()

@@ -32,7 +32,9 @@ module tb_zf_top;
   localparam longint RELOCK_WAIT_BLOCK = 7;
   localparam longint BLOCK_SLACK = 8;
 
-  // Stop reasons of the model's block record
+  // Stop reasons of the model's block record. A block in decode still
+  // holds STOP_NONE.
+  localparam int STOP_NONE = 0;
   localparam int STOP_CLEAN = 2;
   localparam int STOP_ITERATIONS = 3;
   localparam int STOP_CUT = 4;
@@ -65,6 +67,13 @@ module tb_zf_top;
   localparam logic [31:0] IRQ_ENABLE_STALE = 32'h0000_0055;
   localparam longint EDGE_TRAFFIC_WORDS = 6 * longint'(BLOCK_WORDS);
   localparam int EDGE_REGISTERS = 8;
+
+  // reset_pulse_decode: one-cycle resets, the status reads ahead of each,
+  // the errored blocks after the last and the least resets in an outer half
+  localparam int PULSE_RESETS = 6;
+  localparam longint PULSE_LEAD = 40;
+  localparam int PULSE_BLOCKS = 4;
+  localparam int PULSE_LEAST_OUTER = 2;
 
   localparam logic [11:0] ADDR_ID = 12'h000;
   localparam logic [11:0] ADDR_CTRL = 12'h004;
@@ -180,6 +189,7 @@ module tb_zf_top;
 
   longint cycle;
   bit in_reset;
+  bit pulse_edge;  // the next edge ends a one-cycle reset
   bit release_reset;
   int out_of_reset;  // edges since the last reset edge
   bit setup_after_reset;  // APB setup phase in the first such edge
@@ -198,6 +208,7 @@ module tb_zf_top;
   word_t loop_queue[$];
   int los_left;
   longint error_end;  // first stream word without errors
+  longint channel_base;  // channel word of stream word 0
 
   longint rx_in_count;
   longint rx_out_count;
@@ -229,6 +240,10 @@ module tb_zf_top;
   int unsigned counted_zeros[$];
   longint counted_before;
   int edge_cases;
+
+  // One-cycle resets that met a block in decode, and an outer half
+  int pulse_in_decode;
+  int pulse_in_outer;
 
   // DUT outputs as sampled by the bench cycle, for the sequential tasks
   event tick;
@@ -361,7 +376,7 @@ module tb_zf_top;
 
   function automatic word_t channel_mask(longint index);
     if (index >= error_end) return '0;
-    return errors.mask(index);
+    return errors.mask(channel_base + index);
   endfunction
 
   function automatic word_t clean_word(longint index);
@@ -673,6 +688,13 @@ module tb_zf_top;
     cover_apb_and_reset();
 
     if (!rst_n) begin
+      // The outputs of the first reset cycle still belong to the traffic
+      // before it.
+      if (!in_reset && pulse_edge) begin
+        if (rx_valid) check_rx_word();
+        if (line_tx_valid) check_tx_word();
+      end
+
       // Outputs are known from the second reset cycle, since reset is synchronous.
       if (in_reset && (rx_valid !== 1'b0 || line_tx_valid !== 1'b0))
         fail("valid output during reset");
@@ -1811,6 +1833,9 @@ module tb_zf_top;
         if (cut < ENGINE_CUT_LEAST) fail("no block was cut by the relocks");
         if (full < blocks / 2) fail($sformatf("%0d of %0d blocks ran all halves", full, blocks));
       end
+      "reset_pulse_decode": begin
+        check_pulses();
+      end
       default: ;
     endcase
   endtask
@@ -2030,6 +2055,135 @@ module tb_zf_top;
              readback
              ));
       end
+    end
+  endtask
+
+  // ==========================================================================
+  // One-cycle resets in mid decode
+  // ==========================================================================
+
+  // Blocks that the model holds in decode, with the halves each has run.
+  // The model runs a half at the end of its slot, so a block with an odd
+  // count is in an outer half.
+  function automatic int blocks_in_decode(output bit outer_half, output string halves);
+    block_info_t info;
+    int          count;
+    count      = 0;
+    outer_half = 1'b0;
+    halves     = "";
+    for (int index = 0; index < zfm_rx_blocks(); index++) begin
+      info = model_block(index);
+      if (info.admitted == 0 || info.stop_reason != STOP_NONE) continue;
+      count++;
+      if (info.halves % 2 == 1) outer_half = 1'b1;
+      halves = {halves, $sformatf(" %0d", info.halves)};
+    end
+    return count;
+  endfunction
+
+  // Reads ahead of a reset: the receive path in frame with the multiframe
+  // locked, in the model and in STATUS, and no internal error, since the
+  // reset clears INT_ERROR
+  task automatic check_locked(int reset_index);
+    logic [31:0] value;
+    int          in_frame;
+    int          oof;
+    int          lof;
+    int          mfas_lock;
+    void'(zfm_rx_status(in_frame, oof, lof, mfas_lock));
+    apb_read(ADDR_STATUS, value);
+    if (in_frame == 0 || mfas_lock == 0 || value[0] !== 1'b1 || value[3] !== 1'b1) begin
+      fail($sformatf(
+           "before reset %0d: STATUS 0x%02x, model in_frame %0d mfas_lock %0d, not locked",
+           reset_index,
+           value,
+           in_frame,
+           mfas_lock
+           ));
+    end
+    check_int_error();
+  endtask
+
+  // i_rst_n low for exactly one cycle. The line and client words go on,
+  // and the bench cycle of the reset edge restarts the models and drives
+  // the first words after it.
+  task automatic reset_pulse();
+    rst_n <= 1'b0;
+    pulse_edge    = 1'b1;
+    release_reset = 1'b1;
+    @(tick);
+    pulse_edge = 1'b0;
+  endtask
+
+  // Reads from the first cycle after a reset, the first set up in that
+  // cycle. Then the snapshot registers, and the live counters against the
+  // model's through a snapshot.
+  task automatic reads_after_pulse();
+    logic        [31:0] value;
+    int unsigned        expected;
+    apb_expect(ADDR_STATUS, STATUS_RESET);
+    apb_expect(ADDR_CTRL, CTRL_RESET);
+    apb_expect(ADDR_IRQ_STATUS, 32'h0);
+    apb_expect(ADDR_INT_ERROR, 32'h0);
+    for (int i = 0; i < CNT_NUM; i++) apb_expect(ADDR_COUNTER + 12'(4 * i), 32'h0);
+    apb_write(ADDR_SNAPSHOT, 32'h1);
+    for (int i = 0; i < CNT_NUM; i++) begin
+      expected = zfm_rx_counter(i);
+      apb_read(ADDR_COUNTER + 12'(4 * i), value);
+      if (value !== expected) begin
+        fail($sformatf("counter %0d reads %0d after reset, model %0d", i, value, expected));
+      end
+    end
+  endtask
+
+  // Every reset must meet a block in decode, and some an outer half. The
+  // error pattern must reach the last errored word of the run.
+  function automatic void check_pulses();
+    longint last;
+    $display("%0d of %0d one-cycle resets met a block in decode, %0d an outer half",
+             pulse_in_decode, PULSE_RESETS, pulse_in_outer);
+    if (pulse_in_decode < PULSE_RESETS || pulse_in_outer < PULSE_LEAST_OUTER) begin
+      fail($sformatf(
+           "%0d resets met a block in decode and %0d an outer half, not %0d and %0d or more",
+           pulse_in_decode,
+           pulse_in_outer,
+           PULSE_RESETS,
+           PULSE_LEAST_OUTER
+           ));
+    end
+    if (errors.masks.last(last) == 0 || channel_base + error_end > last + 1) begin
+      fail($sformatf("error pattern ends before channel word %0d", channel_base + error_end));
+    end
+  endfunction
+
+  // Line at the operating point, and a reset of one cycle once the given
+  // count of line words has been accepted since the reset before it. Each
+  // run after a reset takes the next part of the error pattern at another
+  // bit offset. The run after the last reset is the scenario's traffic.
+  task automatic start_reset_pulses();
+    longint words        [PULSE_RESETS] = '{3000, 4921, 3483, 5400, 3962, 4443};
+    int     offsets_after[PULSE_RESETS] = '{211, 5, 160, 298, 91, 319};
+    int     in_decode;
+    bit     outer_half;
+    string  halves;
+
+    do_reset(3, 1'b1);
+    foreach (words[k]) begin
+      while (rx_in_count < words[k] - PULSE_LEAD) @(tick);
+      check_locked(k);
+      while (rx_in_count < words[k]) @(tick);
+
+      in_decode = blocks_in_decode(outer_half, halves);
+      $display(
+        "[%0d] reset %0d after %0d line words, reset edge %0d: %0d blocks in decode, halves run%s%s",
+        cycle, k, rx_in_count, cycle + 1, in_decode, halves, outer_half ? ", outer half" : "");
+      if (in_decode != 0) pulse_in_decode++;
+      if (outer_half) pulse_in_outer++;
+
+      channel_base += stream_words;
+      offset = offsets_after[k];
+      reset_pulse();
+      reads_after_pulse();
     end
   endtask
 
@@ -2278,6 +2432,9 @@ module tb_zf_top;
       "counter_distance": begin
         blocks = COUNTER_STREAM_BLOCKS;
       end
+      "reset_pulse_decode": begin
+        blocks = PULSE_BLOCKS;
+      end
       "admit_nine_chien_relock": begin
         hamming_on = 1'b0;
         blocks     = 12;
@@ -2291,6 +2448,7 @@ module tb_zf_top;
     max_cycles = ((FIRST_ERROR_BLOCK + longint'(blocks) + 2) * TX_WORDS + DRAIN_WORDS) * 2
                  * offsets.size() + 200_000;
     if (test_name == "reset_edge_read") max_cycles += 12 * EDGE_TRAFFIC_WORDS;
+    if (test_name == "reset_pulse_decode") max_cycles += PULSE_RESETS * 12 * longint'(BLOCK_WORDS);
   endfunction
 
   // ==========================================================================
@@ -2311,6 +2469,7 @@ module tb_zf_top;
     line_rx_data      = '0;
     cycle             = 0;
     in_reset          = 1'b0;
+    pulse_edge        = 1'b0;
     release_reset     = 1'b0;
     out_of_reset      = 0;
     setup_after_reset = 1'b0;
@@ -2322,6 +2481,9 @@ module tb_zf_top;
     compared_tx       = 0;
     counted_before    = 0;
     edge_cases        = 0;
+    channel_base      = 0;
+    pulse_in_decode   = 0;
+    pulse_in_outer    = 0;
     max_cycles        = 1_000_000;
 
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test given");
@@ -2348,6 +2510,7 @@ module tb_zf_top;
       case (test_name)
         "apb_first_cycle": start_with_register_checks();
         "reset_edge_read": start_reset_edge_reads();
+        "reset_pulse_decode": start_reset_pulses();
         "reset_mid_traffic", "reset_mid_decode", "reset_mid_apb", "reset_mid_tx":
         start_after_second_reset();
         "plain_line": start_configured();
