@@ -355,13 +355,14 @@ module zf_outer
   // A held decode or done stays on the output unchanged
   a_hold_keeps_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_dec_hold && (o_dec_valid || o_done) |=> $stable(
+      i_rst_n && i_dec_hold && (o_dec_valid || o_done) |=> $stable(
     {o_dec_valid, o_dec, o_done, o_done_lane, o_chien_defer}
   ));
 
   // Nothing of a running half moves while it is held
   a_hold_stalls_half :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stall |=> running_r && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && stall |=> running_r && $stable(
     {since_commit_r, closed_valid, scan_valid, scan_busy, chien_head_valid, chien_head, chien_taken}
   ));
 

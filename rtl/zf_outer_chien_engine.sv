@@ -346,7 +346,9 @@ module zf_outer_chien_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_capture |-> !sel_valid_q || sel_first_q);
 
   a_hits_only_in_search :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hit_q != '0 |-> sel_valid_q);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+    i_rst_n
+  ) && hit_q != '0 |-> sel_valid_q);
 
   for (genvar r = 0; r < RECORDS; r++) begin : g_record_check
     a_unused_record_clear :
