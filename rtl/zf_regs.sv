@@ -333,7 +333,7 @@ module zf_regs
 
   a_int_error_irq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_int_err != '0) |=> irq_status_r[IRQ_INT_ERROR]);
+    i_rst_n && (i_int_err != '0) |=> irq_status_r[IRQ_INT_ERROR]);
 
   a_iterations_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
