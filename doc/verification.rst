@@ -622,14 +622,6 @@ meet a block in decode, and at least two must meet one in an outer half (an
 odd count of halves run). After the last reset the line runs for seven
 blocks, and the run ends with the usual drain and final comparison.
 
-A one-cycle reset under traffic puts a valid line word in the last reset
-cycle. The a_latency assertions of zf_rx_align and zf_rx_out then fail a
-few cycles later in the event-driven simulator, with every read and output
-word matching, and the run passes in Verilator. The shortest case found is
-a valid line word in the last cycle of a reset of one or three cycles from
-idle, with no other traffic. The scenario is a known failure in the
-event-driven simulator.
-
 4. Cover groups
 ===============
 
