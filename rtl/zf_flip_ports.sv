@@ -150,7 +150,8 @@ module zf_flip_ports
 
   for (genvar p = 0; p < FLIP_PORTS; p++) begin : g_hold_check
     a_flip_hold :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip_valid[p] && !o_flip_ready[p]
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_flip_valid[p] && !o_flip_ready[p]
       |=> i_flip_valid[p] && $stable(
       i_flip[p]
     ))

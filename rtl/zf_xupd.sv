@@ -603,7 +603,7 @@ module zf_xupd
   for (genvar port = 0; port < PORTS; port++) begin : g_flip_hold
     a_flip_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_flip_valid[port] && !i_flip_ready[port]) |=> (o_flip_valid[port] && $stable(
+      (i_rst_n && o_flip_valid[port] && !i_flip_ready[port]) |=> (o_flip_valid[port] && $stable(
       o_flip[port]
     )))
     else $error("zf_xupd: flip port %0d changed before it was taken", port);
@@ -657,15 +657,15 @@ module zf_xupd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept_total(
     o_flip_accept
   ) == $past(
-    int'(in_store_count) + int'(out_store_count)
+    i_rst_n ? int'(in_store_count) + int'(out_store_count) : 0
   ))
   else $error("zf_xupd: acceptance counts differ from the flips written");
 
   a_error_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_err_store_full == $past(
-    in_store_full || out_store_full
+    i_rst_n && (in_store_full || out_store_full)
   )) && (o_err_group_full == $past(
-    (out_group_full != '0) || (in_group_full != '0)
+    i_rst_n && ((out_group_full != '0) || (in_group_full != '0))
   )))
   else $error("zf_xupd: error event out of step with its source");
 

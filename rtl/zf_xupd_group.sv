@@ -409,7 +409,7 @@ module zf_xupd_group
   else $error("zf_xupd_group: group %0d kept other than the room of a full ring", GROUP);
 
   a_full_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_full == $past(over))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_full == $past(i_rst_n && over))
   else $error("zf_xupd_group: full event of group %0d not one cycle after its push", GROUP);
 
   a_level_held :

@@ -342,7 +342,9 @@ module zf_xupd_store
   else $error("zf_xupd_store: writes per bank differ from the slots filled");
 
   a_full_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_full == $past(bank_over != '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_full == $past(
+    i_rst_n && (bank_over != '0)
+  ))
   else $error("zf_xupd_store: full event not one cycle after its write");
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_held
