@@ -71,8 +71,8 @@ It corrects an OTU4 receive stream with the six-iteration concatenated BCH
 code at a fixed delay and encodes the transmit stream, one instance per line
 port. The next table gives the sign-off runs of the release, each on the RTL
 of the commit given. The RTL that synthesis reads last changed at db25c58,
-in zf_regs. Since then only assertions of zf_rx_align, zf_rx_out and
-zf_sched, which synthesis does not read, have changed.
+in zf_regs. Since then only assertions, which synthesis does not read, have
+changed.
 
 | Run | Result | Commit |
 |---|---|---|
