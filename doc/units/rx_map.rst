@@ -188,6 +188,13 @@ mid-block, and a reset in mid-block followed by the rest of that block. The
 test also passes with seeds 2 to 5, and from a random start state of the unit
 (seed 7) in the event-driven simulator.
 
+The assertion a_column_step expects the last payload column to be known when
+a stream in sequence reaches a payload word. zf_rx_align resumes its stream
+at word 0 of a row after a reset or a relock, so this holds in the block. A
+unit stream that resumes on words 96 to 101 of a row would reach its next
+payload word with the column at its reset value and fail the assertion. The
+unit testbench drives no such stream.
+
 7. Synthesis
 ============
 
