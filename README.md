@@ -76,7 +76,7 @@ changed.
 
 | Run | Result | Commit |
 |---|---|---|
-| `make ci` (`.ci/run`, fresh clone, empty HOME) | 196 passed, 0 failed, 5 known failures, 1,541 s | 1a4e068 |
+| `make ci` (`.ci/run`, fresh clone, empty HOME) | 198 passed, 0 failed, 5 known failures, 2,224 s | be43978 |
 | `make synth`, units alone | every unit at zero or positive slack with an ideal clock | db25c58 |
 | `make synth`, full size | 889,957 cells, -86.3 ps with an ideal clock, +4 ps by the layout estimate | db25c58 |
 | `make synth`, reset fan-out of the full size | every unit's reset pin 185 ps past its quarter-period budget, every reset register reached with 277 ps to spare | db25c58 |
@@ -130,6 +130,10 @@ reason.
 - Lane margin: both worst-case halves of a lane take 266 of its 272 cycles,
   6 to spare against the aim of 8, set by the fixed latencies of the solver
   read and the outer done latency (specification 8.3).
+- CI time: `make ci` took 2,224 s in the last `.ci/run` against the aim of
+  half an hour, because the proof xupd_store_outer_step took 1,625 s with
+  every core busy and ended six minutes after every other check (formal
+  verification document, section 5).
 - Update proofs: the whole-unit update proofs see no increment within the
   9 frames they decide, because the first comes in frame 10, so the
   increment bound rests on the crossings handed to the ports and the group
@@ -234,24 +238,25 @@ decoder, so the receive delay of 26 rows meets that target.
 ## Verification status
 
 `make ci` runs lint, synthesis lint, the model tests, the galois cross-check,
-every unit testbench and 70 top-level scenarios in both simulators, the
+every unit testbench and 73 top-level scenarios in both simulators, the
 proofs, the mutants of the joined units, the equivalence proof of mutant m47,
 the x-start check of the netlist and the coverage report. Every top-level
 scenario starts from a random state of every flop and RAM model, with
 assertions on, is compared with the model on every output word and counter,
 and reads INT_ERROR at its end, which must hold no cause. The reset cases
-assert reset in mid-decode, mid-APB transfer and mid-transmit block with an
-access in the first cycle after it (verification plan). A test that fails
+assert reset in mid-decode, mid-APB transfer and mid-transmit block, and
+for single cycles at six points of decoding, with an access in the first
+cycle after it (verification plan). A test that fails
 for a known cause is listed in `dv/tests/known_failures.txt` with the check
 that it fails, and counts as XFAIL only when that check is its one failure.
 
-In the last `.ci/run` (1a4e068, eight cores, 1,541 s) 196 tests passed,
+In the last `.ci/run` (be43978, eight cores, 2,224 s) 198 tests passed,
 none failed and 5 were known failures. The known failures are
 `formal.xupd_flip_take` and `unit.zf_xupd_heads` in both simulators, which
 show the bank head wait of the flip path, and `counter_distance` in both
 simulators, which shows the count of a bit flipped twice (known issues).
-Every other top-level scenario passed in both simulators, `reset_edge_read`
-among them, among them the directed full-rate
+Every other top-level scenario passed in both simulators, among them
+`reset_edge_read`, `reset_pulse_decode`, the directed full-rate
 scenarios of the design review findings, the stress scenarios at raw error
 rates of 5 x 10^-3 and 10^-2, and the flip path scenarios, which now reach
 the loads they aim at. `make coverage` reported 98.5% of lines and 97.3% of
