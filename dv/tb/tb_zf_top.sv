@@ -929,6 +929,21 @@ module tb_zf_top;
     end
   endtask
 
+  // A snapshot, then every counter against the model's after settle cycles
+  task automatic check_counters(input int settle, input string when,
+                                output int unsigned counters[CNT_NUM]);
+    logic [31:0] value;
+    apb_write(ADDR_SNAPSHOT, 32'h1);
+    wait_cycles(settle);
+    for (int i = 0; i < CNT_NUM; i++) begin
+      counters[i] = zfm_rx_counter(i);
+      apb_read(ADDR_COUNTER + 12'(4 * i), value);
+      if (value !== counters[i]) begin
+        fail($sformatf("counter %0d reads %0d%s, model %0d", i, value, when, counters[i]));
+      end
+    end
+  endtask
+
   // Clean line until every admitted block is out, then quiet, then compare
   task automatic drain_and_check();
     int unsigned        counters  [CNT_NUM];
@@ -962,15 +977,7 @@ module tb_zf_top;
     if (value[4] !== 1'b1) fail("transmit not locked");
 
     // Counters
-    apb_write(ADDR_SNAPSHOT, 32'h1);
-    wait_cycles(2);
-    for (int i = 0; i < CNT_NUM; i++) begin
-      counters[i] = zfm_rx_counter(i);
-      apb_read(ADDR_COUNTER + 12'(4 * i), value);
-      if (value !== counters[i]) begin
-        fail($sformatf("counter %0d reads %0d, model %0d", i, value, counters[i]));
-      end
-    end
+    check_counters(2, "", counters);
     $display("counters: corrected %0d/%0d, decoded %0d, undecoded %0d, cut %0d, clean %0d",
              counters[CNT_CORR_ONES], counters[CNT_CORR_ZEROS], counters[CNT_BLK_DECODED],
              counters[CNT_BLK_UNDECODED], counters[CNT_BLK_CUT], counters[CNT_BLK_CLEAN]);
@@ -2119,21 +2126,13 @@ module tb_zf_top;
   // cycle. Then the snapshot registers, and the live counters against the
   // model's through a snapshot.
   task automatic reads_after_pulse();
-    logic        [31:0] value;
-    int unsigned        expected;
+    int unsigned counters[CNT_NUM];
     apb_expect(ADDR_STATUS, STATUS_RESET);
     apb_expect(ADDR_CTRL, CTRL_RESET);
     apb_expect(ADDR_IRQ_STATUS, 32'h0);
     apb_expect(ADDR_INT_ERROR, 32'h0);
     for (int i = 0; i < CNT_NUM; i++) apb_expect(ADDR_COUNTER + 12'(4 * i), 32'h0);
-    apb_write(ADDR_SNAPSHOT, 32'h1);
-    for (int i = 0; i < CNT_NUM; i++) begin
-      expected = zfm_rx_counter(i);
-      apb_read(ADDR_COUNTER + 12'(4 * i), value);
-      if (value !== expected) begin
-        fail($sformatf("counter %0d reads %0d after reset, model %0d", i, value, expected));
-      end
-    end
+    check_counters(0, " after reset", counters);
   endtask
 
   // Every reset must meet a block in decode, and some an outer half. The
